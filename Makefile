@@ -1,0 +1,56 @@
+# Rakvere-SMT build and test targets
+
+SHELL      := /bin/bash
+BUILD      ?= build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+JOBS       ?= $(shell nproc)
+BUILDS     := full mgmt
+UNITS      := $(notdir $(wildcard dv/unit/*))
+
+VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                 --x-initial unique --x-assign unique -j $(JOBS) \
+                 -CFLAGS "-O1 -std=c++17" --Mdir
+
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test tools-check $(addprefix unit-,$(UNITS))
+
+all: lint elab test
+
+tools-check:
+	@for t in $(VERILATOR) $(SLANG) $(YOSYS); do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+
+# Lint every shipped build with Verilator -Wall and slang
+lint: tools-check
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall -f rtl/waivers.vlt -f rtl/rks_$$b.f --top-module rks_top; \
+	  echo "lint: slang $$b"; \
+	  $(SLANG) -q -f rtl/rks_$$b.f --top rks_top; \
+	done
+	@echo "lint: passed"
+
+# Elaborate every shipped build in Yosys and reject latches, loops and bad nets
+elab: tools-check
+	@set -e; mkdir -p $(BUILD)/elab; for b in $(BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  scripts/elab.sh rtl/rks_$$b.f $(BUILD)/elab/$$b.log; \
+	done
+	@echo "elab: passed"
+
+# Unit testbenches: dv/unit/NAME/sim.f names the sources, tb_NAME is the top
+unit-%: tools-check
+	@echo "unit: building $*"
+	@mkdir -p $(BUILD)/unit/$*
+	@$(VERILATOR) $(VL_TEST_FLAGS) $(BUILD)/unit/$* -o Vtb --top-module tb_$* \
+	  -f dv/unit/$*/sim.f $(wildcard dv/unit/$*/*.c dv/unit/$*/*.cpp) \
+	  > $(BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	@echo "unit: running $*"
+	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+1 | tee run.log | grep -E '^(PASS|FAIL|ERROR|INFO)' ; \
+	  grep -q '^PASS' run.log && ! grep -qE '^(FAIL|ERROR)|Assertion failed|%Error' run.log
+
+test: $(addprefix unit-,$(UNITS))
+	@echo "test: $(words $(UNITS)) unit benches passed"

@@ -1,0 +1,482 @@
+Microarchitecture
+=================
+
+Rakvere-SMT is the rename, schedule, execute and commit back end of a
+four-thread RV64GC out-of-order core. It takes up to four decoded micro-ops
+(uops) a cycle from the decode queue and ends at commit. This page describes
+the units, the pipeline and the rules that hold between units. What is seen at
+the block's ports and registers is specified in :doc:`interface`.
+
+Builds
+------
+
+One source gives three builds. The build is selected by a define in its file
+list, and every size comes from ``rks_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full (``rks_full.f``)
+     - Management (``rks_mgmt.f``)
+     - Formal (``rks_formal.f``)
+   * - Threads
+     - 4
+     - 2
+     - 2
+   * - Integer physical registers
+     - 192
+     - 96
+     - 48
+   * - FP physical registers
+     - 160
+     - none
+     - none
+   * - Renamed integer registers per thread
+     - 31
+     - 31
+     - 19
+   * - ROB entries
+     - 128
+     - 64
+     - 16
+   * - Checkpoints (per thread)
+     - 16 (6)
+     - 16 (6)
+     - 4 (3)
+   * - Issue queues
+     - INT0, INT1, MEM, FP, 16 entries each
+     - INT0, INT1, MEM, 16 entries each
+     - INT0, INT1, MEM, 4 entries each
+   * - Rename buffer per thread
+     - 8
+     - 8
+     - 4
+   * - Suspension window
+     - 256 to 65,536
+     - 256 to 65,536
+     - 8 to 64
+
+The management build has no FP maps, free list, queue or ports. Its top level
+has no FP ports at all.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unit
+     - Work
+   * - RB
+     - rks_rename
+     - Decode slots written into the per-thread rename buffers, resource needs
+       of each uop computed on write
+   * - RN0
+     - rks_disp, rks_rename
+     - Admission of every thread's head group from registered state, thread
+       pick, map reads of every thread's head group with the pick as the last
+       mux level
+   * - RN1
+     - rks_rename, rks_free, rks_ckpt
+     - Free-register pop, intra-group fix-up, map write, checkpoint capture,
+       ROB id and LQ/SQ index assignment
+   * - DS
+     - rks_rob, rks_iq, rks_prf
+     - ROB write, queue write with source ready bits, destination ready bits
+       cleared
+   * - IS
+     - rks_iq, rks_replay
+     - Wakeup and age-matrix select, one select per port
+   * - RR
+     - rks_prf
+     - Register read, read-port arbitration for the load, store and FP ports,
+       bypass select
+   * - EX
+     - rks_exu (ALU ports), rks_prf (memory and FP ports)
+     - Execute; branches resolve in ALU0; memory and FP requests registered
+       for the ports
+   * - WB
+     - rks_exu, rks_prf
+     - Register file written from the WB flops, completion sent to the ROB
+   * - CM
+     - rks_rob
+     - Up to four uops a cycle retired across threads
+
+Exactly one thread renames in a cycle, up to four uops from the head of its
+rename buffer. RN1, DS and the queues never stall, so nothing after RN0 needs a
+skid buffer.
+
+Cycle numbering
+~~~~~~~~~~~~~~~
+
+In the tables below a uop is selected in cycle *n*. Every stage register is
+named by the cycle in which its contents are used.
+
+.. list-table:: Integer ports
+   :header-rows: 1
+
+   * - Uop
+     - Wakeup of consumers
+     - EX
+     - WB flop valid
+     - Register file readable in RR
+   * - Single-cycle ALU (ALU0, ALU1, ALU2)
+     - *n*
+     - *n* + 2
+     - *n* + 3
+     - *n* + 4
+   * - Multiply (ALU2)
+     - *n* + 2
+     - *n* + 2 to *n* + 4
+     - *n* + 5
+     - *n* + 6
+   * - Divide (ALU2)
+     - *n* + 65
+     - *n* + 2 to *n* + 67
+     - *n* + 68
+     - *n* + 69
+
+In general a result of latency *L* wakes its consumers in *n* + *L* - 1 and is
+in the WB flop in *n* + 2 + *L*. A consumer selected one cycle after the wakeup
+reaches EX while the result is in the WB flop (bypass level 1). A consumer
+selected two cycles after it reaches EX one cycle after the write (bypass
+level 2, a second flop in rks_prf), because it read the register file in the
+cycle of the write. The register file is always written from flops.
+
+ALU2's WB flop is shared by single-cycle ops, the multiplier and the divider.
+rks_iq keeps a write-slot reservation vector for it. A select claims the WB
+cycle its result will use, and a select whose cycle is taken is not made.
+Only one divide is in flight. rks_iq keeps the divider busy for the whole
+latency, also after a squash of the divide.
+
+.. list-table:: Memory and FP ports
+   :header-rows: 1
+
+   * - Uop
+     - Port request valid
+     - Result at the port
+     - Result in the WB flop, completion and wakeup
+   * - Load, hit
+     - *n* + 3
+     - *n* + 7
+     - *n* + 8, speculative wakeup already in *n* + 5
+   * - Load, miss
+     - *n* + 3
+     - *n* + 7 miss, fill at *f*
+     - *f* + 1, normal wakeup
+   * - Store, address or data part
+     - *n* + 3
+     - response to the address part at *n* + 7
+     - completion when both parts are done
+   * - FP port *p*, latency *L*
+     - *n* + 3
+     - *n* + 3 + *L*
+     - *n* + 4 + *L*, wakeup in the same cycle
+
+Resource accounting
+-------------------
+
+Admission at RN0 reserves every resource the group will use. Its inputs are
+flops: counters in rks_disp, the buffer heads with their precomputed needs,
+the register limits from rks_free and the priority order from rks_alloc.
+rks_disp decrements a counter when it admits a group and increments it by the
+registered release counts of the unit that owns the resource.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Counted in
+     - Released by
+   * - ROB entries of the thread's partition
+     - rks_disp
+     - ``release_o`` of rks_rob: commits, squashed entries once reusable
+   * - Issue-queue entries, per queue and per thread (cap)
+     - rks_disp
+     - ``iq_release_o`` of rks_iq: issued, confirmed or squashed entries
+   * - LQ entries of the thread
+     - rks_disp
+     - load commits, squash
+   * - SQ entries of the thread
+     - rks_disp
+     - drains, squash of unreleased stores
+   * - Integer and FP registers
+     - rks_free
+     - commit, walk, restore
+
+Release counts are registered by the owner, so a release in cycle *c* is
+visible to admission in *c* + 2 at the latest. A group that is admitted and then
+discarded (its thread is squashed in the cycle of its RN0 or RN1) gives its
+reservations back. rks_disp keeps a copy of what it admitted in the previous
+cycle for this.
+
+A group is cut at the first uop that does not fit, at a second uop that takes
+a checkpoint, after a serializing uop, and never spans more than four uops.
+
+Register limits
+~~~~~~~~~~~~~~~
+
+rks_free keeps a bitmap of free registers per class, four pickers banked by
+register number modulo 4, and a pre-pick queue of eight. A register in the
+queue still counts as free. ``int_limit_o[t]`` (and ``fp_limit_o[t]``) is the
+number of registers, 0 to 4, a group of thread *t* may take in this cycle. It
+is the smaller of:
+
+- the queue entries not promised to the group admitted in the previous cycle
+  (that group pops them at RN1 in this cycle), and
+- the largest *k* with ``free - k >= sum over other active threads u of
+  max(0, 4 - occupancy[u])``, where ``free`` excludes the registers promised
+  to the previous group.
+
+Both are computed from flops. The pickers move at least one register a cycle
+from the bitmap into the queue while any is free, so a thread whose need fits
+its reserve is admitted within a bounded number of cycles.
+
+Occupancy of a thread and class is its number of in-flight destinations. It
+rises at the RN1 pop and falls at commit (the destination becomes committed),
+when a walk frees the register, and by the counts of a restore. The
+conservation invariant is ``free + sum of occupancy = physical registers -
+threads x renamed registers`` for each class.
+
+Rename
+------
+
+rks_rename holds the rename buffers (eight uops a thread), the speculative
+maps in flops (x1 to x31, and f0 to f31 in the full build) and the RN0 and RN1
+stage registers.
+
+The buffer returns a credit for each entry that leaves it. ``dec_credit_o[t]``
+is registered and carries the number of entries of thread *t* freed in the
+previous cycle: picked at RN0, flushed by a squash of the thread, or dropped
+from the decode slots in the thread's squash cycle.
+
+RN0 reads the source and old-destination mappings of every thread's head
+group in parallel and muxes them by the pick. A map entry written by RN1 in the
+same cycle for the same thread is bypassed. RN0 also finds the intra-group
+dependencies. RN1 takes the pre-picked registers in group order from
+``fl_int_head_i`` (and ``fl_fp_head_i``), replaces a source written by an
+older uop of the group with that uop's new register (same class only), writes
+the map and sets ``src_in_group`` for those sources. x0 reads as a zero
+operand (``pr_t.valid`` low) and never allocates.
+
+RN1 assigns:
+
+- ROB ids in order from ``rob_tail_i[t]``, wrapping within the thread's
+  partition (``part_i[t]``),
+- ``lq_idx`` and ``sq_idx``, the LQ and SQ tails before the uop, so that a
+  load's own entry is ``lq_idx``, a store's own entry is ``sq_idx``, and the
+  youngest older store of a load is ``sq_idx - 1`` when ``sq_any`` is set,
+- a checkpoint to the group's checkpointing branch if ``ckpt_avail_i[t]`` is
+  set, with id ``ckpt_next_id_i``; otherwise the branch is marked
+  ``ckpt_none`` and recovers by ROB walk.
+
+The checkpoint holds the map after the branch's own rename, not after the
+whole group. ``ckpt_take_o.slot`` is the branch's position in the group, and
+registers allocated by later uops of the group go into the new checkpoint's
+allocated-since vector.
+
+Map writers and their priority in one cycle, highest first: trap copy from the
+committed map, checkpoint restore, walk, RN1. Trap copy and restore only write
+a thread whose RN0 and RN1 groups are discarded in that cycle, so the RN1 write
+never meets them on one thread. Within the four walk slots, slot 0 is the
+youngest uop, and where two slots write one map entry the higher slot wins.
+
+Checkpoints
+-----------
+
+rks_ckpt holds 16 checkpoints, at most six per thread. Each holds the owner
+thread, the branch's ROB id, the maps after the branch, an allocated-since
+vector and count per class, and the ROB, LQ and SQ tails after the branch.
+Every register the owner allocates after the branch sets its bit in every live
+checkpoint of that owner and raises its count.
+
+On a mispredict with a checkpoint, ``restore_o`` is driven in the cycle after
+resolution from the checkpoint named by ``br_res_i``. In that cycle rks_rename
+copies the maps back, rks_free ORs the vectors into its bitmap and lowers the
+owner's occupancy by the counts, rks_rob moves the tail, rks_disp moves the LQ
+and SQ tails, and rks_ckpt releases the checkpoint and every younger checkpoint
+of the owner. A correct resolution releases the checkpoint. A squash of any
+kind releases the owner's checkpoints younger than the squash point. Whenever
+a walk frees a register, its bit is cleared from the owner's live checkpoints
+and their counts drop by the same number, so each count always equals its
+vector's population.
+
+Recovery and squash
+-------------------
+
+A branch resolves in ALU0 in cycle *R*. ``br_res_o`` is registered and valid in
+*R* + 1, which is the squash cycle. rks_rob turns it into the squash broadcast
+``squash_o``, which every unit applies to everything it holds in that same
+cycle, including uops on its inputs from another unit's stage register.
+``squash_hit()`` in ``rks_pkg`` gives the test.
+
+At most one squash is broadcast a cycle. A mispredict always wins the cycle. A
+trap (exception, interrupt, mret, fence.i or memory-order refetch at a ROB head)
+starts only in a cycle with no mispredict, at most one a cycle. Other traps
+wait at their heads.
+
+In the squash cycle of thread *t*:
+
+- the rename buffer of *t* is emptied and the decode slots of *t* are dropped,
+  with their credits returned,
+- a pick of *t* at RN0 and a group of *t* at RN1 are discarded; the RN1 group
+  does not pop and its reservations return,
+- a group of *t* at DS still writes its ROB entries, marked killed, with their
+  registers, so that a walk or trap flush that starts in the next cycle from
+  the tail assigned at RN1 frees them; it writes no queue entry,
+- queue entries, RR, EX and WB stages, the multiplier and divider, the FP
+  tracking pipes and pending load results of killed uops are dropped,
+- rks_disp moves the LQ and SQ tails back and drives ``lsu_squash_o`` in the
+  next cycle.
+
+The three squash kinds differ in what follows:
+
+- ``SQ_RESTORE``: the checkpoint is restored in the squash cycle. The thread
+  may rename from the next cycle.
+- ``SQ_WALK``: rks_rob's walk engine walks the thread's entries from the tail
+  back to the branch, four a cycle, writing each old mapping back into the map
+  and freeing the new register. The thread renames again after the walk.
+- ``SQ_TRAP``: every uop of the thread is killed, its checkpoints released and
+  its speculative maps copied from the committed map in the squash cycle. The
+  walk engine then frees every in-flight destination of the thread, with no
+  map writes.
+
+A restore of a thread that is walking cancels the walk in the same cycle,
+including that cycle's frees and map writes, because the restored vector
+already covers every register the walk has not freed. A trap of a walking
+thread turns the walk into a trap walk that continues from its current
+position to the head. An uncheckpointed mispredict older than the walk's
+current position moves the walk's stop point back.
+
+There is one walk engine. Requests of other threads wait in a per-thread
+pending flag, and ``walk_busy_o[t]`` keeps a thread out of rename while its
+walk is pending or running.
+
+A trap keeps the thread's released stores: the LSU squash names the SQ entry
+after the last released store, and only unreleased SQ entries are freed.
+
+Scheduler
+---------
+
+rks_iq holds INT0 (ports ALU0 and ALU1), INT1 (ALU2), MEM (load and store
+ports) and, in the full build, FP (FP0 and FP1). Each queue has 16 entries, an
+age matrix and one oldest-ready select per port. A uop is bound to its port at
+RN0 by rks_disp: branches, jumps, CSR and system uops to ALU0, multiplies and
+divides to ALU2, other ALU uops to ALU0, ALU1 or ALU2 by queue occupancy, loads
+and AMOs to the load port, stores to the store port, FP uops to FP0 or FP1.
+
+At DS, rks_prf returns each source's ready bit and load-dependency vector from
+its scoreboard (``ds_rdy_o``), with ``src_in_group`` sources read as not ready.
+rks_iq ORs in the wakeups of the same cycle. rks_prf clears the ready bits of
+the group's destinations at DS.
+
+Wakeups are broadcast by rks_iq (``wakeup_o``: the ALU ports and the
+speculative load wakeup) and by rks_prf (``late_wakeup_o``: load fills,
+AMO results and FP results). rks_prf's scoreboard records every wakeup at the
+end of its cycle.
+
+A store's address and data parts issue separately on the store port. A load
+issues only when every older store of its thread has issued its address part.
+Serializing uops (CSR, fence, fence.i, AMO, mret, ecall, ebreak, wfi) issue
+only at their thread's ROB head (``rob_head_i``).
+
+The load, store and FP ports have no read ports of their own. They take, in
+RR, integer read ports that the ALU uops of that cycle leave idle (FP ports
+take FP read ports likewise). A refused uop gets ``rr_refuse_o`` in RR, keeps
+its queue entry and may be selected again from the next cycle. It has woken
+nobody. rks_iq frees the entries of these ports at the end of RR, and the
+entries of ALU ports at select.
+
+While ``fill_pending_i`` is high, rks_iq selects no load, so a load-issue cycle
+is empty four cycles after the input rises and the LSU can deliver its fill in
+the matching result cycle.
+
+Load-hit speculation and replay
+-------------------------------
+
+A load selected in *n* wakes its consumers speculatively in *n* + 5. In that
+cycle rks_iq takes the free shadow slot offered by rks_replay
+(``shadow_free_i``), puts the slot's bit into the wakeup's load-dependency
+vector and reports it in ``shadow_alloc_o``. The slot lives until the load's
+resolution cycle *n* + 8, in which rks_replay, from the registered hit or miss
+of *n* + 7, drives either ``ld_clear_o`` (hit) or ``ld_cancel_o`` (miss) for
+the slot. A slot is offered again only from the cycle after it is cleared.
+
+Only single-cycle ALU uops and multiplies may issue with a non-empty
+load-dependency vector. Their entries stay in the queue until every bit is
+cleared.
+
+The masks of a cycle apply to everything written or selected in that cycle:
+scoreboard entries, the ready bits written at DS, the wakeups broadcast, and
+the uops selected. A cancel:
+
+- kills the uops carrying the bit in RR and EX (no register write, no
+  completion) and in the multiplier,
+- returns their queue entries to waiting,
+- clears every scoreboard entry and source ready bit set with that bit,
+  including the load's own destination.
+
+The fill writes the register and wakes the consumers through the normal late
+wakeup. A squashed load's slot is cleared in the squash cycle.
+
+AMO, LR and SC results are not speculated: their consumers wake on the result.
+
+Execute
+-------
+
+rks_exu has ALU0 (integer ALU, branches and jumps, CSR read-modify-write at
+the ROB head, system uops), ALU1 (integer ALU) and ALU2 (integer ALU, a
+three-stage pipelined 64 x 64 multiplier and a 66-cycle iterative divider). Its
+operands come from rks_prf's bypass mux (``ex_opnd_i``). Results are written
+into the WB flops (``wb_o``), from which rks_prf writes the register file and
+rks_rob gets the completion.
+
+A CSR uop reads and writes the thread's CSR file in rks_rob through
+``csr_req_o`` and ``csr_rsp_i`` in its EX cycle. It issues only at the head and
+the thread renames nothing after it until it commits, so the write in EX is
+safe.
+
+Commit
+------
+
+rks_rob holds 128 entries in flops, split into contiguous per-thread
+partitions by the number of active threads: 32 each with three or four, 64 each
+with two, 128 alone (in the management build 32 each with two, 64 alone). Entry
+index modulo 4 selects a bank. ``part_o[t]`` gives the base and size minus one
+of the partition. Ages within a thread are taken from its head.
+
+Up to four uops retire a cycle. Each thread offers its leading completed
+entries, stopping before a trap, and slots go round-robin among the threads.
+``commit_o`` is registered: it is valid in the cycle after retirement, and
+rks_free, rks_disp and rks_regs act on it in that cycle. A store retires only
+with ``st_release_ready_i`` of its thread. A fence or fence.i retires only when
+every released store of its thread has drained.
+
+Interrupts are taken at a thread's head, in the order external, software,
+timer, when the head uop is not a serializing uop. A disabled thread takes no
+interrupt.
+
+The thread-enable register sets a target. While it differs from the active
+set, rks_rob asserts ``drain_o``: rks_disp renames nothing, and once every
+partition is empty the partitions change and ``active_o`` takes the target. A
+parked thread keeps its committed state and the contents of its rename
+buffer.
+
+Thread select and suspension
+----------------------------
+
+rks_alloc registers a priority order (``prio_o``) each cycle. With ICOUNT
+enabled it orders eligible threads by uops renamed but not issued
+(``icount_i``), ties round-robin. A thread eligible but not picked for 16
+cycles goes first. With ICOUNT disabled the order is round-robin. rks_disp
+picks the first admissible thread in that order, except that a thread restored
+from a checkpoint wins the first cycle in which its correct-path group is
+admissible. A suspended thread (``susp_o``) never wins.
+
+The suspension policy follows the reference document on thread suspension for
+physical register file allocation (Wang and Lin, "Efficient Physical Register
+File Allocation with Thread Suspension for Simultaneous Multi-Threading
+Processors", section 4) on the integer pool. The window, thresholds and the
+decision latency are specified in :doc:`interface`.

@@ -1,0 +1,414 @@
+Interface
+=========
+
+This page specifies everything you see at the ports and registers of
+``rks_top``. Every field type named here is defined in ``rks_pkg``. All ports
+are synchronous to the rising edge of ``clk_i``. Outputs are driven from flops
+unless a row says otherwise, and inputs are sampled at the end of the cycle in
+which they are valid.
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - The only clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously and deasserted synchronously
+       to ``clk_i`` by the integrator
+
+The block has one clock domain and one reset. While ``rst_ni`` is low:
+
+- every valid output (``ld_valid_o``, ``st_valid_o``, ``fp_valid_o``,
+  ``redirect_o[t].valid``, ``lsu_squash_o.valid``, ``cmt_valid_o``,
+  ``wb_trace_o[i].valid``) is low, ``st_release_o`` and ``dec_credit_o`` are
+  zero, ``pready_o`` and ``pslverr_o`` are low,
+- no input transfer is accepted: decode slots, load and store results, drains
+  and APB transfers are ignored.
+
+In the first cycle after reset every thread owns ``RB_DEPTH`` decode credits,
+every thread is active, the integer map of thread *t* maps x\ *i* to physical
+register *t* x 31 + *i* - 1 (FP map likewise from register 0), all other
+registers are free, every ready bit is set and every register in the
+:ref:`registers` table has its reset value. Register file data is not reset.
+Decode slots, APB transfers and every other input are accepted from the first
+cycle after reset.
+
+The testbench's front end, LSU and FP models must be reset together with the
+block: a result for a load issued before reset is never returned after it.
+
+Decode queue
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``dec_valid_i[s]``
+     - in
+     - 4 x 1
+     - Slot *s* carries a uop
+   * - ``dec_uop_i[s]``
+     - in
+     - 4 x ``dec_uop_t``
+     - The uop, tagged with its thread
+   * - ``dec_credit_o[t]``
+     - out
+     - threads x ``RB_CNT_W``
+     - Credits returned to thread *t* this cycle
+
+Uops of one thread arrive in program order. Within a cycle, slot order is
+program order for slots of the same thread. Any mix of threads may share the
+four slots.
+
+The front end starts with ``RB_DEPTH`` credits per thread after reset, spends
+one per uop it presents, and adds ``dec_credit_o[t]`` each cycle. It never
+presents a uop of a thread with no credit. The block returns a credit when the
+uop leaves the rename buffer, when a squash of the thread empties the buffer,
+and for a slot it drops. ``dec_credit_o`` is registered, so no path runs from
+the decode slots to it.
+
+In the cycle in which ``redirect_o[t].valid`` is high, slots of thread *t* are
+dropped and their credits come back in the next cycle. Slots of other threads
+in that cycle are accepted.
+
+Fields of ``dec_uop_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``tid``
+     - Thread
+   * - ``pc``, ``rvc``
+     - Address of the instruction, and set for a 16-bit instruction
+   * - ``insn``
+     - Instruction bits (16-bit instructions zero-extended), used as mtval of
+       an illegal-instruction trap
+   * - ``uclass``, ``op``
+     - Class (``uop_class_e``) and the operation, read through the enum of the
+       class: ``alu_op_e``, ``br_op_e``, ``mul_op_e``, ``div_op_e``,
+       ``amo_op_e``, ``csr_op_e``, ``sys_op_e``, ``fp_op_e``. Loads and stores
+       use ``size`` and ``usign`` and ignore ``op``
+   * - ``word``
+     - W-form integer operation (result sign-extended from bit 31), or
+       double-precision FP operation
+   * - ``size``, ``usign``
+     - Memory access size, zero-extending load or unsigned conversion
+   * - ``rm``
+     - FP rounding-mode field
+   * - ``src1``, ``src2``, ``src3``, ``dst``
+     - Architectural registers with class. An integer register 0 is read as
+       zero and never written
+   * - ``imm_valid``, ``imm``
+     - Second operand is ``imm`` (sign-extended to 64 bits). Branches and JAL
+       carry their offset in ``imm``, loads and stores their displacement.
+       For CSR uops ``imm[11:0]`` is the CSR address and ``imm[16:12]`` the
+       zimm of the immediate forms (then ``imm_valid`` is set and ``src1`` is
+       not valid)
+   * - ``pred_npc``
+     - Predicted address of the next instruction
+   * - ``exc_valid``, ``exc_cause``
+     - Front-end exception (instruction access fault, illegal instruction),
+       taken when the uop reaches its ROB head
+   * - ``serialize``
+     - CSR, fence, fence.i, AMO, LR, SC, mret, ecall, ebreak and wfi
+   * - ``ckpt_req``
+     - Conditional branch or JALR
+
+Redirect
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``redirect_o[t]``
+     - out
+     - threads x ``redirect_t``
+     - Fetch of thread *t* restarts at ``pc``
+
+``redirect_o`` is combinational from flops. It is valid for one cycle, the
+squash cycle of the thread. The front end drops every uop of the thread it
+holds in that cycle and may present correct-path uops from the next cycle.
+Causes: ``RDR_MISPREDICT`` (correct target), ``RDR_TRAP`` (mtvec),
+``RDR_TRAP_RET`` (mepc after mret), ``RDR_FENCE_I`` (the instruction after
+fence.i) and ``RDR_REFETCH`` (the load named by a memory-order violation). At
+most one thread is redirected a cycle.
+
+A mispredicted branch resolves in cycle *R* and the redirect is valid in
+*R* + 1. A front end that presents correct-path uops in *R* + 2 gets them renamed
+in *R* + 4 if the thread has a free checkpoint.
+
+Load-store unit
+---------------
+
+Squash
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``lsu_squash_o``
+     - out
+     - ``lsu_squash_t``
+     - Drop the thread's LQ entries from ``lq_tail`` and SQ entries from
+       ``sq_tail`` up to the current tails
+
+It is valid in the cycle after the squash cycle, one thread a cycle. The LSU
+drops those entries, including a load or store part issued in the same cycle
+or earlier, and returns no result, fill or response for them afterwards.
+``lq_none`` or ``sq_none`` set means nothing of that queue is dropped. A
+released store is never dropped: after a trap ``sq_tail`` is the entry after
+the last released store.
+
+Load issue and result
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``ld_valid_o``, ``ld_req_o``
+     - out
+     - 1, ``load_req_t``
+     - Load or AMO issue. Always accepted
+   * - ``ld_rsp_valid_i``, ``ld_rsp_i``
+     - in
+     - 1, ``load_rsp_t``
+     - Hit, miss or fill
+   * - ``ld_fill_pending_i``
+     - in
+     - 1
+     - The LSU holds a fill it cannot place
+   * - ``ld_viol_valid_i``, ``ld_viol_i``
+     - in
+     - 1, ``load_viol_t``
+     - Memory-order violation of a load
+
+The address is ``base + sign-extended imm``. ``lq_idx`` is the load's LQ entry,
+``sq_idx`` the SQ entry of the youngest older store of the thread when
+``sq_any`` is set. That store may have drained since. An AMO, LR or SC issues
+on this port with ``amo`` set and its second operand in ``amo_operand``.
+
+Exactly four cycles after an issue in cycle *c*, the LSU returns in *c* + 4
+either ``LD_HIT`` with the data (sign- or zero-extended to 64 bits), or
+``LD_MISS``. A load whose matching older store has not yet issued its data part
+is answered ``LD_MISS``. An exception (misaligned, access fault) is reported in
+that response with ``exc_valid``, ``exc_cause`` and ``tval`` (the address), and
+the load gets no fill. Every missed load is later answered once with
+``LD_FILL`` and its data, in a cycle in which no hit or miss is due, that is,
+four cycles after a cycle with ``ld_valid_o`` low. While the LSU holds a fill
+it raises ``ld_fill_pending_i``. The block then issues no load, so
+``ld_valid_o`` is low in the cycle after the input is seen high, and the fill
+can go out four cycles later.
+
+The LSU returns one result a cycle. A hit and a fill never meet on the port,
+and which of two pending fills goes first is the LSU's choice.
+
+When a store of another thread makes a younger load return older data than an
+older load of the same address, the LSU raises ``ld_viol_valid_i`` with the
+younger load's thread and LQ entry. The block flushes that thread from the
+load when the load reaches its ROB head and redirects fetch to the load with
+``RDR_REFETCH``.
+
+Store issue and release
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``st_valid_o``, ``st_req_o``
+     - out
+     - 1, ``store_req_t``
+     - Address part (``data_part`` low) or data part of a store. Always
+       accepted
+   * - ``st_rsp_valid_i``, ``st_rsp_i``
+     - in
+     - 1, ``store_rsp_t``
+     - Response to an address part, four cycles after it
+   * - ``st_release_o[t]``
+     - out
+     - threads x 3
+     - Number of thread *t*'s oldest stores released at commit this cycle
+   * - ``st_release_ready_i[t]``
+     - in
+     - threads x 1
+     - The LSU accepts releases of thread *t*. Must come from a flop
+   * - ``st_drain_i[t]``
+     - in
+     - threads x 1
+     - One SQ entry of thread *t* has been written to memory and is free
+
+The address and data parts of one store issue in either order. The address
+part carries ``base`` and ``imm``, the data part carries ``data`` in its low
+bits. The response reports an exception (misaligned, access fault) with the
+address in ``tval``. A store completes in the block when its address response
+has come without exception and its data part has issued, and it commits as a
+store release. Stores are released in program order per thread. With
+``st_release_ready_i[t]`` low, no store of thread *t* commits in that cycle. A
+released store can no longer be dropped.
+
+FP pipes
+--------
+
+Full build only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``fp_valid_o[p]``, ``fp_req_o[p]``
+     - out
+     - 2 x (1, ``fp_req_t``)
+     - Issue to FP port *p*. Always accepted
+   * - ``fp_rsp_valid_i[p]``, ``fp_rsp_i[p]``
+     - in
+     - 2 x (1, ``fp_rsp_t``)
+     - Result of port *p* at its fixed latency
+
+Port 0 takes add, subtract, multiply and the fused multiply-adds with a
+latency of 4 cycles, pipelined. Port 1 takes moves, conversions, compares,
+sign injection, classify, min and max with a latency of 2 cycles, pipelined,
+and divide and square root with a latency of 20 cycles, one at a time. A
+request in cycle *c* is answered in *c* + latency. The block never issues to
+port 1 so that two results would fall in one cycle. ``rm`` is the resolved
+rounding mode (the instruction's field, or frm when the field is dynamic).
+Results of uops squashed after issue are still returned by the pipe and are
+dropped by the block.
+
+Interrupts
+----------
+
+``irq_i[t]`` carries thread *t*'s machine external (bit 2), software (bit 1)
+and timer (bit 0) pending lines, level-sensitive. They are shown in mip. An
+interrupt that is pending and enabled (mstatus.MIE and the mie bit) is taken
+at the thread's ROB head when the head uop is not a serializing uop, in the
+order external, software, timer. mepc is the head uop's PC. A disabled thread
+takes no interrupt.
+
+APB
+---
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``paddr_i``
+     - in
+     - 12
+     - Byte address; bits 1:0 are ignored
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata_i``, ``pstrb_i``
+     - in
+     - 32, 4
+     - Write data and byte strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``
+     - out
+     - 32, 1, 1
+     - Read data, ready and error
+
+The register bank is an APB4 completer on ``clk_i``. The registers are listed
+in :ref:`registers`.
+
+Traces
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``cmt_valid_o[s]``, ``cmt_o[s]``
+     - out
+     - 4 x (1, ``commit_trace_t``)
+     - One slot per retired uop or taken trap
+   * - ``wb_trace_o[i]``
+     - out
+     - ``NUM_WB_TRACE`` x ``wb_t``
+     - Every register-file write
+
+Commit slots of one thread are in program order, lower slot older. A slot with
+``trap`` set reports a trap taken at that uop (``cause`` bit 5 set for an
+interrupt), which did not retire. The writeback trace shows every write into
+the register files, including writes of uops that are later squashed. The
+value of a retired destination is the last value written to its physical
+register before the uop's commit slot. Integer write ports are indexed ALU0,
+ALU1, ALU2, load, FP port 1 (full build), then the FP write ports FP0, FP1 and
+load.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A commit frees a register in the same cycle as the free list picks
+     - The pick sees the bitmap of the start of the cycle; the freed register
+       can be picked from the next cycle
+   * - A checkpoint restore of one thread while another thread renames
+     - Both happen. The restore writes only the owner's map and ORs bits that
+       are not being picked
+   * - Fill and hit on the load-result port
+     - Never in one cycle (the LSU places a fill only in a free result cycle)
+   * - Two commits of one thread in one cycle write one architectural register
+     - The younger commit's mapping is kept, the older one's new register is
+       freed when the younger commits
+   * - APB access during a drain
+     - Accepted. A thread-enable write during a drain sets a new target and
+       the drain ends at that target
+   * - Redirect of a thread and decode slots of that thread in one cycle
+     - The slots are dropped and their credits returned
+   * - Mispredict and trap due in one cycle
+     - The mispredict is broadcast, the trap waits at its head
+   * - Traps of two threads due in one cycle
+     - The lower-numbered thread is taken first, the other one waits a cycle
+   * - A store release and a drain of one thread in one cycle
+     - Both are counted
+
+.. include:: registers.rst

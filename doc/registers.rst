@@ -1,0 +1,6 @@
+.. _registers:
+
+Registers
+---------
+
+The register map is being written with the register bank.
