@@ -27,7 +27,7 @@ tools-check:
 lint: tools-check
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint: verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall -f rtl/waivers.vlt -f rtl/rks_$$b.f --top-module rks_top; \
+	  $(VERILATOR) --lint-only -Wall rtl/waivers.vlt -f rtl/rks_$$b.f --top-module rks_top; \
 	  echo "lint: slang $$b"; \
 	  $(SLANG) -q -f rtl/rks_$$b.f --top rks_top; \
 	done

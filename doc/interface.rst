@@ -370,6 +370,17 @@ Traces
      - out
      - ``NUM_WB_TRACE`` x ``wb_t``
      - Every register-file write
+   * - ``rename_trace_o``
+     - out
+     - ``rn1_sum_t``
+     - The group renamed in RN1 of the previous cycle: thread, uops, loads
+       and stores
+
+The rename trace lets you measure rename latency from the ports. A group shown
+in cycle *c* was renamed in *c* - 1. After a mispredict resolved in *R* (redirect
+valid in *R* + 1), the first correct-path group of a thread with a free
+checkpoint is renamed in *R* + 4 and shown in *R* + 5 when the front end presents
+it in *R* + 2.
 
 Commit slots of one thread are in program order, lower slot older. A slot with
 ``trap`` set reports a trap taken at that uop (``cause`` bit 5 set for an

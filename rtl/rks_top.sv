@@ -60,7 +60,8 @@ module rks_top
   // Traces
   output logic      [COMMIT_WIDTH-1:0]              cmt_valid_o,
   output commit_trace_t [COMMIT_WIDTH-1:0]          cmt_o,
-  output wb_t       [NUM_WB_TRACE-1:0]              wb_trace_o
+  output wb_t       [NUM_WB_TRACE-1:0]              wb_trace_o,
+  output rn1_sum_t                                  rename_trace_o
 );
 
   // ---------------------------------------------------------------------------
@@ -371,6 +372,24 @@ module rks_top
   );
 
   assign st_release_o = st_release;
+
+  // Rename trace from the DS stage register: the group renamed in the previous cycle
+  always_comb begin
+    rename_trace_o = '0;
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      if (ds_uop[slot].valid) begin
+        rename_trace_o.valid = 1'b1;
+        rename_trace_o.tid   = ds_uop[slot].tid;
+        rename_trace_o.count = rename_trace_o.count + 1'b1;
+        if (ds_uop[slot].uclass inside {UC_LOAD, UC_AMO}) begin
+          rename_trace_o.loads = rename_trace_o.loads + 1'b1;
+        end
+        if (ds_uop[slot].uclass == UC_STORE) begin
+          rename_trace_o.stores = rename_trace_o.stores + 1'b1;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Register bank

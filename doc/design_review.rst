@@ -1,0 +1,164 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. A second review of the plan
+followed, also by reading alone. Each row below is a fault shown with a
+concrete case, the fix now in the design, and the test or run that covers it.
+A covering test named here that does not yet exist or does not yet pass is
+listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - The pool is nearly empty and commit frees four registers into one
+       picker bank. Admission counts them, but the pre-pick queue holds only
+       one or two when RN1 pops, so a stale queue slot hands a live register
+       to a second producer.
+     - high
+     - Admission promises only pre-picked registers not yet promised. The
+       reserve rule stays on the total free count. Pickers are banked by
+       register number modulo 4 with a queue of eight.
+     - rks_free unit test (frees into one bank at exhaustion), top-level
+       reserve case, conservation assertion
+   * - DR-2
+     - An uncheckpointed branch mispredicts while the thread's next group is
+       in RN1 and DS. The DS group is killed before its ROB entries are
+       written, so a walk from the RN1 tail frees stale registers or leaks
+       the group's registers. A trap flush hits the same window.
+     - high
+     - A group killed in DS still writes its ROB entries, marked killed. The
+       walk or flush starts in the next cycle from the tail assigned at RN1.
+       A group killed in RN1 does not pop and returns its reservations.
+     - rks_rob unit test, top-level directed case, conservation and
+       no-double-free assertions
+   * - DR-3
+     - A younger checkpoint restore clears bits from an older checkpoint but
+       leaves its allocation count. A later restore of the older one lowers
+       occupancy by more than it frees, so occupancy wraps.
+     - high
+     - Whenever bits are cleared from a live checkpoint its count drops by
+       the same number. An assertion checks count equals population.
+     - rks_ckpt unit test with nested restores and a walk, count assertion
+   * - DR-4
+     - A load's hit or miss arrives in the cycle a consumer reads the
+       scoreboard at DS or is woken by a broadcast carrying the load's slot.
+       The consumer is written ready with a dead slot bit.
+     - high
+     - The cycle's clear and cancel masks apply to everything written or
+       selected in that cycle. A slot is reused only after the cycle in which
+       it was cleared.
+     - Replay models (make model), rks_replay and rks_prf directed cases,
+       miss-heavy top-level mixes
+   * - DR-5
+     - A divide, an ALU2 add and a multiply write ALU2's port in one cycle,
+       or FP port 1's 20-cycle and 2-cycle results meet. One result is lost.
+     - medium
+     - Write-slot reservation per shared port, claimed at select.
+     - rks_iq and rks_exu unit tests, one-write-per-port assertion
+   * - DR-6
+     - An mret has executed at the head when an interrupt is taken at that
+       same uop, so mepc points at the mret and the handler loops.
+     - high
+     - No interrupt is taken while the head uop is a serializing uop.
+     - rks_rob unit test, top-level interrupt programs
+   * - DR-7
+     - The mispredicting thread has many older uops waiting on a miss, so
+       ICOUNT never picks it and its first correct-path rename comes from the
+       starvation rule about fifteen cycles late.
+     - high
+     - A thread restored from a checkpoint wins the first pick in which its
+       correct-path group is admissible.
+     - rks_disp unit test, mispredict-latency target test
+   * - DR-8
+     - Admission, ICOUNT pick and the take from the decode slots come to
+       about 3.0 ns against 2.5 ns, with a combinational take count.
+     - high
+     - Per-thread rename buffers under registered credits, needs computed on
+       buffer write, a registered priority order, admission from flops, the
+       pick as the last map-read mux level.
+     - make synth timing of the RN0 path, mispredict-latency target test
+   * - DR-9
+     - Loads waiting for every older store to issue serialize a copy loop
+       below one commit a cycle. ALU-only code cannot reach 3.5 commits a
+       cycle on three ALUs.
+     - high
+     - Stores issue address and data parts separately and loads wait only for
+       older store addresses. The 3.5 target is measured on integer work with
+       loads and stores, with the ALU-only figure beside it.
+     - Single-thread throughput test, store-to-load loop program against
+       Spike
+   * - DR-10
+     - EX holds bypass, add, result select and the fan-out into the register
+       file, about 2.6 ns, and the writeback trace is taken from late signals.
+     - medium
+     - The register file is written in WB from flops with a second bypass
+       level, and the traces are driven from flops.
+     - make synth timing of the EX-to-register-file path
+   * - DR-11
+     - A wrong-path FP uop returns its result at its fixed latency after its
+       destination has been freed and reallocated.
+     - high
+     - Each FP uop in flight is tracked in a fixed-latency pipe that the
+       squash kills, and results of killed uops are dropped.
+     - rks_prf unit test, top-level FP test with mispredicts and traps
+   * - DR-12
+     - With a load issued every cycle, every result cycle carries a hit, so a
+       fill waits without limit.
+     - medium
+     - The LSU raises fill-pending and the block issues no load while it is
+       high.
+     - Top-level fill-starvation test with a progress watchdog
+   * - DR-13
+     - At two threads, 48 registers and seven renamed registers per thread the
+       free list never empties in the formal build, and a 256-cycle window puts
+       the progress proof out of reach.
+     - medium
+     - The formal build renames 19 registers per thread (10 shared) and has a
+       window of 8 to 64 cycles.
+     - make formal
+   * - R2-1
+     - A checkpoint restore of a thread whose ROB walk is running frees the
+       unwalked registers, and the walk then frees them again and overwrites
+       the restored map.
+     - high
+     - A restore of a walking thread cancels the walk in the same cycle,
+       including that cycle's frees and map writes. A trap turns the walk
+       into a trap walk from its current position.
+     - rks_rob unit test, conservation and no-double-free assertions
+   * - R2-2
+     - A trap squashes "all of the thread" in the LSU and drops a committed
+       store that has not drained, or frees its SQ entry while it is still
+       occupied.
+     - high
+     - A trap's LSU squash names the entry after the last released store, and
+       only unreleased entries are freed.
+     - rks_disp unit test, top-level trap test with stores waiting to drain
+   * - R2-3
+     - Two loads of one address in one thread return values in an order that
+       the RVWMO model forbids, and the result port cannot report it.
+     - medium
+     - The LSU reports a memory-order violation naming the younger load, which
+       is flushed and refetched when it reaches its ROB head.
+     - rks_rob unit test, top-level directed violation case
+   * - R2-4
+     - A fence commits while the thread's released stores are still in the
+       store queue, so younger loads pass them.
+     - high
+     - fence and fence.i retire only when every released store of the thread
+       has drained.
+     - rks_rob unit test, top-level fence test with slow drains
+   * - R2-5
+     - A mispredict of one thread and a trap of another fall in one cycle, but
+       the LSU squash port carries one thread.
+     - high
+     - One squash a cycle. Mispredicts win, and a trap starts only in a cycle
+       with no mispredict.
+     - rks_rob unit test, one-squash-a-cycle assertion
