@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/rks_pkg.sv
+rtl/rks_disp_admit.sv
+rtl/rks_disp.sv
+dv/unit/rks_disp/tb_rks_disp_model.sv
+dv/unit/rks_disp/tb_rks_disp.sv

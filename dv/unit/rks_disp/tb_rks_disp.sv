@@ -1,0 +1,658 @@
+// Admission and thread pick testbench
+
+`include "rks_defines.svh"
+
+module tb_rks_disp;
+  import rks_pkg::*;
+  import tb_rks_disp_model::*;
+
+  localparam longint WATCHDOG_CYCLES = 200000;
+  localparam int unsigned SEED = 32'h0d15_7a7c;
+  localparam int unsigned RANDOM_CYCLES = 60000;
+
+  logic                               clk;
+  logic                               rst_n;
+  disp_in_t                           in;
+  pick_t                              pick;
+  tmask_t                             elig;
+  logic        [NT-1:0][ICOUNT_W-1:0] icount;
+  lq_idx_t     [NT-1:0]               lq_tail;
+  sq_idx_t     [NT-1:0]               sq_tail;
+  tmask_t                             sq_any;
+  lsu_squash_t                        lsu_squash;
+
+  rks_disp u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (in.cfg),
+      .active_i     (in.active),
+      .drain_i      (in.drain),
+      .rb_need_i    (in.need),
+      .int_limit_i  (in.int_limit),
+      .fp_limit_i   (in.fp_limit),
+      .prio_i       (in.prio),
+      .susp_i       (in.susp),
+      .iq_release_i (in.iq_release),
+      .rob_release_i(in.rob_release),
+      .walk_busy_i  (in.walk_busy),
+      .commit_i     (in.commit),
+      .st_release_i (in.st_release),
+      .st_drain_i   (in.st_drain),
+      .squash_i     (in.squash),
+      .restore_i    (in.restore),
+      .br_res_i     (in.br_res),
+      .rn1_sum_i    (in.rn1_sum),
+      .pick_o       (pick),
+      .elig_o       (elig),
+      .icount_o     (icount),
+      .lq_tail_o    (lq_tail),
+      .sq_tail_o    (sq_tail),
+      .sq_any_o     (sq_any),
+      .lsu_squash_o (lsu_squash)
+  );
+
+  disp_model   model;
+  int unsigned errors;
+  longint      cycles;
+
+  // Neighbor state
+  rb_need_t    rb_buffer      [  NT] [ $];
+  int          iq_held        [  NQ] [NT];
+  int          rob_held       [  NT];
+  bit          ser_held       [  NT];
+  int          walk_left      [  NT];
+  int          susp_left      [  NT];
+  bit          refill_hold    [  NT];
+  tmask_t      active_target;
+  int          drain_left;
+
+  // Group at RN1 in this cycle, before the model moves on
+  bit          rn1_valid;
+  int          rn1_tid;
+  int          rn1_count;
+  int          rn1_iq         [  NQ];
+
+  // Knobs
+  int unsigned squash_rate;
+  int unsigned limit_low_rate;
+  bit          fixed_prio;
+  bit          no_susp;
+  bit          quiet_release;
+  bit          hold_lsq;
+  int unsigned active_cycles  [NT+1];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Stop a hung run
+  initial begin
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG_CYCLES) begin
+        $display("ERROR: watchdog expired after %0d cycles", cycles);
+        $finish;
+      end
+    end
+  end
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors < 20) begin
+      $display("FAIL: cycle %0d: %s", cycles, what);
+    end
+  endfunction
+
+  // Draw the resource needs of one buffered uop
+  function automatic rb_need_t random_need();
+    rb_need_t n;
+    int unsigned r;
+    n       = '0;
+    n.valid = 1'b1;
+    r       = $urandom_range(99);
+    if (r < 40) begin
+      n.steer = STEER_ANY;
+    end else if (r < 52) begin
+      n.steer = STEER_ALU0;
+      n.ckpt  = $urandom_range(2) == 0;
+    end else if (r < 60) begin
+      n.steer = STEER_ALU2;
+    end else if (r < 85) begin
+      n.steer = STEER_MEM;
+      unique case ($urandom_range(
+          5
+      ))
+        0, 1, 2: n.load = 1'b1;
+        3, 4:    n.store = 1'b1;
+        default: begin
+          n.load      = 1'b1;
+          n.serialize = 1'b1;
+        end
+      endcase
+    end else if (r < 93) begin
+      n.steer = ($urandom_range(1) == 0) ? STEER_FP0 : STEER_FP1;
+    end else begin
+      n.steer = STEER_NONE;
+    end
+    if ((n.steer == STEER_ALU0) && ($urandom_range(19) == 0)) begin
+      n.serialize = 1'b1;
+    end
+    if (HAS_FP && ((n.steer == STEER_FP0) || (n.steer == STEER_FP1) || (n.load && ($urandom_range(
+            4
+        ) == 0)))) begin
+      n.fp_dst = $urandom_range(3) != 0;
+    end else if (!n.store) begin
+      n.int_dst = $urandom_range(4) != 0;
+    end
+    return n;
+  endfunction
+
+  // Fill the decode-side inputs of this cycle
+  function automatic void draw_inputs();
+    int   loads_left   [NT];
+    int   stores_left  [NT];
+    int   released_left[NT];
+    int   slot;
+    tid_t order        [ $];
+
+    // Rename buffers
+    for (int t = 0; t < NT; t++) begin
+      if (!refill_hold[t]) begin
+        int unsigned adds;
+        adds = $urandom_range(3);
+        while ((adds != 0) && (rb_buffer[t].size() < RB_DEPTH)) begin
+          rb_buffer[t].push_back(random_need());
+          adds--;
+        end
+      end
+      refill_hold[t] = 0;
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        in.need[t][k] = (k < rb_buffer[t].size()) ? rb_buffer[t][k] : '0;
+      end
+      in.int_limit[t] = ($urandom_range(99) < limit_low_rate) ?
+          GRP_CNT_W'($urandom_range(RENAME_WIDTH)) : GRP_CNT_W'(RENAME_WIDTH);
+      in.fp_limit[t] = ($urandom_range(99) < limit_low_rate) ?
+          GRP_CNT_W'($urandom_range(RENAME_WIDTH)) : GRP_CNT_W'(RENAME_WIDTH);
+      if (!HAS_FP) begin
+        in.fp_limit[t] = '0;
+      end
+    end
+
+    // Priority order
+    for (int t = 0; t < NT; t++) begin
+      order.push_back(tid_t'(t));
+    end
+    if (!fixed_prio) begin
+      order.shuffle();
+    end
+    for (int i = 0; i < NT; i++) begin
+      in.prio[i] = order[i];
+    end
+
+    // Suspension and walks
+    for (int t = 0; t < NT; t++) begin
+      if (!no_susp && (susp_left[t] == 0) && ($urandom_range(499) == 0)) begin
+        susp_left[t] = $urandom_range(5, 60);
+      end
+      in.susp[t] = susp_left[t] != 0;
+      if (susp_left[t] != 0) begin
+        susp_left[t]--;
+      end
+      in.walk_busy[t] = walk_left[t] != 0;
+      if (walk_left[t] != 0) begin
+        walk_left[t]--;
+      end
+    end
+
+    // Releases of what the neighbors hold
+    for (int t = 0; t < NT; t++) begin
+      int unsigned most;
+      most = quiet_release ? 0 : 5;
+      if (drain_left != 0) begin
+        most = 8;
+      end
+      in.rob_release[t] = ROB_CNT_W'($urandom_range((rob_held[t] < most) ? rob_held[t] : most));
+      for (int q = 0; q < NQ; q++) begin
+        int unsigned cap;
+        cap = quiet_release ? 0 : 3;
+        if (drain_left != 0) begin
+          cap = 4;
+        end
+        in.iq_release[q][t] =
+            IQ_CNT_W'($urandom_range((iq_held[q][t] < cap) ? iq_held[q][t] : cap));
+      end
+      loads_left[t]    = (model.lq_tail[t] - model.lq_head[t] + LQ_PER_THREAD) % LQ_PER_THREAD;
+      stores_left[t]   = (model.sq_tail[t] - model.sq_rel[t] + SQ_PER_THREAD) % SQ_PER_THREAD;
+      released_left[t] = (model.sq_rel[t] - model.sq_head[t] + SQ_PER_THREAD) % SQ_PER_THREAD;
+      in.st_release[t] = 3'($urandom_range((stores_left[t] < 3) ? stores_left[t] : 3));
+      if (hold_lsq) begin
+        loads_left[t] = 0;
+      end
+      if (quiet_release || hold_lsq) begin
+        in.st_release[t] = '0;
+      end
+      in.st_drain[t] = (released_left[t] != 0) && ($urandom_range(2) == 0) && !hold_lsq;
+    end
+
+    // Commit slots
+    in.commit = '0;
+    slot = 0;
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      int t;
+      if (quiet_release || ($urandom_range(2) == 0)) begin
+        continue;
+      end
+      t = $urandom_range(NT - 1);
+      in.commit[slot].valid = 1'b1;
+      in.commit[slot].tid = tid_t'(t);
+      if ((loads_left[t] != 0) && ($urandom_range(1) == 0)) begin
+        in.commit[slot].load = 1'b1;
+        loads_left[t]--;
+      end else if ($urandom_range(15) == 0) begin
+        in.commit[slot].trap = 1'b1;
+        in.commit[slot].load = $urandom_range(1);
+        in.commit[slot].serialize = $urandom_range(1);
+      end else if (ser_held[t] && ($urandom_range(3) == 0)) begin
+        in.commit[slot].serialize = 1'b1;
+        ser_held[t] = 0;
+      end
+      slot++;
+    end
+
+    // Squash of one thread
+    in.squash  = '0;
+    in.restore = '0;
+    in.br_res  = '0;
+    if ($urandom_range(999) < squash_rate) begin
+      int t;
+      int lq_keep;
+      int sq_keep;
+      int lq_target;
+      int sq_target;
+      t = $urandom_range(NT - 1);
+      in.squash.valid = 1'b1;
+      in.squash.tid = tid_t'(t);
+      in.squash.kind = squash_kind_e'($urandom_range(2));
+      in.squash.all = in.squash.kind == SQ_TRAP;
+      lq_keep = $urandom_range(loads_left[t]);
+      sq_keep = $urandom_range(stores_left[t] - in.st_release[t]);
+      lq_target = (model.lq_tail[t] - lq_keep + LQ_PER_THREAD) % LQ_PER_THREAD;
+      sq_target = (model.sq_tail[t] - sq_keep + SQ_PER_THREAD) % SQ_PER_THREAD;
+      if (in.squash.kind == SQ_RESTORE) begin
+        in.restore.valid   = 1'b1;
+        in.restore.tid     = tid_t'(t);
+        in.restore.lq_tail = lq_idx_t'(lq_target);
+        in.restore.sq_tail = sq_idx_t'(sq_target);
+      end else if (in.squash.kind == SQ_WALK) begin
+        in.br_res.valid      = 1'b1;
+        in.br_res.tid        = tid_t'(t);
+        in.br_res.mispredict = 1'b1;
+        in.br_res.lq_tail    = lq_idx_t'(lq_target);
+        in.br_res.sq_tail    = sq_idx_t'(sq_target);
+      end
+    end
+
+    // RN1 summary of the group the model admitted last cycle
+    in.rn1_sum = '0;
+    if (model.rn1_valid &&
+        (!(in.squash.valid && (in.squash.tid == tid_t'(model.rn1_tid))) ||
+         ($urandom_range(
+            1
+        ) == 0))) begin
+      in.rn1_sum.valid  = 1'b1;
+      in.rn1_sum.tid    = tid_t'(model.rn1_tid);
+      in.rn1_sum.count  = GRP_CNT_W'(model.rn1_count);
+      in.rn1_sum.loads  = GRP_CNT_W'(model.rn1_loads);
+      in.rn1_sum.stores = GRP_CNT_W'(model.rn1_stores);
+    end
+  endfunction
+
+  // Compare the outputs with the model before it advances
+  function automatic void compare();
+    for (int t = 0; t < NT; t++) begin
+      if (elig[t] !== model.elig[t]) begin
+        fail($sformatf(
+             "elig[%0d] is %0b, model %0b (count %0d)", t, elig[t], model.elig[t], model.count[t]));
+      end
+      if (int'(icount[t]) != model.icount(t)) begin
+        fail($sformatf("icount[%0d] is %0d, model %0d", t, icount[t], model.icount(t)));
+      end
+      if (int'(lq_tail[t]) != model.lq_tail[t]) begin
+        fail($sformatf("lq_tail[%0d] is %0d, model %0d", t, lq_tail[t], model.lq_tail[t]));
+      end
+      if (int'(sq_tail[t]) != model.sq_tail[t]) begin
+        fail($sformatf("sq_tail[%0d] is %0d, model %0d", t, sq_tail[t], model.sq_tail[t]));
+      end
+      if (sq_any[t] !== (model.sq_tail[t] != model.sq_head[t])) begin
+        fail($sformatf("sq_any[%0d] is %0b", t, sq_any[t]));
+      end
+    end
+    if (pick.valid !== model.pick_valid) begin
+      fail($sformatf("pick valid is %0b, model %0b", pick.valid, model.pick_valid));
+    end else if (model.pick_valid) begin
+      int t;
+      t = model.pick_tid;
+      if ((int'(pick.tid) != t) || (int'(pick.count) != model.count[t]) ||
+          (int'(pick.int_regs) != model.int_regs[t]) || (int'(pick.fp_regs) != model.fp_regs[t])) begin
+        fail($sformatf(
+             "pick %0d/%0d/%0d/%0d, model %0d/%0d/%0d/%0d",
+             pick.tid,
+             pick.count,
+             pick.int_regs,
+             pick.fp_regs,
+             t,
+             model.count[t],
+             model.int_regs[t],
+             model.fp_regs[t]
+             ));
+      end else begin
+        for (int k = 0; k < model.count[t]; k++) begin
+          if (pick.port[k] != model.port[t][k]) begin
+            fail($sformatf(
+                 "port of slot %0d is %s, model %s", k, pick.port[k].name(), model.port[t][k].name()
+                 ));
+          end
+        end
+      end
+    end
+    if (lsu_squash.valid !== model.lsu_squash.valid) begin
+      fail($sformatf("lsu_squash valid is %0b, model %0b", lsu_squash.valid, model.lsu_squash.valid
+           ));
+    end else if (model.lsu_squash.valid && (lsu_squash != model.lsu_squash)) begin
+      fail($sformatf("lsu_squash is %p, model %p", lsu_squash, model.lsu_squash));
+    end
+  endfunction
+
+  // Move the neighbors on after the cycle
+  function automatic void advance();
+    bit rn1_killed;
+    rn1_killed = rn1_valid && in.squash.valid && (in.squash.tid == tid_t'(rn1_tid));
+
+    // Group leaving RN1 is now held by the ROB and the queues
+    if (rn1_valid && !rn1_killed) begin
+      rob_held[rn1_tid] += rn1_count;
+      for (int q = 0; q < NQ; q++) begin
+        iq_held[q][rn1_tid] += rn1_iq[q];
+      end
+    end
+    for (int t = 0; t < NT; t++) begin
+      rob_held[t] -= in.rob_release[t];
+      for (int q = 0; q < NQ; q++) begin
+        iq_held[q][t] -= in.iq_release[q][t];
+      end
+    end
+
+    // Buffer heads taken by the pick
+    if (model.admitted) begin
+      for (int k = 0; k < model.count[model.pick_tid]; k++) begin
+        void'(rb_buffer[model.pick_tid].pop_front());
+      end
+      if (model.serialize[model.pick_tid]) begin
+        ser_held[model.pick_tid] = 1;
+      end
+    end
+
+    // Squash empties the thread's buffer and may start a walk
+    if (in.squash.valid) begin
+      int t;
+      t = in.squash.tid;
+      rb_buffer[t].delete();
+      refill_hold[t] = 1;
+      ser_held[t]    = 0;
+      if (in.squash.kind != SQ_RESTORE) begin
+        walk_left[t] = $urandom_range(1, 8);
+      end
+    end
+
+    active_cycles[$countones(in.active)]++;
+  endfunction
+
+  // Check, advance the model and the neighbors, then take the edge
+  task automatic finish_cycle();
+    #1;
+    model.evaluate(in);
+    compare();
+    rn1_valid = model.rn1_valid;
+    rn1_tid   = model.rn1_tid;
+    rn1_count = model.rn1_count;
+    rn1_iq    = model.rn1_iq;
+    model.update(in);
+    advance();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic run_cycle();
+    draw_inputs();
+    finish_cycle();
+  endtask
+
+  task automatic run_cycles(int unsigned n);
+    repeat (n) run_cycle();
+  endtask
+
+  // Change the active set through a drain
+  task automatic repartition(tmask_t target);
+    in.drain   = 1'b1;
+    drain_left = 1;
+    while (1) begin
+      int busy;
+      busy = 0;
+      for (int t = 0; t < NT; t++) begin
+        busy += model.rob_used[t];
+      end
+      if (busy == 0) begin
+        break;
+      end
+      run_cycle();
+    end
+    in.active = target;
+    run_cycles(2);
+    in.drain   = 1'b0;
+    drain_left = 0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    #2;
+    model.reset();
+    for (int t = 0; t < NT; t++) begin
+      rb_buffer[t].delete();
+      rob_held[t]    = 0;
+      ser_held[t]    = 0;
+      walk_left[t]   = 0;
+      susp_left[t]   = 0;
+      refill_hold[t] = 0;
+      for (int q = 0; q < NQ; q++) begin
+        iq_held[q][t] = 0;
+      end
+    end
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // A restored thread last in the order wins its first admissible cycle
+  task automatic restore_priority_case();
+    int t;
+    int wins;
+    $display("INFO: restored thread ahead of the priority order");
+    fixed_prio     = 1;
+    no_susp        = 1;
+    squash_rate    = 0;
+    limit_low_rate = 0;
+    t              = NT - 1;
+    wins           = 0;
+    for (int round = 0; round < 20; round++) begin
+      run_cycles(10);
+      in.cfg.queue_cap = '1;
+      // Force the restore by hand in the next cycle
+      draw_inputs();
+      in.squash          = '0;
+      in.squash.valid    = 1'b1;
+      in.squash.kind     = SQ_RESTORE;
+      in.squash.tid      = tid_t'(t);
+      in.restore         = '0;
+      in.restore.valid   = 1'b1;
+      in.restore.tid     = tid_t'(t);
+      in.restore.lq_tail = lq_idx_t'(model.lq_tail[t]);
+      in.restore.sq_tail = sq_idx_t'(model.sq_tail[t]);
+      in.br_res          = '0;
+      if (model.rn1_valid && (model.rn1_tid == t)) begin
+        in.rn1_sum = '0;
+      end
+      finish_cycle();
+
+      // Buffer is empty for a cycle, then the thread should be picked
+      run_cycle();
+      while (!model.elig[t]) begin
+        run_cycle();
+      end
+      if (model.pick_tid == t) begin
+        wins++;
+      end else begin
+        fail("restored thread did not win its first admissible cycle");
+      end
+    end
+    $display("INFO: restored thread won %0d of 20 rounds from last place", wins);
+    fixed_prio     = 0;
+    no_susp        = 0;
+    squash_rate    = 25;
+    limit_low_rate = 20;
+  endtask
+
+  initial begin
+    int unsigned seed_value;
+    seed_value = SEED;
+    void'($value$plusargs("seed=%d", seed_value));
+    $display("INFO: seed %0d", seed_value);
+    void'($urandom(seed_value));
+    errors           = 0;
+    model            = new();
+    rst_n            = 1'b0;
+    in               = '{default: '0};
+    in.cfg           = '0;
+    in.cfg.thread_en = '1;
+    in.cfg.window    = WINDOW_W'(WINDOW_RESET);
+    for (int q = 0; q < NQ; q++) begin
+      in.cfg.queue_cap[q] = IQ_CNT_W'(QUEUE_CAP_RESET);
+    end
+    in.active      = '1;
+    in.drain       = 1'b0;
+    in.need        = '0;
+    in.int_limit   = '0;
+    in.fp_limit    = '0;
+    in.prio        = '0;
+    in.susp        = '0;
+    in.iq_release  = '0;
+    in.rob_release = '0;
+    in.walk_busy   = '0;
+    in.commit      = '0;
+    in.st_release  = '0;
+    in.st_drain    = '0;
+    in.squash      = '0;
+    in.restore     = '0;
+    in.br_res      = '0;
+    in.rn1_sum     = '0;
+    squash_rate    = 25;
+    limit_low_rate = 20;
+    fixed_prio     = 0;
+    no_susp        = 0;
+    quiet_release  = 0;
+    hold_lsq       = 0;
+    drain_left     = 0;
+    for (int i = 0; i <= NT; i++) begin
+      active_cycles[i] = 0;
+    end
+    for (int t = 0; t < NT; t++) begin
+      rob_held[t]    = 0;
+      ser_held[t]    = 0;
+      walk_left[t]   = 0;
+      susp_left[t]   = 0;
+      refill_hold[t] = 0;
+      for (int q = 0; q < NQ; q++) begin
+        iq_held[q][t] = 0;
+      end
+    end
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // Traffic from the first cycle after reset
+    $display("INFO: random traffic, all threads active");
+    run_cycles(5000);
+
+    // Full counters: no releases for a while
+    $display("INFO: releases held back until every counter fills");
+    quiet_release = 1;
+    squash_rate   = 0;
+    run_cycles(300);
+    quiet_release = 0;
+    squash_rate   = 25;
+    run_cycles(500);
+
+    // Full LQ and SQ: loads and stores held while the queues drain
+    $display("INFO: loads and stores held until the LQ and SQ fill");
+    hold_lsq    = 1;
+    squash_rate = 0;
+    run_cycles(400);
+    repartition(tmask_t'(1));
+    run_cycles(400);
+    hold_lsq    = 0;
+    squash_rate = 25;
+    run_cycles(500);
+    repartition('1);
+
+    restore_priority_case();
+
+    // Every active count with random caps
+    for (int phase = 0; phase < 24; phase++) begin
+      tmask_t target;
+      target = tmask_t'($urandom_range(1, (1 << NT) - 1));
+      $display("INFO: phase %0d, active threads %b", phase, target);
+      repartition(target);
+      for (int q = 0; q < NQ; q++) begin
+        in.cfg.queue_cap[q] = IQ_CNT_W'($urandom_range(1, IQ_SIZE));
+      end
+      squash_rate    = $urandom_range(5, 60);
+      limit_low_rate = $urandom_range(0, 60);
+      run_cycles(RANDOM_CYCLES / 24 / 2);
+      // Change the caps in mid-traffic
+      for (int q = 0; q < NQ; q++) begin
+        in.cfg.queue_cap[q] = IQ_CNT_W'($urandom_range(1, IQ_SIZE));
+      end
+      run_cycles(RANDOM_CYCLES / 24 / 2);
+    end
+    repartition('1);
+
+    // Reset in mid-traffic, then traffic from the first cycle after it
+    $display("INFO: reset in mid-traffic");
+    run_cycles(50);
+    do_reset();
+    run_cycles(2000);
+
+    $display("INFO: %0d cycles, %0d picks, %0d partial groups, %0d RN1 returns", cycles,
+             model.picks, model.partial_groups, model.squash_returns);
+    $display("INFO: %0d picks by restore priority ahead of the order", model.restore_overrides);
+    for (int i = 1; i <= NT; i++) begin
+      $display("INFO: %0d cycles with %0d active threads", active_cycles[i], i);
+      if (active_cycles[i] == 0) begin
+        fail($sformatf("no cycle ran with %0d active threads", i));
+      end
+    end
+    if ((model.restore_overrides == 0) || (model.squash_returns == 0) ||
+        (model.partial_groups == 0)) begin
+      fail("a planned case was never reached");
+    end
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d mismatches", errors);
+    end
+    $finish;
+  end
+
+endmodule

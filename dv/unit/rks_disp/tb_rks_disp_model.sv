@@ -1,0 +1,456 @@
+// Admission, pick and resource counter reference model
+
+package tb_rks_disp_model;
+  import rks_pkg::*;
+
+  localparam int NT = NUM_THREADS;
+  localparam int NQ = NUM_IQ;
+  localparam int GW = RENAME_WIDTH;
+
+  // Inputs of one cycle, as the testbench drives them
+  typedef struct {
+    cfg_t                                cfg;
+    tmask_t                              active;
+    logic                                drain;
+    rb_need_t [NT-1:0][GW-1:0]           need;
+    logic [NT-1:0][GRP_CNT_W-1:0]        int_limit;
+    logic [NT-1:0][GRP_CNT_W-1:0]        fp_limit;
+    tid_t [NT-1:0]                       prio;
+    tmask_t                              susp;
+    logic [NQ-1:0][NT-1:0][IQ_CNT_W-1:0] iq_release;
+    logic [NT-1:0][ROB_CNT_W-1:0]        rob_release;
+    tmask_t                              walk_busy;
+    commit_t [COMMIT_WIDTH-1:0]          commit;
+    logic [NT-1:0][2:0]                  st_release;
+    logic [NT-1:0]                       st_drain;
+    squash_t                             squash;
+    restore_t                            restore;
+    br_res_t                             br_res;
+    rn1_sum_t                            rn1_sum;
+  } disp_in_t;
+
+  class disp_model;
+    // Counters and pointers
+    int rob_used[NT];
+    int iq_thread[NQ][NT];
+    int lq_head[NT];
+    int lq_tail[NT];
+    int sq_head[NT];
+    int sq_rel[NT];
+    int sq_tail[NT];
+    bit ser_block[NT];
+    bit restore_wait[NT];
+
+    // Group at RN1
+    bit rn1_valid;
+    int rn1_tid;
+    int rn1_count;
+    int rn1_iq[NQ];
+    int rn1_loads;
+    int rn1_stores;
+
+    // Active set and caps of the previous cycle, which the rooms use
+    bit prev_valid;
+    tmask_t prev_active;
+    int prev_cap[NQ];
+
+    // LSU squash expected in this cycle
+    lsu_squash_t lsu_squash;
+
+    // Results of evaluate()
+    int    count[NT];
+    int    int_regs[NT];
+    int    fp_regs[NT];
+    int    loads[NT];
+    int    stores[NT];
+    int    iq_need[NT][NQ];
+    bit    serialize[NT];
+    port_e port[NT][GW];
+    bit    elig[NT];
+    bit    pick_valid;
+    int    pick_tid;
+    bit    pick_by_restore;
+    bit    admitted;
+
+    // Coverage
+    int unsigned restore_overrides;
+    int unsigned picks;
+    int unsigned partial_groups;
+    int unsigned squash_returns;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int t = 0; t < NT; t++) begin
+        rob_used[t]     = 0;
+        lq_head[t]      = 0;
+        lq_tail[t]      = 0;
+        sq_head[t]      = 0;
+        sq_rel[t]       = 0;
+        sq_tail[t]      = 0;
+        ser_block[t]    = 0;
+        restore_wait[t] = 0;
+        for (int q = 0; q < NQ; q++) begin
+          iq_thread[q][t] = 0;
+        end
+      end
+      rn1_valid  = 0;
+      prev_valid = 0;
+      lsu_squash = '0;
+    endfunction
+
+    // Entries held, including those of the group now at RN1
+    function int lq_used(int t);
+      int used;
+      used = (lq_tail[t] - lq_head[t] + LQ_PER_THREAD) % LQ_PER_THREAD;
+      if (rn1_valid && (rn1_tid == t)) begin
+        used += rn1_loads;
+      end
+      return used;
+    endfunction
+
+    function int sq_used(int t);
+      int used;
+      used = (sq_tail[t] - sq_head[t] + SQ_PER_THREAD) % SQ_PER_THREAD;
+      if (rn1_valid && (rn1_tid == t)) begin
+        used += rn1_stores;
+      end
+      return used;
+    endfunction
+
+    function int icount(int t);
+      int sum;
+      sum = 0;
+      for (int q = 0; q < NQ; q++) begin
+        sum += iq_thread[q][t];
+      end
+      return sum;
+    endfunction
+
+    function int iq_total(int q);
+      int sum;
+      sum = 0;
+      for (int t = 0; t < NT; t++) begin
+        sum += iq_thread[q][t];
+      end
+      return sum;
+    endfunction
+
+    static function int min2(int a, int b);
+      return (a < b) ? a : b;
+    endfunction
+
+    // Partition size: the ROB split by the active count rounded up to a power of two
+    static function int partition(tmask_t active);
+      int n;
+      int p;
+      n = $countones(active);
+      p = 1;
+      while (p < n) begin
+        p = p * 2;
+      end
+      return ROB_SIZE / p;
+    endfunction
+
+    // Room of one thread for one queue at the start of this cycle
+    function int queue_room(int q, int t);
+      int room;
+      room = IQ_SIZE - iq_total(q);
+      if (prev_valid && ($countones(prev_active) >= 2)) begin
+        room = min2(room, prev_cap[q] - iq_thread[q][t]);
+      end
+      return (room < 0) ? 0 : room;
+    endfunction
+
+    // Admission of every thread's head group and the pick
+    function void evaluate(disp_in_t in);
+      bit int1_first;
+      int part;
+      int first_order;
+      int first_restore;
+      part       = prev_valid ? partition(prev_active) : ROB_SIZE / NT;
+      int1_first = 2 * iq_total(IQ_INT1) < iq_total(IQ_INT0);
+
+      for (int t = 0; t < NT; t++) begin
+        int any_count;
+        bit ckpt_seen;
+        int need_rob;
+        int need_int;
+        int need_fp;
+        int need_ld;
+        int need_st;
+        int need_q[NQ];
+        bit stop;
+        count[t]     = 0;
+        int_regs[t]  = 0;
+        fp_regs[t]   = 0;
+        loads[t]     = 0;
+        stores[t]    = 0;
+        serialize[t] = 0;
+        for (int q = 0; q < NQ; q++) begin
+          iq_need[t][q] = 0;
+          need_q[q]     = 0;
+        end
+        any_count = 0;
+        ckpt_seen = 0;
+        stop      = 0;
+        need_rob  = 0;
+        need_int  = 0;
+        need_fp   = 0;
+        need_ld   = 0;
+        need_st   = 0;
+        for (int k = 0; k < GW; k++) begin
+          rb_need_t n;
+          port_e    p;
+          int       q;
+          bit       fits;
+          n = in.need[t][k];
+
+          // Port of the uop
+          q = -1;
+          unique case (n.steer)
+            STEER_ALU0: begin
+              p = PORT_ALU0;
+              q = IQ_INT0;
+            end
+            STEER_ALU2: begin
+              p = PORT_ALU2;
+              q = IQ_INT1;
+            end
+            STEER_ANY: begin
+              int slot;
+              slot = any_count % 3;
+              if (int1_first) begin
+                p = (slot == 0) ? PORT_ALU2 : ((slot == 1) ? PORT_ALU1 : PORT_ALU0);
+              end else begin
+                p = (slot == 0) ? PORT_ALU1 : ((slot == 1) ? PORT_ALU0 : PORT_ALU2);
+              end
+              q = (p == PORT_ALU2) ? IQ_INT1 : IQ_INT0;
+              any_count++;
+            end
+            STEER_MEM: begin
+              p = (n.store && !n.load) ? PORT_STORE : PORT_LOAD;
+              q = IQ_MEM;
+            end
+            STEER_FP0: begin
+              p = PORT_FP0;
+              q = HAS_FP ? 3 : -1;
+            end
+            STEER_FP1: begin
+              p = PORT_FP1;
+              q = HAS_FP ? 3 : -1;
+            end
+            default: begin
+              p = PORT_ALU0;
+            end
+          endcase
+          port[t][k] = p;
+
+          if (stop) begin
+            continue;
+          end
+          need_rob += 1;
+          need_int += n.int_dst;
+          need_fp += HAS_FP ? n.fp_dst : 0;
+          need_ld += n.load;
+          need_st += n.store;
+          if (q >= 0) begin
+            need_q[q] += 1;
+          end
+          fits = n.valid && (need_rob <= min2(GW, part - rob_used[t])) &&
+              (need_int <= in.int_limit[t]) && (need_fp <= in.fp_limit[t]) &&
+              (need_ld <= min2(GW, LQ_PER_THREAD - 1 - lq_used(t))) &&
+              (need_st <= min2(GW, SQ_PER_THREAD - 1 - sq_used(t)));
+          for (int qq = 0; qq < NQ; qq++) begin
+            fits = fits && (need_q[qq] <= queue_room(qq, t));
+          end
+          if (k > 0) begin
+            fits = fits && !in.need[t][k-1].serialize && !(n.ckpt && ckpt_seen);
+          end
+          ckpt_seen = ckpt_seen || n.ckpt;
+          if (!fits) begin
+            stop = 1;
+            continue;
+          end
+          count[t]++;
+          int_regs[t] += n.int_dst;
+          fp_regs[t] += HAS_FP ? n.fp_dst : 0;
+          loads[t] += n.load;
+          stores[t] += n.store;
+          serialize[t] = serialize[t] || n.serialize;
+          if (q >= 0) begin
+            iq_need[t][q]++;
+          end
+        end
+        elig[t] = in.active[t] && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
+                  !ser_block[t] && (count[t] > 0);
+      end
+
+      // First eligible in priority order, restored threads ahead
+      first_order   = -1;
+      first_restore = -1;
+      for (int i = 0; i < NT; i++) begin
+        int t;
+        t = in.prio[i];
+        if (elig[t] && (first_order < 0)) begin
+          first_order = t;
+        end
+        if (elig[t] && restore_wait[t] && (first_restore < 0)) begin
+          first_restore = t;
+        end
+      end
+      pick_valid      = first_order >= 0;
+      pick_by_restore = first_restore >= 0;
+      pick_tid        = pick_by_restore ? first_restore : first_order;
+      admitted        = pick_valid && !(in.squash.valid && (in.squash.tid == tid_t'(pick_tid)));
+    endfunction
+
+    // Apply the cycle's admission, releases and squash
+    function void update(disp_in_t in);
+      int new_lq_tail[NT];
+      int new_sq_tail[NT];
+      lsu_squash_t next_squash;
+      bit rn1_killed;
+
+      if (pick_valid) begin
+        picks++;
+        if (pick_by_restore && (pick_tid != first_eligible_in_order(in))) begin
+          restore_overrides++;
+        end
+        if ((count[pick_tid] < GW) && in.need[pick_tid][count[pick_tid]].valid) begin
+          partial_groups++;
+        end
+      end
+
+      // Releases
+      for (int t = 0; t < NT; t++) begin
+        rob_used[t] -= in.rob_release[t];
+        for (int q = 0; q < NQ; q++) begin
+          iq_thread[q][t] -= in.iq_release[q][t];
+        end
+      end
+
+      // Group at RN1 returns its reservations when its thread is squashed
+      rn1_killed = rn1_valid && in.squash.valid && (in.squash.tid == tid_t'(rn1_tid));
+      if (rn1_killed) begin
+        squash_returns++;
+        rob_used[rn1_tid] -= rn1_count;
+        for (int q = 0; q < NQ; q++) begin
+          iq_thread[q][rn1_tid] -= rn1_iq[q];
+        end
+      end
+
+      // Admission
+      if (admitted) begin
+        rob_used[pick_tid] += count[pick_tid];
+        for (int q = 0; q < NQ; q++) begin
+          iq_thread[q][pick_tid] += iq_need[pick_tid][q];
+        end
+      end
+
+      // LQ and SQ
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        if (in.commit[k].valid && in.commit[k].load && !in.commit[k].trap) begin
+          lq_head[in.commit[k].tid] = (lq_head[in.commit[k].tid] + 1) % LQ_PER_THREAD;
+        end
+      end
+      for (int t = 0; t < NT; t++) begin
+        sq_rel[t] = (sq_rel[t] + in.st_release[t]) % SQ_PER_THREAD;
+        sq_head[t] = (sq_head[t] + in.st_drain[t]) % SQ_PER_THREAD;
+        new_lq_tail[t] = lq_tail[t];
+        new_sq_tail[t] = sq_tail[t];
+        if (in.squash.valid && (in.squash.tid == tid_t'(t))) begin
+          case (in.squash.kind)
+            SQ_RESTORE: begin
+              new_lq_tail[t] = in.restore.lq_tail;
+              new_sq_tail[t] = in.restore.sq_tail;
+            end
+            SQ_WALK: begin
+              new_lq_tail[t] = in.br_res.lq_tail;
+              new_sq_tail[t] = in.br_res.sq_tail;
+            end
+            default: begin
+              new_lq_tail[t] = lq_head[t];
+              new_sq_tail[t] = sq_rel[t];
+            end
+          endcase
+        end else if (in.rn1_sum.valid && (in.rn1_sum.tid == tid_t'(t))) begin
+          new_lq_tail[t] = (lq_tail[t] + in.rn1_sum.loads) % LQ_PER_THREAD;
+          new_sq_tail[t] = (sq_tail[t] + in.rn1_sum.stores) % SQ_PER_THREAD;
+        end
+      end
+
+      next_squash = '0;
+      if (in.squash.valid) begin
+        int t;
+        t                   = in.squash.tid;
+        next_squash.valid   = 1'b1;
+        next_squash.tid     = in.squash.tid;
+        next_squash.lq_tail = lq_idx_t'(new_lq_tail[t]);
+        next_squash.lq_none = new_lq_tail[t] == lq_tail[t];
+        next_squash.sq_tail = sq_idx_t'(new_sq_tail[t]);
+        next_squash.sq_none = new_sq_tail[t] == sq_tail[t];
+      end
+      lsu_squash = next_squash;
+      for (int t = 0; t < NT; t++) begin
+        lq_tail[t] = new_lq_tail[t];
+        sq_tail[t] = new_sq_tail[t];
+      end
+
+      // Serializing uops and restore priority
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        if (in.commit[k].valid && in.commit[k].serialize && !in.commit[k].trap) begin
+          ser_block[in.commit[k].tid] = 0;
+        end
+      end
+      for (int t = 0; t < NT; t++) begin
+        if (!in.active[t]) begin
+          restore_wait[t] = 0;
+        end
+      end
+      if (in.squash.valid) begin
+        ser_block[in.squash.tid]    = 0;
+        restore_wait[in.squash.tid] = 0;
+      end
+      if (admitted) begin
+        restore_wait[pick_tid] = 0;
+        if (serialize[pick_tid]) begin
+          ser_block[pick_tid] = 1;
+        end
+      end
+      if (in.restore.valid) begin
+        restore_wait[in.restore.tid] = 1;
+      end
+
+      // Group moving to RN1
+      rn1_valid = admitted;
+      if (admitted) begin
+        rn1_tid    = pick_tid;
+        rn1_count  = count[pick_tid];
+        rn1_loads  = loads[pick_tid];
+        rn1_stores = stores[pick_tid];
+        for (int q = 0; q < NQ; q++) begin
+          rn1_iq[q] = iq_need[pick_tid][q];
+        end
+      end
+
+      prev_valid  = 1;
+      prev_active = in.active;
+      for (int q = 0; q < NQ; q++) begin
+        prev_cap[q] = in.cfg.queue_cap[q];
+      end
+    endfunction
+
+    function int first_eligible_in_order(disp_in_t in);
+      for (int i = 0; i < NT; i++) begin
+        if (elig[in.prio[i]]) begin
+          return in.prio[i];
+        end
+      end
+      return -1;
+    endfunction
+  endclass
+
+endpackage
