@@ -15,7 +15,7 @@ VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tools-check $(addprefix unit-,$(UNITS))
+.PHONY: all lint elab test tools-check FORCE
 
 all: lint elab test
 
@@ -42,7 +42,7 @@ elab: tools-check
 	@echo "elab: passed"
 
 # Unit testbenches: dv/unit/NAME/sim.f names the sources, tb_NAME is the top
-unit-%: tools-check
+unit-%: tools-check FORCE
 	@echo "unit: building $*"
 	@mkdir -p $(BUILD)/unit/$*
 	@$(VERILATOR) $(VL_TEST_FLAGS) $(BUILD)/unit/$* -o Vtb --top-module tb_$* \
@@ -51,6 +51,8 @@ unit-%: tools-check
 	@echo "unit: running $*"
 	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+1 | tee run.log | grep -E '^(PASS|FAIL|ERROR|INFO)' ; \
 	  grep -q '^PASS' run.log && ! grep -qE '^(FAIL|ERROR)|Assertion failed|%Error' run.log
+
+FORCE:
 
 test: $(addprefix unit-,$(UNITS))
 	@echo "test: $(words $(UNITS)) unit benches passed"

@@ -819,6 +819,22 @@ package rks_pkg;
   } cfg_t;
 
   // ---------------------------------------------------------------------------
+  // Operand source chosen in RR by rks_prf
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    OPND_ZERO = 2'd0,   // no source, x0 or unused
+    OPND_RF   = 2'd1,   // register-file read port
+    OPND_BYP1 = 2'd2,   // result in a WB flop during EX
+    OPND_BYP2 = 2'd3    // written in the RR cycle, from rks_prf's copy
+  } opnd_src_e;
+
+  typedef struct packed {
+    opnd_src_e  src;
+    reg_class_e rclass;
+    logic [2:0] idx;    // read port, WB flop or write port
+  } opnd_sel_t;
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
   // Age of a ROB id within its thread's partition, counted from the head
@@ -826,10 +842,13 @@ package rks_pkg;
     return (robid - head) & mask;
   endfunction
 
-  // True when the squash kills the uop (tid, robid)
+  // True when the squash kills the uop (tid, robid). The kind does not matter
+  // for the kill itself.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic squash_hit(squash_t sq, tid_t tid, robid_t robid);
     return sq.valid && (sq.tid == tid) &&
            (sq.all || (rob_age(robid, sq.head, sq.mask) >= rob_age(sq.first, sq.head, sq.mask)));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

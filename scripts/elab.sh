@@ -24,6 +24,6 @@ yosys -l "$log" -q -p "
 " >/dev/null || { echo "elab: failed, see $log"; grep -iE "error|warning" "$log" | head -20; exit 1; }
 
 # Report the size so that a silent empty design is visible
-cells=$(awk '/Number of cells/ {n=$NF} END {print n+0}' "$log")
+cells=$(awk '/^ +[0-9]+ +cells$/ {n=$1} END {print n+0}' "$log")
 echo "elab: $filelist elaborated, $cells cells before synthesis"
 [ "$cells" -gt 0 ] || { echo "elab: no cells"; exit 1; }
