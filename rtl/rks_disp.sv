@@ -240,7 +240,9 @@ module rks_disp
       active_count = active_count + ActCntW'(active_i[t]);
     end
     capped     = active_count >= ActCntW'(2);
-    part_limit = part_size(active_i);
+    // Keep one entry of each partition free so that the entry after a
+    // mispredicting branch is never the head, which the squash encodes
+    part_limit = part_size(active_i) - 1;
   end
 
   // ROB, queue and ICOUNT counters

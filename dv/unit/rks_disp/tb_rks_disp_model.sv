@@ -259,7 +259,7 @@ package tb_rks_disp_model;
           if (q >= 0) begin
             need_q[q] += 1;
           end
-          fits = n.valid && (need_rob <= min2(GW, part - rob_used[t])) &&
+          fits = n.valid && (need_rob <= min2(GW, part - 1 - rob_used[t])) &&
               (need_int <= in.int_limit[t]) && (need_fp <= in.fp_limit[t]) &&
               (need_ld <= min2(GW, LQ_PER_THREAD - 1 - lq_used(t))) &&
               (need_st <= min2(GW, SQ_PER_THREAD - 1 - sq_used(t)));
