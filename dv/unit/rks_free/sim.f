@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/rks_pkg.sv
+rtl/rks_free_list.sv
+rtl/rks_free.sv
+dv/unit/rks_free/tb_rks_free_model.sv
+dv/unit/rks_free/tb_rks_free.sv
