@@ -8,13 +8,9 @@
 // RKS_ASSERT_INV takes one Boolean expression, which SymbiYosys also proves
 // when the formal harness defines RKS_SBY.
 
-`ifdef SYNTHESIS
-
-`define RKS_ASSERT(name, prop)
-`define RKS_ASSERT_INV(name, expr)
-`define RKS_COVER(name, prop)
-
-`elsif RKS_SBY
+// read_slang defines SYNTHESIS by default, so the formal branch is tested
+// first.
+`ifdef RKS_SBY
 
 `define RKS_ASSERT(name, prop)
 `define RKS_ASSERT_INV(name, expr) \
@@ -23,6 +19,12 @@
       name: assert (expr); \
     end \
   end
+`define RKS_COVER(name, prop)
+
+`elsif SYNTHESIS
+
+`define RKS_ASSERT(name, prop)
+`define RKS_ASSERT_INV(name, expr)
 `define RKS_COVER(name, prop)
 
 `else
