@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/rks_pkg.sv
+rtl/rks_prf_regfile.sv
+rtl/rks_prf_ready.sv
+rtl/rks_prf_mem.sv
+rtl/rks_prf_fp.sv
+rtl/rks_prf.sv
+dv/unit/rks_prf/tb_rks_prf_model.sv
+dv/unit/rks_prf/tb_rks_prf.sv
