@@ -1,0 +1,913 @@
+// Scheduler testbench
+
+`include "rks_defines.svh"
+
+module tb_rks_iq;
+  import rks_pkg::*;
+  import tb_rks_iq_model::*;
+
+  localparam longint WATCHDOG_CYCLES = 60000;
+  localparam int PART = ROB_SIZE / NUM_THREADS;
+  localparam int MAX_OPEN = PART - 8;
+
+  // Uop as the testbench's front end and ROB see it
+  class tb_uop_c;
+    rn_uop_t uop;
+    bit      done;
+    bit      deferred;  // completes at its result, not when it leaves the queue
+    longint  done_cycle;
+    bit      killed;
+    bit      has_slot;
+    int      slot;
+    longint  ds_cycle;
+    int      issues;
+    longint  first_issue;
+  endclass
+
+  // Result delivered later on late_wakeup_i
+  typedef struct {
+    longint  due;
+    tb_uop_c owner;
+    pr_t     dst;
+  } late_t;
+
+  logic                                                             clk;
+  logic                                                             rst_n;
+  rn_uop_t       [ RENAME_WIDTH-1:0]                                ds_uop;
+  src_rdy_t      [ RENAME_WIDTH-1:0][            2:0]               ds_rdy;
+  squash_t                                                          squash;
+  robid_t        [  NUM_THREADS-1:0]                                rob_head;
+  issue_t        [    NUM_PORTS-1:0]                                iss;
+  logic          [    NUM_PORTS-1:0]                                rr_refuse;
+  wakeup_t       [     NUM_WAKE-1:0]                                wakeup;
+  wakeup_t       [NUM_LATE_WAKE-1:0]                                late_wakeup;
+  shadow_free_t                                                     shadow_free;
+  shadow_alloc_t                                                    shadow_alloc;
+  ldvec_t                                                           ld_clear;
+  ldvec_t                                                           ld_cancel;
+  logic                                                             fill_pending;
+  logic          [       NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_release;
+
+  rks_iq dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ds_uop_i      (ds_uop),
+      .ds_rdy_i      (ds_rdy),
+      .squash_i      (squash),
+      .rob_head_i    (rob_head),
+      .iss_o         (iss),
+      .rr_refuse_i   (rr_refuse),
+      .wakeup_o      (wakeup),
+      .late_wakeup_i (late_wakeup),
+      .shadow_free_i (shadow_free),
+      .shadow_alloc_o(shadow_alloc),
+      .ld_clear_i    (ld_clear),
+      .ld_cancel_i   (ld_cancel),
+      .fill_pending_i(fill_pending),
+      .iq_release_o  (iq_release)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  iq_model_c    model;
+  in_t          in;
+  out_t         exp_out;
+  int           errors;
+  longint       cycle;
+
+  // Threads: program-order lists of uops not yet retired
+  tb_uop_c      open               [NUM_THREADS] [           $];
+  int           next_robid         [NUM_THREADS];
+  pr_t          recent             [NUM_THREADS] [           $];
+
+  // Scoreboard of the register file, as rks_prf keeps it
+  bit           sb_rdy             [          2] [NUM_PREG_MAX];
+  ldvec_t       sb_vec             [          2] [NUM_PREG_MAX];
+  int           free_regs          [          2] [           $];
+
+  // Queue occupancy as admission counts it
+  int           occupancy          [     NUM_IQ];
+
+  // Load shadow environment: slots, resolutions, fills
+  tb_uop_c      slot_load          [ NUM_SHADOW];
+  longint       slot_resolve       [ NUM_SHADOW];
+  bit           slot_miss          [ NUM_SHADOW];
+  shadow_free_t offer;
+  late_t        lates              [          $];
+  tb_uop_c      by_robid           [NUM_THREADS] [int];
+
+  // Knobs
+  int           p_ds;
+  int           p_squash;
+  int           p_refuse;
+  int           p_miss;
+  int           p_fill_pending;
+  int           p_dep;
+  bit           allow_div;
+  bit           allow_serial;
+  bit           allow_fp;
+
+  // Directed plans: uops dispatched in the next cycle, forced outcomes
+  rn_uop_t      plan_uops          [          $];
+  tid_t         plan_tid;
+  bit           force_miss;
+  bit           force_hit;
+  bit           hold_ds;
+
+  // Coverage counters
+  int           n_sel              [  NUM_PORTS];
+  int           n_spec_sel;
+  int           n_cancel_return;
+  int           n_refuse;
+  int           n_squash;
+  int           n_store_data_first;
+
+  function automatic void fail(string msg);
+    if (errors < 20) $display("FAIL: cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Uop generation
+  // ---------------------------------------------------------------------------
+  function automatic pr_t alloc_reg(reg_class_e rc);
+    pr_t r;
+    r = '0;
+    if (free_regs[rc].size() == 0) return r;
+    r.valid  = 1'b1;
+    r.rclass = rc;
+    r.preg   = preg_t'(free_regs[rc].pop_front());
+    return r;
+  endfunction
+
+  function automatic pr_t pick_src(tid_t t, reg_class_e rc);
+    pr_t r;
+    r = '0;
+    if ($urandom_range(0, 99) < p_dep) begin
+      for (int i = recent[t].size() - 1; i >= 0; i--) begin
+        if (recent[t][i].rclass == rc && $urandom_range(0, 2) != 0) return recent[t][i];
+      end
+    end
+    if ($urandom_range(0, 4) == 0) return r;
+    // A register no uop of the test writes: always ready
+    r.valid  = 1'b1;
+    r.rclass = rc;
+    r.preg   = preg_t'(t);
+    return r;
+  endfunction
+
+  function automatic rn_uop_t make_uop(tid_t t);
+    rn_uop_t u;
+    int      r;
+    u        = '0;
+    u.valid  = 1'b1;
+    u.tid    = t;
+    u.pc     = {$urandom, $urandom};
+    u.imm    = $urandom;
+    u.op     = 5'($urandom_range(0, 7));
+    u.lq_idx = lq_idx_t'($urandom);
+    u.sq_idx = sq_idx_t'($urandom);
+    r        = $urandom_range(0, 99);
+    if (r < 30) begin
+      u.uclass = UC_ALU;
+      u.port   = port_e'($urandom_range(0, 2));
+    end else if (r < 36) begin
+      u.uclass = UC_BRANCH;
+      u.port   = PORT_ALU0;
+    end else if (r < 44) begin
+      u.uclass = UC_MUL;
+      u.port   = PORT_ALU2;
+    end else if (r < 45 && allow_div) begin
+      u.uclass = UC_DIV;
+      u.port   = PORT_ALU2;
+    end else if (r < 62) begin
+      u.uclass = UC_LOAD;
+      u.port   = PORT_LOAD;
+    end else if (r < 74) begin
+      u.uclass = UC_STORE;
+      u.port   = PORT_STORE;
+    end else if (r < 76 && allow_serial) begin
+      u.uclass    = UC_AMO;
+      u.port      = PORT_LOAD;
+      u.serialize = 1'b1;
+    end else if (r < 78 && allow_serial) begin
+      u.uclass    = UC_CSR;
+      u.port      = PORT_ALU0;
+      u.serialize = 1'b1;
+    end else if (r < 86 && allow_fp && HAS_FP) begin
+      u.uclass = UC_FP_FMA;
+      u.port   = port_e'(NUM_PORTS - 2);
+    end else if (r < 92 && allow_fp && HAS_FP) begin
+      u.uclass = ($urandom_range(0, 5) == 0) ? UC_FP_DIV : UC_FP_MISC;
+      u.port   = port_e'(NUM_PORTS - 1);
+    end else if (r < 94) begin
+      u.uclass = UC_NOP;
+      u.port   = PORT_ALU0;
+    end else begin
+      u.uclass = UC_ALU;
+      u.port   = port_e'($urandom_range(0, 2));
+    end
+    u.exc_valid = $urandom_range(0, 199) == 0;
+    if (u.exc_valid) return u;
+
+    // Sources and destination by class
+    case (u.uclass)
+      UC_STORE: begin
+        u.psrc1 = pick_src(t, RC_INT);
+        u.psrc2 = pick_src(t, (HAS_FP && $urandom_range(0, 3) == 0) ? RC_FP : RC_INT);
+      end
+      UC_LOAD, UC_AMO: begin
+        u.psrc1 = pick_src(t, RC_INT);
+        if (u.uclass == UC_AMO) u.psrc2 = pick_src(t, RC_INT);
+        if ($urandom_range(0, 9) != 0) begin
+          u.pdst = alloc_reg((HAS_FP && u.uclass == UC_LOAD && $urandom_range(0, 3) == 0) ? RC_FP :
+                             RC_INT);
+        end
+      end
+      UC_FP_FMA, UC_FP_MISC, UC_FP_DIV: begin
+        u.psrc1 = pick_src(t, RC_FP);
+        u.psrc2 = pick_src(t, RC_FP);
+        if (u.uclass == UC_FP_FMA) u.psrc3 = pick_src(t, RC_FP);
+        u.pdst = alloc_reg(($urandom_range(0, 3) == 0) ? RC_INT : RC_FP);
+      end
+      UC_NOP: ;
+      default: begin
+        u.psrc1 = pick_src(t, RC_INT);
+        if ($urandom_range(0, 1) != 0) u.psrc2 = pick_src(t, RC_INT);
+        if (u.uclass != UC_BRANCH || $urandom_range(0, 3) == 0) u.pdst = alloc_reg(RC_INT);
+      end
+    endcase
+    return u;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
+  function automatic robid_t head_of(int t);
+    if (open[t].size() > 0) return open[t][0].uop.robid;
+    return robid_t'(t * PART + next_robid[t]);
+  endfunction
+
+  function automatic bit killed_by(squash_t sq, tb_uop_c u);
+    return squash_hit(sq, u.uop.tid, u.uop.robid);
+  endfunction
+
+  task automatic build_inputs();
+    int t;
+    int need      [NUM_IQ];
+    int n;
+    bit do_squash;
+    // Squash of a random thread at a random uop
+    in.squash = '0;
+    do_squash = $urandom_range(0, 999) < p_squash;
+    if (do_squash) begin
+      t = $urandom_range(0, NUM_THREADS - 1);
+      if (open[t].size() > 0) begin
+        int k = $urandom_range(0, open[t].size() - 1);
+        in.squash.valid = 1'b1;
+        in.squash.kind  = squash_kind_e'($urandom_range(0, 2));
+        in.squash.tid   = tid_t'(t);
+        in.squash.all   = (k == 0) && $urandom_range(0, 1);
+        in.squash.first = open[t][k].uop.robid;
+        in.squash.head  = head_of(t);
+        in.squash.mask  = robid_t'(PART - 1);
+        n_squash++;
+      end
+    end
+
+    // Dispatch group of one thread, within queue room and ROB window
+    foreach (in.ds_uop[k]) in.ds_uop[k] = '0;
+    foreach (need[q]) need[q] = 0;
+    if (plan_uops.size() > 0) begin
+      t = plan_tid;
+      n = plan_uops.size();
+    end else begin
+      t = $urandom_range(0, NUM_THREADS - 1);
+      n = (!hold_ds && $urandom_range(0, 99) < p_ds) ? $urandom_range(1, RENAME_WIDTH) : 0;
+    end
+    for (int k = 0; k < n; k++) begin
+      rn_uop_t u;
+      if (open[t].size() >= MAX_OPEN) break;
+      u = (plan_uops.size() > 0) ? plan_uops.pop_front() : make_uop(tid_t'(t));
+      if (u.uclass != UC_NOP) begin
+        int q = iq_model_c::queue_of(u.port);
+        if (occupancy[q] + need[q] + 1 > IQ_SIZE) break;
+        need[q]++;
+      end
+      u.tid = tid_t'(t);
+      u.robid = robid_t'(t * PART + next_robid[t]);
+      next_robid[t] = (next_robid[t] + 1) % PART;
+      // Sources written by an older uop of the group
+      for (int j = 0; j < k; j++) begin
+        for (int s = 0; s < 3; s++) begin
+          pr_t x = iq_model_c::src(u, s);
+          if (x.valid && in.ds_uop[j].pdst.valid && x == in.ds_uop[j].pdst) begin
+            u.src_in_group[s] = 1'b1;
+          end
+        end
+      end
+      in.ds_uop[k] = u;
+      if (u.pdst.valid && !u.exc_valid) begin
+        recent[t].push_back(u.pdst);
+        if (recent[t].size() > 6) void'(recent[t].pop_front());
+      end
+    end
+    plan_uops.delete();
+    foreach (need[q]) occupancy[q] += need[q];
+
+    // Scoreboard read at DS
+    foreach (in.ds_rdy[k, s]) begin
+      pr_t x = iq_model_c::src(in.ds_uop[k], s);
+      in.ds_rdy[k][s].ready = x.valid && !in.ds_uop[k].src_in_group[s] ? sb_rdy[x.rclass][x.preg] : 1'b0;
+      in.ds_rdy[k][s].ldvec = sb_vec[x.rclass][x.preg];
+    end
+
+    for (int i = 0; i < NUM_THREADS; i++) in.rob_head[i] = head_of(i);
+
+    // Refusals in RR of the ports that arbitrate
+    foreach (in.rr_refuse[p]) begin
+      in.rr_refuse[p] = 1'b0;
+      if (p >= int'(PORT_LOAD) && iss[p].valid && $urandom_range(0, 99) < p_refuse) begin
+        in.rr_refuse[p] = 1'b1;
+      end
+    end
+
+    // Late wakeups due this cycle: load fills, AMO and FP results
+    foreach (in.late[w]) in.late[w] = '0;
+    for (int i = lates.size() - 1; i >= 0; i--) begin
+      if (lates[i].due == cycle) begin
+        int w;
+        if (!lates[i].owner.killed && !killed_by(in.squash, lates[i].owner)) begin
+          w = 0;
+          if (HAS_FP && lates[i].owner.uop.uclass inside {UC_FP_FMA}) w = 1;
+          if (HAS_FP && lates[i].owner.uop.uclass inside {UC_FP_MISC, UC_FP_DIV}) w = 2;
+          if (in.late[w].valid) begin
+            lates[i].due++;
+            continue;
+          end
+          in.late[w] = '{
+              valid: 1'b1,
+              rclass: lates[i].dst.rclass,
+              preg: lates[i].dst.preg,
+              ldvec: '0
+          };
+          lates[i].owner.done = 1'b1;
+          lates[i].owner.done_cycle = cycle;
+        end
+        lates.delete(i);
+      end
+    end
+
+    // Replay masks: resolution three cycles after the wakeup, squash clears
+    in.clear  = '0;
+    in.cancel = '0;
+    for (int s = 0; s < NUM_SHADOW; s++) begin
+      if (slot_load[s] != null) begin
+        if (killed_by(in.squash, slot_load[s])) in.clear[s] = 1'b1;
+        else if (slot_resolve[s] == cycle) begin
+          if (slot_miss[s]) in.cancel[s] = 1'b1;
+          else in.clear[s] = 1'b1;
+        end
+      end
+    end
+    in.shadow_free  = offer;
+    in.fill_pending = $urandom_range(0, 99) < p_fill_pending;
+  endtask
+
+  task automatic drive_inputs();
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      ds_uop[k] = in.ds_uop[k];
+      for (int s = 0; s < 3; s++) ds_rdy[k][s] = in.ds_rdy[k][s];
+    end
+    squash = in.squash;
+    for (int t = 0; t < NUM_THREADS; t++) rob_head[t] = in.rob_head[t];
+    for (int p = 0; p < NUM_PORTS; p++) rr_refuse[p] = in.rr_refuse[p];
+    for (int w = 0; w < NUM_LATE_WAKE; w++) late_wakeup[w] = in.late[w];
+    shadow_free  = in.shadow_free;
+    ld_clear     = in.clear;
+    ld_cancel    = in.cancel;
+    fill_pending = in.fill_pending;
+  endtask
+
+  function automatic string fmt_iss(issue_t x);
+    return $sformatf(
+        "v%0b t%0d rob%0d cls%0d dst%0d sd%0b vec%b",
+        x.valid,
+        x.tid,
+        x.robid,
+        x.uclass,
+        x.pdst.preg,
+        x.store_data,
+        x.ldvec
+    );
+  endfunction
+
+  // DUT outputs of the cycle, sampled before the clock edge
+  issue_t        seen_iss    [NUM_PORTS];
+  wakeup_t       seen_wake   [ NUM_WAKE];
+  shadow_alloc_t seen_alloc;
+  int            seen_release[   NUM_IQ] [NUM_THREADS];
+
+  task automatic compare();
+    for (int p = 0; p < NUM_PORTS; p++) seen_iss[p] = iss[p];
+    for (int w = 0; w < NUM_WAKE; w++) seen_wake[w] = wakeup[w];
+    seen_alloc = shadow_alloc;
+    foreach (seen_release[q, t]) seen_release[q][t] = int'(iq_release[q][t]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      issue_t e = exp_out.iss[p];
+      if (iss[p].valid !== e.valid ||
+          (e.valid && (iss[p].tid !== e.tid || iss[p].robid !== e.robid ||
+                       iss[p].uclass !== e.uclass || iss[p].pdst !== e.pdst ||
+                       iss[p].psrc1 !== e.psrc1 || iss[p].psrc2 !== e.psrc2 ||
+                       iss[p].store_data !== e.store_data || iss[p].ldvec !== e.ldvec ||
+                       iss[p].lq_idx !== e.lq_idx || iss[p].imm !== e.imm))) begin
+        fail($sformatf("iss_o[%0d] %s, expected %s", p, fmt_iss(iss[p]), fmt_iss(e)));
+      end
+    end
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      wakeup_t e = exp_out.wake[w];
+      if (wakeup[w].valid !== e.valid ||
+          (e.valid && (wakeup[w].preg !== e.preg || wakeup[w].rclass !== e.rclass ||
+                       wakeup[w].ldvec !== e.ldvec))) begin
+        fail($sformatf(
+             "wakeup_o[%0d] v%0b p%0d vec%b, expected v%0b p%0d vec%b",
+             w,
+             wakeup[w].valid,
+             wakeup[w].preg,
+             wakeup[w].ldvec,
+             e.valid,
+             e.preg,
+             e.ldvec
+             ));
+      end
+    end
+    if (shadow_alloc.valid !== exp_out.alloc.valid ||
+        (exp_out.alloc.valid && shadow_alloc !== exp_out.alloc)) begin
+      fail($sformatf("shadow_alloc_o %p, expected %p", shadow_alloc, exp_out.alloc));
+    end
+    for (int q = 0; q < NUM_IQ; q++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (int'(iq_release[q][t]) != exp_out.freed[q][t]) begin
+          fail($sformatf(
+               "iq_release_o[%0d][%0d] %0d, expected %0d",
+               q,
+               t,
+               iq_release[q][t],
+               exp_out.freed[q][t]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Environment state after the clock edge
+  task automatic update_env();
+    // Registered release counts free admission room
+    for (int q = 0; q < NUM_IQ; q++) begin
+      for (int t = 0; t < NUM_THREADS; t++) occupancy[q] -= seen_release[q][t];
+    end
+
+    // Scoreboard: masks, DS destinations, wakeups
+    for (int c = 0; c < 2 && (in.clear | in.cancel) != '0; c++) begin
+      for (int r = 0; r < NUM_PREG_MAX; r++) begin
+        if (sb_rdy[c][r] && (sb_vec[c][r] & in.cancel) != '0) begin
+          sb_rdy[c][r] = 1'b0;
+          sb_vec[c][r] = '0;
+        end else begin
+          sb_vec[c][r] &= ~in.clear;
+        end
+      end
+    end
+    foreach (in.ds_uop[k]) begin
+      if (in.ds_uop[k].valid && in.ds_uop[k].pdst.valid) begin
+        sb_rdy[in.ds_uop[k].pdst.rclass][in.ds_uop[k].pdst.preg] = 1'b0;
+        sb_vec[in.ds_uop[k].pdst.rclass][in.ds_uop[k].pdst.preg] = '0;
+      end
+    end
+    for (int w = 0; w < NUM_WAKE + NUM_LATE_WAKE; w++) begin
+      wakeup_t x = (w < NUM_WAKE) ? seen_wake[w] : in.late[w-NUM_WAKE];
+      if (x.valid && (x.ldvec & in.cancel) == '0) begin
+        sb_rdy[x.rclass][x.preg] = 1'b1;
+        sb_vec[x.rclass][x.preg] = x.ldvec & ~in.clear;
+      end
+    end
+
+    // Dispatched uops join their thread; killed ones are dropped
+    foreach (in.ds_uop[k]) begin
+      if (in.ds_uop[k].valid) begin
+        tb_uop_c u = new();
+        u.uop = in.ds_uop[k];
+        u.ds_cycle = cycle;
+        u.done = (u.uop.uclass == UC_NOP) || u.uop.exc_valid;
+        u.deferred = u.uop.pdst.valid && (u.uop.uclass inside {UC_LOAD, UC_AMO, UC_FP_FMA,
+                                                               UC_FP_MISC, UC_FP_DIV});
+        open[u.uop.tid].push_back(u);
+        by_robid[u.uop.tid][int'(u.uop.robid)] = u;
+      end
+    end
+
+    // Slots: clear, cancel, allocate; resolution three cycles later
+    for (int s = 0; s < NUM_SHADOW; s++) begin
+      if (in.clear[s] || in.cancel[s]) begin
+        if (in.clear[s]) begin
+          slot_load[s].done       = 1'b1;
+          slot_load[s].done_cycle = cycle;
+        end
+        if (in.cancel[s] && !slot_load[s].killed) begin
+          lates.push_back('{due: cycle + $urandom_range(2, 30), owner: slot_load[s],
+                          dst: slot_load[s].uop.pdst});
+        end
+        slot_load[s] = null;
+      end
+    end
+    if (seen_alloc.valid) begin
+      tb_uop_c l = by_robid[seen_alloc.tid][int'(seen_alloc.robid)];
+      slot_load[seen_alloc.slot] = l;
+      slot_resolve[seen_alloc.slot] = cycle + 3;
+      slot_miss[seen_alloc.slot] = force_miss ? 1'b1 :
+          force_hit ? 1'b0 : ($urandom_range(0, 99) < p_miss);
+    end
+    offer = '0;
+    for (int s = NUM_SHADOW - 1; s >= 0; s--) begin
+      if (slot_load[s] == null) offer = '{valid: 1'b1, slot: SHADOW_ID_W'(s)};
+    end
+
+    // Results of FP uops and AMOs confirmed in RR
+    for (int p = int'(PORT_LOAD); p < NUM_PORTS; p++) begin
+      if (seen_iss[p].valid && !in.rr_refuse[p] && seen_iss[p].pdst.valid && !squash_hit(
+              in.squash, seen_iss[p].tid, seen_iss[p].robid
+          )) begin
+        tb_uop_c u = by_robid[seen_iss[p].tid][int'(seen_iss[p].robid)];
+        int lat = -1;
+        if (seen_iss[p].uclass == UC_AMO) lat = 8;
+        if (seen_iss[p].uclass == UC_FP_FMA) lat = 3 + FP0_LATENCY;
+        if (seen_iss[p].uclass == UC_FP_MISC) lat = 3 + FP1_LATENCY;
+        if (seen_iss[p].uclass == UC_FP_DIV) lat = 3 + FPDIV_LATENCY;
+        if (lat > 0) lates.push_back('{due: cycle + lat, owner: u, dst: seen_iss[p].pdst});
+      end
+    end
+
+    // Issue bookkeeping for the directed checks
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (seen_iss[p].valid && by_robid[seen_iss[p].tid].exists(int'(seen_iss[p].robid))) begin
+        tb_uop_c u = by_robid[seen_iss[p].tid][int'(seen_iss[p].robid)];
+        if (u.issues == 0) u.first_issue = cycle;
+        u.issues++;
+        n_sel[p]++;
+        if (seen_iss[p].ldvec != '0) n_spec_sel++;
+        if (seen_iss[p].store_data && seen_iss[p].valid) n_store_data_first++;
+        if (in.rr_refuse[p]) n_refuse++;
+      end
+    end
+
+    // Squash: drop killed uops, move the tail back, return registers
+    if (in.squash.valid) begin
+      int t = in.squash.tid;
+      for (int i = open[t].size() - 1; i >= 0; i--) begin
+        tb_uop_c u = open[t][i];
+        if (killed_by(in.squash, u)) begin
+          u.killed = 1'b1;
+          next_robid[t] = int'(u.uop.robid) - t * PART;
+          if (u.uop.pdst.valid) free_regs[u.uop.pdst.rclass].push_back(int'(u.uop.pdst.preg));
+          by_robid[t].delete(int'(u.uop.robid));
+          open[t].delete(i);
+        end
+      end
+      recent[t].delete();
+    end
+
+    // Uops that left their queue complete; retire in order
+    foreach (model.left[i]) begin
+      if (!model.left[i].squashed && by_robid[model.left[i].tid].exists(
+              int'(model.left[i].robid)
+          )) begin
+        tb_uop_c u = by_robid[model.left[i].tid][int'(model.left[i].robid)];
+        if (!u.deferred) begin
+          u.done       = 1'b1;
+          u.done_cycle = cycle;
+        end
+      end
+      if (model.left[i].squashed) continue;
+      if (!by_robid[model.left[i].tid].exists(int'(model.left[i].robid))) begin
+        fail($sformatf(
+             "uop t%0d rob%0d left the queue unknown", model.left[i].tid, model.left[i].robid));
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      // Retire a few cycles after completion, once the issue register is past
+      while (open[t].size() > 0 && open[t][0].done && open[t][0].done_cycle + 2 < cycle &&
+             $urandom_range(
+          0, 3
+      ) != 0) begin
+        tb_uop_c u = open[t].pop_front();
+        // A retired register is free again once its value is no longer read
+        if (u.uop.pdst.valid) begin
+          free_regs[u.uop.pdst.rclass].push_back(int'(u.uop.pdst.preg));
+          for (int i = recent[t].size() - 1; i >= 0; i--) begin
+            if (recent[t][i] == u.uop.pdst) recent[t].delete(i);
+          end
+        end
+        by_robid[t].delete(int'(u.uop.robid));
+      end
+    end
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    build_inputs();
+    drive_inputs();
+    #1;
+    model.evaluate(in, exp_out);
+    compare();
+    @(posedge clk);
+    #1;
+    model.advance(in);
+    update_env();
+    cycle++;
+  endtask
+
+  task automatic do_reset();
+    rst_n        = 1'b0;
+    ds_uop       = '0;
+    ds_rdy       = '0;
+    squash       = '0;
+    rob_head     = '0;
+    rr_refuse    = '0;
+    late_wakeup  = '0;
+    shadow_free  = '0;
+    ld_clear     = '0;
+    ld_cancel    = '0;
+    fill_pending = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    model.reset();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      open[t].delete();
+      recent[t].delete();
+      by_robid[t].delete();
+      next_robid[t] = 0;
+    end
+    for (int c = 0; c < 2; c++) begin
+      free_regs[c].delete();
+      for (int r = 0; r < NUM_PREG_MAX; r++) begin
+        sb_rdy[c][r] = 1'b1;
+        sb_vec[c][r] = '0;
+        if (r >= NUM_THREADS) free_regs[c].push_back(r);
+      end
+    end
+    foreach (occupancy[q]) occupancy[q] = 0;
+    foreach (slot_load[s]) slot_load[s] = null;
+    lates.delete();
+    offer = '{valid: 1'b1, slot: '0};
+    rst_n = 1'b1;
+  endtask
+
+  // Waits until every queue is empty and nothing is in flight
+  task automatic drain();
+    int saved = p_ds;
+    int saved_sq = p_squash;
+    p_ds     = 0;
+    p_squash = 0;
+    // A backlog of divides takes DIV_LATENCY cycles each
+    for (int i = 0; i < 5000; i++) begin
+      bit busy = 1'b0;
+      for (int q = 0; q < NUM_IQ; q++) if (model.count(q) != 0) busy = 1'b1;
+      foreach (slot_load[s]) if (slot_load[s] != null) busy = 1'b1;
+      if (!busy && lates.size() == 0) break;
+      step();
+    end
+    for (int q = 0; q < NUM_IQ; q++) begin
+      if (model.count(q) != 0) fail($sformatf("queue %0d does not drain", q));
+    end
+    foreach (model.entries[i]) begin
+      entry_c e;
+      e = model.entries[i];
+      $display(
+          "INFO: left in queue: t%0d rob%0d class %0d parts %0d %0d ready %b%b%b vec %b %b head %0d",
+          e.uop.tid, e.uop.robid, e.uop.uclass, e.a, e.b, e.rdy[0], e.rdy[1], e.rdy[2], e.vec[0],
+          e.vec[1], head_of(e.uop.tid));
+    end
+    p_ds     = saved;
+    p_squash = saved_sq;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+  function automatic rn_uop_t plain(uop_class_e c, port_e p, pr_t s1, pr_t s2, pr_t d);
+    rn_uop_t u;
+    u        = '0;
+    u.valid  = 1'b1;
+    u.uclass = c;
+    u.port   = p;
+    u.psrc1  = s1;
+    u.psrc2  = s2;
+    u.pdst   = d;
+    return u;
+  endfunction
+
+  function automatic pr_t ready_reg();
+    return '{valid: 1'b1, rclass: RC_INT, preg: '0};
+  endfunction
+
+  task automatic dispatch(tid_t t);
+    plan_tid = t;
+    step();
+  endtask
+
+  function automatic tb_uop_c find(tid_t t, pr_t dst);
+    foreach (open[t][i]) if (open[t][i].uop.pdst == dst) return open[t][i];
+    return null;
+  endfunction
+
+  // Back-to-back single-cycle chain on three ALU ports
+  task automatic case_back_to_back();
+    pr_t a, b, c;
+    tb_uop_c ua, ub, uc;
+    $display("INFO: directed: back-to-back ALU chain");
+    a = alloc_reg(RC_INT);
+    b = alloc_reg(RC_INT);
+    c = alloc_reg(RC_INT);
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU0, ready_reg(), '0, a));
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU1, a, '0, b));
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU2, b, '0, c));
+    dispatch(0);
+    ua = find(0, a);
+    ub = find(0, b);
+    uc = find(0, c);
+    repeat (6) step();
+    if (ua == null || ub == null || uc == null) fail("chain uops missing");
+    else if (ub.first_issue != ua.first_issue + 1 || uc.first_issue != ub.first_issue + 1) begin
+      fail($sformatf(
+           "chain issued in RR cycles %0d %0d %0d, expected consecutive",
+           ua.first_issue,
+           ub.first_issue,
+           uc.first_issue
+           ));
+    end
+    drain();
+  endtask
+
+  // A consumer dispatched in the cycle its load's miss cancels the slot
+  task automatic case_ds_in_cancel_cycle();
+    pr_t l, c;
+    tb_uop_c ul, uc;
+    longint resolve;
+    $display("INFO: directed: consumer dispatched in the miss cancel cycle");
+    force_miss = 1'b1;
+    l = alloc_reg(RC_INT);
+    c = alloc_reg(RC_INT);
+    plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, l));
+    dispatch(1);
+    ul = find(1, l);
+    // Wait for the speculative wakeup, then dispatch in the resolution cycle
+    resolve = -1;
+    for (int i = 0; i < 20 && resolve < 0; i++) begin
+      foreach (slot_load[s]) if (slot_load[s] == ul) resolve = slot_resolve[s];
+      if (resolve < 0) step();
+    end
+    if (resolve < 0) fail("load got no shadow slot");
+    while (cycle < resolve) step();
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU1, l, '0, c));
+    dispatch(1);
+    force_miss = 1'b0;
+    uc = find(1, c);
+    repeat (40) step();
+    if (uc == null || uc.issues != 1) fail("consumer of the missed load issued other than once");
+    drain();
+  endtask
+
+  // A consumer selected in the shadow is returned by the miss and reissued
+  task automatic case_cancel_returns_entry();
+    pr_t l, c, d;
+    tb_uop_c uc;
+    $display("INFO: directed: speculative consumer returned by a miss");
+    force_miss = 1'b1;
+    l = alloc_reg(RC_INT);
+    c = alloc_reg(RC_INT);
+    d = alloc_reg(RC_INT);
+    plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, l));
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU0, l, '0, c));
+    plan_uops.push_back(plain(UC_MUL, PORT_ALU2, c, '0, d));
+    dispatch(2 % NUM_THREADS);
+    uc = find(2 % NUM_THREADS, c);
+    repeat (12) step();
+    force_miss = 1'b0;
+    repeat (40) step();
+    if (uc == null || uc.issues < 2) fail("speculative consumer was not reissued after the miss");
+    else n_cancel_return++;
+    drain();
+  endtask
+
+  // A store data part on a load waits for the hit to be confirmed
+  task automatic case_nonspec_waits();
+    pr_t l;
+    tb_uop_c ul, us;
+    $display("INFO: directed: store data waits for its load's confirmation");
+    force_hit = 1'b1;
+    l = alloc_reg(RC_INT);
+    plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, l));
+    plan_uops.push_back(plain(UC_STORE, PORT_STORE, ready_reg(), l, '0));
+    dispatch(0);
+    ul = find(0, l);
+    us = open[0][open[0].size()-1];
+    repeat (20) step();
+    force_hit = 1'b0;
+    if (ul == null || us == null) fail("store case uops missing");
+    else if (us.issues < 2 || us.first_issue < 0) fail("store parts did not both issue");
+    drain();
+  endtask
+
+  // Multiply then single-cycle op on ALU2 two cycles later share a WB cycle
+  task automatic case_alu2_slots();
+    pr_t m, a, b;
+    $display("INFO: directed: ALU2 write-slot reservation");
+    m = alloc_reg(RC_INT);
+    a = alloc_reg(RC_INT);
+    b = alloc_reg(RC_INT);
+    hold_ds = 1'b1;
+    plan_uops.push_back(plain(UC_MUL, PORT_ALU2, ready_reg(), '0, m));
+    dispatch(1);
+    step();
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU2, ready_reg(), '0, a));
+    plan_uops.push_back(plain(UC_DIV, PORT_ALU2, ready_reg(), '0, b));
+    dispatch(1);
+    repeat (8) step();
+    hold_ds = 1'b0;
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    void'($urandom(32'h5eed_0002));
+    model          = new();
+    errors         = 0;
+    cycle          = 0;
+    p_ds           = 60;
+    p_squash       = 0;
+    p_refuse       = 0;
+    p_miss         = 30;
+    p_fill_pending = 0;
+    p_dep          = 60;
+    allow_div      = 1'b0;
+    allow_serial   = 1'b0;
+    allow_fp       = 1'b1;
+    force_miss     = 1'b0;
+    force_hit      = 1'b0;
+    hold_ds        = 1'b0;
+
+    do_reset();
+    $display("INFO: reset done");
+
+    hold_ds = 1'b1;
+    case_back_to_back();
+    case_ds_in_cancel_cycle();
+    case_cancel_returns_entry();
+    case_nonspec_waits();
+    case_alu2_slots();
+    hold_ds = 1'b0;
+
+    $display("INFO: random dispatch and wakeup traffic");
+    repeat (3000) step();
+    $display("INFO: refusals, fill-pending and serializing uops");
+    p_refuse       = 25;
+    p_fill_pending = 15;
+    allow_serial   = 1'b1;
+    allow_div      = 1'b1;
+    repeat (3000) step();
+    $display("INFO: squashes under traffic");
+    p_squash = 20;
+    p_miss   = 60;
+    repeat (4000) step();
+    drain();
+
+    $display("INFO: reset in mid-traffic");
+    p_squash = 0;
+    repeat (200) step();
+    do_reset();
+    repeat (1500) step();
+    drain();
+
+    $display("INFO: %0d cycles, selects ALU0 %0d ALU1 %0d ALU2 %0d LOAD %0d STORE %0d", cycle,
+             n_sel[0], n_sel[1], n_sel[2], n_sel[3], n_sel[4]);
+    if (HAS_FP) $display("INFO: selects FP0 %0d FP1 %0d", n_sel[NUM_PORTS-2], n_sel[NUM_PORTS-1]);
+    $display("INFO: %0d speculative selects, %0d refusals, %0d squashes, %0d store data parts",
+             n_spec_sel, n_refuse, n_squash, n_store_data_first);
+    if (n_spec_sel == 0 || n_refuse == 0 || n_squash == 0 || n_store_data_first == 0) begin
+      fail("a case class was never reached");
+    end
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $display("FAIL: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,455 @@
+// Scheduler reference model
+
+package tb_rks_iq_model;
+  import rks_pkg::*;
+
+  typedef enum int {
+    PART_WAIT,
+    PART_RR,
+    PART_HELD,
+    PART_DONE
+  } part_e;
+
+  // Inputs of one cycle
+  typedef struct {
+    rn_uop_t      ds_uop[RENAME_WIDTH];
+    src_rdy_t     ds_rdy[RENAME_WIDTH][3];
+    squash_t      squash;
+    robid_t       rob_head[NUM_THREADS];
+    bit           rr_refuse[NUM_PORTS];
+    wakeup_t      late[NUM_LATE_WAKE];
+    shadow_free_t shadow_free;
+    ldvec_t       clear;
+    ldvec_t       cancel;
+    bit           fill_pending;
+  } in_t;
+
+  // Expected outputs of one cycle
+  typedef struct {
+    issue_t        iss[NUM_PORTS];
+    wakeup_t       wake[NUM_WAKE];
+    shadow_alloc_t alloc;
+    int            freed[NUM_IQ][NUM_THREADS];
+  } out_t;
+
+  class entry_c;
+    longint  seq;
+    rn_uop_t uop;
+    bit      rdy [3];
+    ldvec_t  vec [3];
+    part_e   a;
+    part_e   b;
+  endclass
+
+  // Delayed wakeup of a multiply, divide or load
+  class pending_c;
+    int      kind;  // 0 multiply, 1 divide, 2 load
+    longint  due;
+    longint  sel_cycle;
+    tid_t    tid;
+    robid_t  robid;
+    pr_t     pdst;
+    lq_idx_t lq_idx;
+    ldvec_t  vec;
+  endclass
+
+  // Uop that left its queue, for the testbench's ROB view
+  typedef struct {
+    tid_t   tid;
+    robid_t robid;
+    bit     squashed;
+  } leave_t;
+
+  class iq_model_c;
+    entry_c   entries             [        $];
+    pending_c pend                [        $];
+    longint   next_seq;
+    longint   cycle;
+    bit       alu2_claim[longint];
+    bit       fp1_claim[longint];
+    longint   div_free_at;
+    longint   fpdiv_free_at;
+    issue_t   iss_reg             [NUM_PORTS];
+    int       release_reg         [   NUM_IQ] [NUM_THREADS];
+    leave_t   left                [        $];
+
+    // Selection of the current cycle
+    entry_c   sel                 [NUM_PORTS];
+    bit       sel_b               [NUM_PORTS];
+    ldvec_t   sel_vec             [NUM_PORTS];
+    wakeup_t  wake                [ NUM_WAKE];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      entries.delete();
+      pend.delete();
+      alu2_claim.delete();
+      fp1_claim.delete();
+      next_seq      = 0;
+      cycle         = 0;
+      div_free_at   = 0;
+      fpdiv_free_at = 0;
+      foreach (iss_reg[p]) iss_reg[p] = '0;
+      foreach (release_reg[q, t]) release_reg[q][t] = 0;
+    endfunction
+
+    static function int queue_of(port_e port);
+      case (port)
+        PORT_ALU0, PORT_ALU1: return 0;
+        PORT_ALU2: return 1;
+        PORT_LOAD, PORT_STORE: return 2;
+        default: return 3;
+      endcase
+    endfunction
+
+    static function pr_t src(rn_uop_t u, int s);
+      return (s == 0) ? u.psrc1 : (s == 1) ? u.psrc2 : u.psrc3;
+    endfunction
+
+    static function bit is_alu_port(port_e p);
+      return p == PORT_ALU0 || p == PORT_ALU1 || p == PORT_ALU2;
+    endfunction
+
+    static function int alu2_latency(uop_class_e c);
+      if (c == UC_MUL) return 2 + MUL_LATENCY;
+      if (c == UC_DIV) return 2 + DIV_LATENCY;
+      return 3;
+    endfunction
+
+    static function int fp1_latency(uop_class_e c);
+      return (c == UC_FP_DIV) ? 3 + FPDIV_LATENCY : 3 + FP1_LATENCY;
+    endfunction
+
+    // Sources a part needs: part A of a store only the base, part B the data
+    function bit needs(entry_c e, int part, int s);
+      if (e.uop.uclass == UC_STORE) return (part == 0) ? (s == 0) : (s == 1);
+      return part == 0;
+    endfunction
+
+    function ldvec_t part_vec(entry_c e, int part, ldvec_t mask, bit raw);
+      ldvec_t v = '0;
+      for (int s = 0; s < 3; s++) begin
+        if (needs(e, part, s)) v |= raw ? e.vec[s] : (e.vec[s] & ~mask);
+      end
+      return v;
+    endfunction
+
+    function bit part_ready(entry_c e, int part, in_t in);
+      for (int s = 0; s < 3; s++) begin
+        if (needs(e, part, s) && (!e.rdy[s] || (e.vec[s] & in.cancel) != '0)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function bit store_blocks(entry_c ld, entry_c st);
+      return st.seq < ld.seq && st.uop.uclass == UC_STORE && st.uop.tid == ld.uop.tid &&
+             st.a != PART_DONE;
+    endfunction
+
+    function bit eligible(entry_c e, int part, in_t in);
+      ldvec_t v;
+      bit spec;
+      if (squash_hit(in.squash, e.uop.tid, e.uop.robid)) return 1'b0;
+      if (part == 1 && (e.uop.uclass != UC_STORE || e.b != PART_WAIT)) return 1'b0;
+      if (part == 0 && e.a != PART_WAIT) return 1'b0;
+      if (!part_ready(e, part, in)) return 1'b0;
+      v    = part_vec(e, part, in.clear, 1'b0);
+      spec = part == 0 && (e.uop.uclass == UC_ALU || e.uop.uclass == UC_MUL);
+      if (!spec && v != '0) return 1'b0;
+      if (part == 1) return 1'b1;
+      if (e.uop.serialize && e.uop.robid != in.rob_head[e.uop.tid]) return 1'b0;
+      case (e.uop.port)
+        PORT_ALU2: begin
+          if (alu2_claim.exists(cycle + alu2_latency(e.uop.uclass))) return 1'b0;
+          if (e.uop.uclass == UC_DIV && cycle < div_free_at) return 1'b0;
+        end
+        PORT_FP1: begin
+          if (fp1_claim.exists(cycle + fp1_latency(e.uop.uclass))) return 1'b0;
+          if (e.uop.uclass == UC_FP_DIV && cycle < fpdiv_free_at) return 1'b0;
+        end
+        PORT_LOAD: begin
+          if (in.fill_pending) return 1'b0;
+          foreach (entries[j]) if (store_blocks(e, entries[j])) return 1'b0;
+        end
+        default: ;
+      endcase
+      return 1'b1;
+    endfunction
+
+    // Outputs of this cycle
+    function void evaluate(in_t in, output out_t out);
+      foreach (sel[p]) begin
+        sel[p]     = null;
+        sel_b[p]   = 1'b0;
+        sel_vec[p] = '0;
+      end
+
+      // Oldest eligible per port; the address part of a store goes first
+      foreach (entries[i]) begin
+        entry_c e = entries[i];
+        int     p = int'(e.uop.port);
+        bit     ea = eligible(e, 0, in);
+        bit     eb = eligible(e, 1, in);
+        if ((ea || eb) && (sel[p] == null || e.seq < sel[p].seq)) begin
+          sel[p]     = e;
+          sel_b[p]   = !ea;
+          sel_vec[p] = ea ? part_vec(e, 0, in.clear, 1'b0) : '0;
+        end
+      end
+
+      foreach (wake[w]) wake[w] = '0;
+      for (int p = 0; p < NUM_ALU; p++) begin
+        if (sel[p] != null && sel[p].uop.pdst.valid && sel[p].uop.uclass != UC_MUL &&
+            sel[p].uop.uclass != UC_DIV) begin
+          wake[p] = '{
+              valid: 1'b1,
+              rclass: sel[p].uop.pdst.rclass,
+              preg: sel[p].uop.pdst.preg,
+              ldvec: sel_vec[p]
+          };
+        end
+      end
+
+      out.alloc = '0;
+      foreach (pend[i]) begin
+        pending_c d = pend[i];
+        if (d.due != cycle || squash_hit(in.squash, d.tid, d.robid)) continue;
+        if (d.kind == 2) begin
+          if (in.shadow_free.valid) begin
+            wake[3] = '{
+                valid: 1'b1,
+                rclass: d.pdst.rclass,
+                preg: d.pdst.preg,
+                ldvec: ldvec_t'(1) << in.shadow_free.slot
+            };
+            out.alloc = '{
+                valid: 1'b1,
+                slot: in.shadow_free.slot,
+                tid: d.tid,
+                robid: d.robid,
+                lq_idx: d.lq_idx
+            };
+          end
+        end else if ((d.vec & in.cancel) == '0) begin
+          wake[2] = '{
+              valid: d.pdst.valid,
+              rclass: d.pdst.rclass,
+              preg: d.pdst.preg,
+              ldvec: d.vec & ~in.clear
+          };
+        end
+      end
+
+      foreach (out.iss[p]) out.iss[p] = iss_reg[p];
+      foreach (out.wake[w]) out.wake[w] = wake[w];
+      foreach (out.freed[q, t]) out.freed[q][t] = release_reg[q][t];
+    endfunction
+
+    // Wakeups of this cycle that reach a source
+    function bit woken(pr_t s, in_t in, output ldvec_t v);
+      bit hit = 1'b0;
+      v = '0;
+      for (int w = 0; w < NUM_WAKE + NUM_LATE_WAKE; w++) begin
+        wakeup_t x = (w < NUM_WAKE) ? wake[w] : in.late[w-NUM_WAKE];
+        if (x.valid && (x.ldvec & in.cancel) == '0 && x.rclass == s.rclass &&
+            x.preg == s.preg) begin
+          hit = 1'b1;
+          v |= x.ldvec & ~in.clear;
+        end
+      end
+      return hit;
+    endfunction
+
+    // End of the cycle
+    function void advance(in_t in);
+      int     freed[NUM_IQ] [NUM_THREADS];
+      entry_c keep [     $];
+      foreach (freed[q, t]) freed[q][t] = 0;
+      left.delete();
+
+      // Delayed wakeups: kill, mask, add this cycle's selects
+      for (int i = pend.size() - 1; i >= 0; i--) begin
+        pending_c d = pend[i];
+        bit dead = squash_hit(in.squash, d.tid, d.robid) || d.due <= cycle;
+        if (d.kind == 0 && (d.vec & in.cancel) != '0) dead = 1'b1;
+        if (d.kind == 2 && cycle == d.sel_cycle + 1 && in.rr_refuse[PORT_LOAD]) dead = 1'b1;
+        if (dead) pend.delete(i);
+        else d.vec &= ~in.clear;
+      end
+      if (sel[PORT_ALU2] != null && !sel_b[PORT_ALU2]) begin
+        entry_c e = sel[PORT_ALU2];
+        alu2_claim[cycle+alu2_latency(e.uop.uclass)] = 1'b1;
+        if (e.uop.uclass == UC_MUL || e.uop.uclass == UC_DIV) begin
+          pending_c d = new();
+          d.kind      = (e.uop.uclass == UC_MUL) ? 0 : 1;
+          d.due       = cycle + ((e.uop.uclass == UC_MUL) ? MUL_LATENCY - 1 : DIV_LATENCY - 1);
+          d.sel_cycle = cycle;
+          d.tid       = e.uop.tid;
+          d.robid     = e.uop.robid;
+          d.pdst      = e.uop.pdst;
+          d.vec       = sel_vec[PORT_ALU2];
+          pend.push_back(d);
+        end
+        if (e.uop.uclass == UC_DIV) div_free_at = cycle + DIV_LATENCY;
+      end
+      if (HAS_FP && iss_reg[NUM_PORTS-1].valid && iss_reg[NUM_PORTS-1].uclass == UC_FP_DIV &&
+          in.rr_refuse[NUM_PORTS-1]) begin
+        fpdiv_free_at = cycle + 1;
+      end
+      if (HAS_FP && sel[NUM_PORTS-1] != null) begin
+        entry_c e = sel[NUM_PORTS-1];
+        fp1_claim[cycle+fp1_latency(e.uop.uclass)] = 1'b1;
+        if (e.uop.uclass == UC_FP_DIV) fpdiv_free_at = cycle + FPDIV_LATENCY;
+      end
+      if (sel[PORT_LOAD] != null && sel[PORT_LOAD].uop.uclass == UC_LOAD &&
+          sel[PORT_LOAD].uop.pdst.valid) begin
+        pending_c d = new();
+        entry_c   e = sel[PORT_LOAD];
+        d.kind      = 2;
+        d.due       = cycle + LOAD_LATENCY + 1;
+        d.sel_cycle = cycle;
+        d.tid       = e.uop.tid;
+        d.robid     = e.uop.robid;
+        d.pdst      = e.uop.pdst;
+        d.lq_idx    = e.uop.lq_idx;
+        d.vec       = '0;
+        pend.push_back(d);
+      end
+
+      // Entries
+      foreach (entries[i]) begin
+        entry_c e = entries[i];
+        int     p = int'(e.uop.port);
+        bit     gone;
+        bit     selected_a = sel[p] == e && !sel_b[p];
+        bit     selected_b = sel[p] == e && sel_b[p];
+        ldvec_t eff = part_vec(e, 0, in.clear, 1'b0);
+        ldvec_t raw = part_vec(e, 0, in.clear, 1'b1);
+
+        if (e.a == PART_RR) e.a = in.rr_refuse[p] ? PART_WAIT : PART_DONE;
+        else if (selected_a)
+          e.a = is_alu_port(e.uop.port) ? ((eff != '0) ? PART_HELD : PART_DONE) : PART_RR;
+        else if (e.a == PART_HELD) begin
+          if ((raw & in.cancel) != '0) e.a = PART_WAIT;
+          else if (eff == '0) e.a = PART_DONE;
+        end
+        if (e.b == PART_RR) e.b = in.rr_refuse[p] ? PART_WAIT : PART_DONE;
+        else if (selected_b) e.b = PART_RR;
+
+        for (int s = 0; s < 3; s++) begin
+          ldvec_t v;
+          bit     hit;
+          if (e.rdy[s] && (e.vec[s] & in.cancel) != '0) begin
+            e.rdy[s] = 1'b0;
+            e.vec[s] = '0;
+          end else begin
+            e.vec[s] &= ~in.clear;
+          end
+          hit = woken(src(e.uop, s), in, v);
+          if (!e.rdy[s] && hit) begin
+            e.rdy[s] = 1'b1;
+            e.vec[s] = v;
+          end
+        end
+
+        gone = squash_hit(in.squash, e.uop.tid, e.uop.robid);
+        if (gone || (e.a == PART_DONE && e.b == PART_DONE)) begin
+          freed[queue_of(e.uop.port)][e.uop.tid]++;
+          left.push_back('{tid: e.uop.tid, robid: e.uop.robid, squashed: gone});
+        end else begin
+          keep.push_back(e);
+        end
+      end
+      entries = keep;
+
+      // Dispatch writes
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        rn_uop_t u = in.ds_uop[k];
+        entry_c  e;
+        if (!u.valid || u.uclass == UC_NOP) continue;
+        if (u.exc_valid || squash_hit(in.squash, u.tid, u.robid)) begin
+          freed[queue_of(u.port)][u.tid]++;
+          continue;
+        end
+        e     = new();
+        e.seq = next_seq++;
+        e.uop = u;
+        e.a   = PART_WAIT;
+        e.b   = (u.uclass == UC_STORE) ? PART_WAIT : PART_DONE;
+        for (int s = 0; s < 3; s++) begin
+          pr_t    x = src(u, s);
+          ldvec_t v;
+          if (!x.valid) begin
+            e.rdy[s] = 1'b1;
+            e.vec[s] = '0;
+          end else if (u.src_in_group[s]) begin
+            e.rdy[s] = 1'b0;
+            e.vec[s] = '0;
+          end else if (woken(x, in, v)) begin
+            e.rdy[s] = 1'b1;
+            e.vec[s] = v;
+          end else if (in.ds_rdy[k][s].ready && (in.ds_rdy[k][s].ldvec & in.cancel) == '0) begin
+            e.rdy[s] = 1'b1;
+            e.vec[s] = in.ds_rdy[k][s].ldvec & ~in.clear;
+          end else begin
+            e.rdy[s] = 1'b0;
+            e.vec[s] = '0;
+          end
+        end
+        entries.push_back(e);
+      end
+
+      // Issue registers and release counts
+      foreach (iss_reg[p]) begin
+        iss_reg[p] = '0;
+        if (sel[p] != null) begin
+          rn_uop_t u = sel[p].uop;
+          iss_reg[p] = '{
+              valid: 1'b1,
+              tid: u.tid,
+              robid: u.robid,
+              port: u.port,
+              uclass: u.uclass,
+              op: u.op,
+              word: u.word,
+              size: u.size,
+              usign: u.usign,
+              rm: u.rm,
+              psrc1: u.psrc1,
+              psrc2: u.psrc2,
+              psrc3: u.psrc3,
+              pdst: u.pdst,
+              imm_valid: u.imm_valid,
+              imm: u.imm,
+              pc: u.pc,
+              rvc: u.rvc,
+              pred_npc: u.pred_npc,
+              ckpt_valid: u.ckpt_valid,
+              ckpt_id: u.ckpt_id,
+              lq_idx: u.lq_idx,
+              sq_idx: u.sq_idx,
+              sq_any: u.sq_any,
+              store_data: sel_b[p],
+              ldvec: sel_vec[p]
+          };
+        end
+      end
+      foreach (release_reg[q, t]) release_reg[q][t] = freed[q][t];
+
+      // Forget claims in the past
+      foreach (alu2_claim[c]) if (c <= cycle) alu2_claim.delete(c);
+      foreach (fp1_claim[c]) if (c <= cycle) fp1_claim.delete(c);
+      cycle++;
+    endfunction
+
+    function int count(int q);
+      int n = 0;
+      foreach (entries[i]) if (queue_of(entries[i].uop.port) == q) n++;
+      return n;
+    endfunction
+  endclass
+
+endpackage

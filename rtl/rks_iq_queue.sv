@@ -1,0 +1,438 @@
+// Issue queue with age matrix
+
+`include "rks_defines.svh"
+`include "rks_assert.svh"
+
+module rks_iq_queue
+  import rks_pkg::*;
+#(
+    parameter int unsigned NUM_QPORTS  = 2,
+    parameter port_e       PORT0       = PORT_ALU0,
+    parameter port_e       PORT1       = PORT_ALU1,
+    parameter int unsigned NUM_WAKE_IN = NUM_WAKE + NUM_LATE_WAKE
+) (
+    input logic clk_i,
+    // Assertions sample the asynchronous reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Dispatch writes, already filtered for this queue
+    input logic     [RENAME_WIDTH-1:0]      wr_valid_i,
+    input rn_uop_t  [RENAME_WIDTH-1:0]      wr_uop_i,
+    input src_rdy_t [RENAME_WIDTH-1:0][2:0] wr_rdy_i,
+
+    input squash_t                   squash_i,
+    input robid_t  [NUM_THREADS-1:0] rob_head_i,
+    input wakeup_t [NUM_WAKE_IN-1:0] wakeup_i,
+    input ldvec_t                    ld_clear_i,
+    input ldvec_t                    ld_cancel_i,
+    input logic                      fill_pending_i,
+
+    // Write-slot gates: ALU2 single-cycle, multiply, divide; FP1 short, divide
+    input logic [2:0] alu2_free_i,
+    input logic [1:0] fp1_free_i,
+
+    input  logic   [ NUM_QPORTS-1:0]               rr_refuse_i,
+    output logic   [ NUM_QPORTS-1:0]               sel_valid_o,
+    output issue_t [ NUM_QPORTS-1:0]               sel_uop_o,
+    output logic   [NUM_THREADS-1:0][IQ_CNT_W-1:0] freed_o
+);
+
+  typedef enum logic [1:0] {
+    PART_WAIT = 2'd0,
+    PART_RR   = 2'd1,
+    PART_HELD = 2'd2,
+    PART_DONE = 2'd3
+  } part_e;
+
+  localparam int unsigned NumSrc = 3;
+
+  // Entry state
+  logic   [   IQ_SIZE-1:0]              valid_q;
+  logic   [   IQ_SIZE-1:0]              valid_d;
+  issue_t                               uop_q       [     IQ_SIZE];
+  issue_t                               uop_d       [     IQ_SIZE];
+  logic   [   IQ_SIZE-1:0]              serialize_q;
+  logic   [   IQ_SIZE-1:0]              serialize_d;
+  part_e                                part_a_q    [     IQ_SIZE];
+  part_e                                part_a_d    [     IQ_SIZE];
+  part_e                                part_b_q    [     IQ_SIZE];
+  part_e                                part_b_d    [     IQ_SIZE];
+  logic   [    NumSrc-1:0]              rdy_q       [     IQ_SIZE];
+  logic   [    NumSrc-1:0]              rdy_d       [     IQ_SIZE];
+  ldvec_t                               vec_q       [     IQ_SIZE] [NumSrc];
+  ldvec_t                               vec_d       [     IQ_SIZE] [NumSrc];
+  logic   [   IQ_SIZE-1:0]              older_q     [     IQ_SIZE];
+  logic   [   IQ_SIZE-1:0]              older_d     [     IQ_SIZE];
+
+  // Per-entry view of this cycle
+  pr_t                                  src_pr      [     IQ_SIZE] [NumSrc];
+  logic   [   IQ_SIZE-1:0]              kill;
+  logic   [   IQ_SIZE-1:0]              is_store;
+  logic   [   IQ_SIZE-1:0]              is_alu_port;
+  logic   [   IQ_SIZE-1:0]              port_idx;
+  logic   [    NumSrc-1:0]              src_ok      [     IQ_SIZE];
+  ldvec_t                               src_vec     [     IQ_SIZE] [NumSrc];
+  ldvec_t                               a_vec       [     IQ_SIZE];
+  ldvec_t                               a_vec_raw   [     IQ_SIZE];
+  logic   [   IQ_SIZE-1:0]              a_req;
+  logic   [   IQ_SIZE-1:0]              b_req;
+  logic   [   IQ_SIZE-1:0]              st_block;
+  logic   [   IQ_SIZE-1:0]              st_pending;
+  logic   [NUM_QPORTS-1:0][IQ_SIZE-1:0] req;
+  logic   [NUM_QPORTS-1:0][IQ_SIZE-1:0] grant;
+  logic   [   IQ_SIZE-1:0]              grant_a;
+  logic   [   IQ_SIZE-1:0]              grant_b;
+
+  // Dispatch slot allocation
+  logic   [   IQ_SIZE-1:0]              wr_onehot   [RENAME_WIDTH];
+  issue_t                               wr_iss      [RENAME_WIDTH];
+  logic   [   IQ_SIZE-1:0]              wr_any;
+
+  function automatic port_e qport(int unsigned p);
+    return (p == 0) ? PORT0 : PORT1;
+  endfunction
+
+  // Payload kept in an entry; store_data and ldvec are filled at select.
+  // Rename-only fields of the uop are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic issue_t to_issue(rn_uop_t uop);
+    issue_t iss;
+    iss            = '0;
+    iss.valid      = 1'b1;
+    iss.tid        = uop.tid;
+    iss.robid      = uop.robid;
+    iss.port       = uop.port;
+    iss.uclass     = uop.uclass;
+    iss.op         = uop.op;
+    iss.word       = uop.word;
+    iss.size       = uop.size;
+    iss.usign      = uop.usign;
+    iss.rm         = uop.rm;
+    iss.psrc1      = uop.psrc1;
+    iss.psrc2      = uop.psrc2;
+    iss.psrc3      = uop.psrc3;
+    iss.pdst       = uop.pdst;
+    iss.imm_valid  = uop.imm_valid;
+    iss.imm        = uop.imm;
+    iss.pc         = uop.pc;
+    iss.rvc        = uop.rvc;
+    iss.pred_npc   = uop.pred_npc;
+    iss.ckpt_valid = uop.ckpt_valid;
+    iss.ckpt_id    = uop.ckpt_id;
+    iss.lq_idx     = uop.lq_idx;
+    iss.sq_idx     = uop.sq_idx;
+    iss.sq_any     = uop.sq_any;
+    return iss;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decode entries
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      kill[i] = valid_q[i] && squash_hit(squash_i, uop_q[i].tid, uop_q[i].robid);
+      is_store[i] = uop_q[i].uclass == UC_STORE;
+      is_alu_port[i] = (uop_q[i].port == PORT_ALU0) || (uop_q[i].port == PORT_ALU1) ||
+                       (uop_q[i].port == PORT_ALU2);
+      port_idx[i] = (NUM_QPORTS > 1) && (uop_q[i].port == PORT1);
+      src_pr[i][0] = uop_q[i].psrc1;
+      src_pr[i][1] = uop_q[i].psrc2;
+      src_pr[i][2] = uop_q[i].psrc3;
+      for (int s = 0; s < NumSrc; s++) begin
+        src_ok[i][s]  = rdy_q[i][s] && ((vec_q[i][s] & ld_cancel_i) == '0);
+        src_vec[i][s] = vec_q[i][s] & ~ld_clear_i;
+      end
+      if (is_store[i]) begin
+        a_vec[i]     = src_vec[i][0];
+        a_vec_raw[i] = vec_q[i][0];
+      end else begin
+        a_vec[i]     = src_vec[i][0] | src_vec[i][1] | src_vec[i][2];
+        a_vec_raw[i] = vec_q[i][0] | vec_q[i][1] | vec_q[i][2];
+      end
+    end
+  end
+
+  // Stores whose address part has not issued, for load ordering
+  always_comb begin
+    for (int j = 0; j < IQ_SIZE; j++) begin
+      st_pending[j] = valid_q[j] && is_store[j] && (part_a_q[j] != PART_DONE);
+    end
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      logic [IQ_SIZE-1:0] same_thread;
+      for (int j = 0; j < IQ_SIZE; j++) begin
+        same_thread[j] = uop_q[j].tid == uop_q[i].tid;
+      end
+      st_block[i] = (older_q[i] & st_pending & same_thread) != '0;
+    end
+  end
+
+  // Requests
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      logic spec_ok;
+      logic head_ok;
+      logic gate;
+      logic srcs_a;
+      spec_ok = (uop_q[i].uclass == UC_ALU) || (uop_q[i].uclass == UC_MUL);
+      head_ok = !serialize_q[i] || (uop_q[i].robid == rob_head_i[uop_q[i].tid]);
+      srcs_a  = is_store[i] ? src_ok[i][0] : (&src_ok[i]);
+
+      unique case (uop_q[i].port)
+        PORT_ALU2: begin
+          if (uop_q[i].uclass == UC_MUL) begin
+            gate = alu2_free_i[1];
+          end else if (uop_q[i].uclass == UC_DIV) begin
+            gate = alu2_free_i[2];
+          end else begin
+            gate = alu2_free_i[0];
+          end
+        end
+        PORT_FP1:  gate = (uop_q[i].uclass == UC_FP_DIV) ? fp1_free_i[1] : fp1_free_i[0];
+        PORT_LOAD: gate = !fill_pending_i && !st_block[i];
+        default:   gate = 1'b1;
+      endcase
+
+      a_req[i] = valid_q[i] && !kill[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
+                 (spec_ok || (a_vec[i] == '0)) && head_ok && gate;
+      b_req[i] = valid_q[i] && !kill[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
+                 src_ok[i][1] && (src_vec[i][1] == '0);
+    end
+
+    for (int p = 0; p < NUM_QPORTS; p++) begin
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        req[p][i] = (uop_q[i].port == qport(p)) && (a_req[i] || b_req[i]);
+      end
+    end
+  end
+
+  // Oldest-ready select per port
+  always_comb begin
+    for (int p = 0; p < NUM_QPORTS; p++) begin
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        grant[p][i] = req[p][i] && ((req[p] & older_q[i]) == '0);
+      end
+    end
+    grant_a = '0;
+    grant_b = '0;
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      logic granted;
+      granted = 1'b0;
+      for (int p = 0; p < NUM_QPORTS; p++) begin
+        granted = granted || grant[p][i];
+      end
+      // Address part first when both parts of a store are ready
+      grant_a[i] = granted && a_req[i];
+      grant_b[i] = granted && !a_req[i];
+    end
+  end
+
+  // Payload of the selected uops
+  always_comb begin
+    for (int p = 0; p < NUM_QPORTS; p++) begin
+      sel_valid_o[p] = grant[p] != '0;
+      sel_uop_o[p]   = '0;
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        if (grant[p][i]) begin
+          sel_uop_o[p]            = sel_uop_o[p] | uop_q[i];
+          sel_uop_o[p].store_data = grant_b[i];
+          sel_uop_o[p].ldvec      = grant_b[i] ? '0 : a_vec[i];
+        end
+      end
+      sel_uop_o[p].valid = sel_valid_o[p];
+    end
+  end
+
+  // Free entries for dispatch, taken in slot order
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      wr_iss[k] = to_issue(wr_uop_i[k]);
+    end
+  end
+
+  always_comb begin
+    logic [IQ_SIZE-1:0] avail;
+    avail  = ~valid_q;
+    wr_any = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      wr_onehot[k] = '0;
+      if (wr_valid_i[k]) begin
+        for (int i = IQ_SIZE - 1; i >= 0; i--) begin
+          if (avail[i]) begin
+            wr_onehot[k] = '0;
+            wr_onehot[k][i] = 1'b1;
+          end
+        end
+      end
+      avail  = avail & ~wr_onehot[k];
+      wr_any = wr_any | wr_onehot[k];
+    end
+  end
+
+  // Next state of every entry
+  always_comb begin
+    valid_d     = valid_q;
+    uop_d       = uop_q;
+    serialize_d = serialize_q;
+    part_a_d    = part_a_q;
+    part_b_d    = part_b_q;
+    rdy_d       = rdy_q;
+    vec_d       = vec_q;
+    older_d     = older_q;
+
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      // Apply the masks of this cycle, then the wakeups
+      for (int s = 0; s < NumSrc; s++) begin
+        logic   woken;
+        ldvec_t wake_vec;
+        woken    = 1'b0;
+        wake_vec = '0;
+        for (int w = 0; w < NUM_WAKE_IN; w++) begin
+          if (wakeup_i[w].valid && ((wakeup_i[w].ldvec & ld_cancel_i) == '0) &&
+              (wakeup_i[w].rclass == src_pr[i][s].rclass) &&
+              (wakeup_i[w].preg == src_pr[i][s].preg)) begin
+            woken    = 1'b1;
+            wake_vec = wake_vec | (wakeup_i[w].ldvec & ~ld_clear_i);
+          end
+        end
+        if (!src_ok[i][s]) begin
+          rdy_d[i][s] = woken;
+          vec_d[i][s] = wake_vec;
+        end else begin
+          vec_d[i][s] = src_vec[i][s];
+        end
+      end
+
+      // Part A: the whole uop, or the store address
+      unique case (part_a_q[i])
+        PART_WAIT: begin
+          if (grant_a[i]) begin
+            if (is_alu_port[i]) begin
+              part_a_d[i] = (a_vec[i] != '0) ? PART_HELD : PART_DONE;
+            end else begin
+              part_a_d[i] = PART_RR;
+            end
+          end
+        end
+        PART_RR: part_a_d[i] = rr_refuse_i[port_idx[i]] ? PART_WAIT : PART_DONE;
+        PART_HELD: begin
+          if ((a_vec_raw[i] & ld_cancel_i) != '0) begin
+            part_a_d[i] = PART_WAIT;
+          end else if (a_vec[i] == '0) begin
+            part_a_d[i] = PART_DONE;
+          end
+        end
+        default: part_a_d[i] = part_a_q[i];
+      endcase
+
+      // Part B: the store data
+      unique case (part_b_q[i])
+        PART_WAIT: if (grant_b[i]) part_b_d[i] = PART_RR;
+        PART_RR:   part_b_d[i] = rr_refuse_i[port_idx[i]] ? PART_WAIT : PART_DONE;
+        default:   part_b_d[i] = part_b_q[i];
+      endcase
+
+      if (kill[i] || ((part_a_d[i] == PART_DONE) && (part_b_d[i] == PART_DONE))) begin
+        valid_d[i] = 1'b0;
+      end
+    end
+
+    // Count what leaves before the new entries are written
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      freed_o[t] = '0;
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        if (valid_q[i] && !valid_d[i] && (uop_q[i].tid == tid_t'(t))) begin
+          freed_o[t] = freed_o[t] + 1'b1;
+        end
+      end
+    end
+
+    // Write the dispatched uops, older than nothing already queued
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      if (wr_any[i]) begin
+        for (int r = 0; r < IQ_SIZE; r++) begin
+          older_d[r][i] = 1'b0;
+        end
+      end
+    end
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      logic [IQ_SIZE-1:0] earlier;
+      earlier = '0;
+      for (int e = 0; e < k; e++) begin
+        earlier = earlier | wr_onehot[e];
+      end
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        if (wr_onehot[k][i]) begin
+          valid_d[i]     = 1'b1;
+          uop_d[i]       = wr_iss[k];
+          serialize_d[i] = wr_uop_i[k].serialize;
+          part_a_d[i]    = PART_WAIT;
+          part_b_d[i]    = (wr_uop_i[k].uclass == UC_STORE) ? PART_WAIT : PART_DONE;
+          for (int s = 0; s < NumSrc; s++) begin
+            rdy_d[i][s] = wr_rdy_i[k][s].ready;
+            vec_d[i][s] = wr_rdy_i[k][s].ready ? wr_rdy_i[k][s].ldvec : '0;
+          end
+          older_d[i] = valid_q | earlier;
+          older_d[i][i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      part_a_q    <= '{default: PART_DONE};
+      part_b_q    <= '{default: PART_DONE};
+      rdy_q       <= '{default: '0};
+      vec_q       <= '{default: '0};
+      older_q     <= '{default: '0};
+      serialize_q <= '0;
+    end else begin
+      valid_q     <= valid_d;
+      part_a_q    <= part_a_d;
+      part_b_q    <= part_b_d;
+      rdy_q       <= rdy_d;
+      vec_q       <= vec_d;
+      older_q     <= older_d;
+      serialize_q <= serialize_d;
+    end
+  end
+
+  // Payload is data only, qualified by valid_q
+  always_ff @(posedge clk_i) begin
+    uop_q <= uop_d;
+  end
+
+`ifndef SYNTHESIS
+  logic [IQ_SIZE-1:0] age_ok;
+  logic [$clog2(RENAME_WIDTH + 1)-1:0] wr_count;
+  logic [IQ_CNT_W-1:0] free_count;
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      age_ok[i] = 1'b1;
+      for (int j = 0; j < IQ_SIZE; j++) begin
+        if (valid_q[i] && valid_q[j] && (i != j) && (older_q[i][j] == older_q[j][i])) begin
+          age_ok[i] = 1'b0;
+        end
+      end
+    end
+    wr_count   = '0;
+    free_count = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      wr_count = wr_count + wr_valid_i[k];
+    end
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      free_count = free_count + !valid_q[i];
+    end
+  end
+
+  `RKS_ASSERT_INV(a_age_antisymmetric, &age_ok)
+  `RKS_ASSERT_INV(a_write_fits, IQ_CNT_W'(wr_count) <= free_count)
+  `RKS_ASSERT_INV(a_write_free_entry, (wr_any & valid_q) == '0)
+  for (genvar p = 0; p < NUM_QPORTS; p++) begin : g_port_assert
+    `RKS_ASSERT_INV(a_one_select, $onehot0(grant[p]))
+  end
+`endif
+
+endmodule

@@ -1,0 +1,128 @@
+// Load shadow slots and replay masks
+
+`include "rks_defines.svh"
+`include "rks_assert.svh"
+
+module rks_replay
+  import rks_pkg::*;
+(
+    input  logic          clk_i,
+    // Assertions sample the asynchronous reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  squash_t       squash_i,
+    input  shadow_alloc_t shadow_alloc_i,
+    output shadow_free_t  shadow_free_o,
+    input  logic          ld_rsp_valid_i,
+    // Data and exception detail belong to rks_prf; a hit with an exception
+    // confirms the slot like any hit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  load_rsp_t     ld_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output ldvec_t        ld_clear_o,
+    output ldvec_t        ld_cancel_o
+);
+
+  // Slot table
+  ldvec_t                        busy_q;
+  ldvec_t                        busy_d;
+  tid_t         [NUM_SHADOW-1:0] tid_q;
+  robid_t       [NUM_SHADOW-1:0] robid_q;
+  lq_idx_t      [NUM_SHADOW-1:0] lq_idx_q;
+
+  // Response of the previous cycle, resolved in this one
+  ldvec_t                        res_match_q;
+  ldvec_t                        res_match_d;
+  logic                          res_miss_q;
+  logic                          res_miss_d;
+
+  shadow_free_t                  offer_q;
+  shadow_free_t                  offer_d;
+
+  ldvec_t                        squash_kill;
+  ldvec_t                        rsp_match;
+  logic                          rsp_resolves;
+
+  // Slots whose load the squash of this cycle kills
+  always_comb begin
+    for (int s = 0; s < NUM_SHADOW; s++) begin
+      squash_kill[s] = busy_q[s] && squash_hit(squash_i, tid_q[s], robid_q[s]);
+    end
+  end
+
+  // Match a hit or miss to its slot; a slot cleared by this cycle's squash
+  // can be offered again next cycle, so it must not be named a cycle later
+  always_comb begin
+    rsp_resolves = ld_rsp_valid_i && (ld_rsp_i.kind != LD_FILL);
+    for (int s = 0; s < NUM_SHADOW; s++) begin
+      rsp_match[s] = rsp_resolves && busy_q[s] && !squash_kill[s] &&
+                     (tid_q[s] == ld_rsp_i.tid) && (lq_idx_q[s] == ld_rsp_i.lq_idx);
+    end
+    res_match_d = rsp_match;
+    res_miss_d  = ld_rsp_i.kind == LD_MISS;
+  end
+
+  // Resolution masks; a squash clears its slots and overrides a miss
+  always_comb begin
+    ld_clear_o  = squash_kill | (res_miss_q ? '0 : res_match_q);
+    ld_cancel_o = res_miss_q ? (res_match_q & ~squash_kill) : '0;
+  end
+
+  // Slot state and the offer of the next cycle
+  always_comb begin
+    busy_d = busy_q & ~(ld_clear_o | ld_cancel_o);
+    if (shadow_alloc_i.valid) begin
+      busy_d[shadow_alloc_i.slot] = 1'b1;
+    end
+
+    offer_d = '0;
+    for (int s = NUM_SHADOW - 1; s >= 0; s--) begin
+      if (!busy_d[s]) begin
+        offer_d.valid = 1'b1;
+        offer_d.slot  = SHADOW_ID_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= '0;
+      res_match_q <= '0;
+      res_miss_q  <= 1'b0;
+      offer_q     <= '{valid: 1'b1, slot: '0};
+    end else begin
+      busy_q      <= busy_d;
+      res_match_q <= res_match_d;
+      res_miss_q  <= res_miss_d;
+      offer_q     <= offer_d;
+    end
+  end
+
+  // Load identity of each slot, qualified by busy_q
+  always_ff @(posedge clk_i) begin
+    if (shadow_alloc_i.valid) begin
+      tid_q[shadow_alloc_i.slot]    <= shadow_alloc_i.tid;
+      robid_q[shadow_alloc_i.slot]  <= shadow_alloc_i.robid;
+      lq_idx_q[shadow_alloc_i.slot] <= shadow_alloc_i.lq_idx;
+    end
+  end
+
+  assign shadow_free_o = offer_q;
+
+`ifndef SYNTHESIS
+  logic alloc_matches_rsp;
+  assign alloc_matches_rsp = shadow_alloc_i.valid && rsp_resolves &&
+                             (shadow_alloc_i.tid == ld_rsp_i.tid) &&
+                             (shadow_alloc_i.lq_idx == ld_rsp_i.lq_idx);
+
+  `RKS_ASSERT_INV(a_alloc_offered,
+                  !shadow_alloc_i.valid || (offer_q.valid && (shadow_alloc_i.slot == offer_q.slot)))
+  `RKS_ASSERT_INV(a_alloc_free_slot, !shadow_alloc_i.valid || !busy_q[shadow_alloc_i.slot])
+  `RKS_ASSERT_INV(a_rsp_after_wakeup, !alloc_matches_rsp)
+  `RKS_ASSERT_INV(a_rsp_one_slot, $onehot0(rsp_match))
+  `RKS_ASSERT_INV(a_resolve_busy_slot, (res_match_q & ~busy_q) == '0)
+  `RKS_ASSERT_INV(a_masks_disjoint, (ld_clear_o & ld_cancel_o) == '0)
+`endif
+
+endmodule
