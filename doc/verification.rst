@@ -1,0 +1,422 @@
+Verification
+============
+
+The top-level testbench drives ``rks_top`` through its ports only. A small
+SystemVerilog module (``tb_top``) instantiates the block and hands every port
+to models written in C over DPI: a front end, a load-store unit, the interrupt
+lines and a reference model of each thread. Every committed uop is checked
+against the reference model, and every store the block releases is checked
+against the store the model expected. The same testbench builds for the full
+and the management build.
+
+The reference model is a transaction-level RV64IMAC machine per thread in
+machine mode. It is itself checked against Spike on every test program before
+any top-level test runs, so a top-level failure points at the design or at a
+neighbor model, not at the model.
+
+Running the tests
+-----------------
+
+You need ``riscv64-unknown-elf-gcc``, Spike (the ``spike`` package from PyPI),
+``dtc`` (Spike runs it to build its device tree), Verilator and a host C
+compiler. Run everything from the repository root:
+
+.. code-block:: sh
+
+   python3 dv/top/run.py                  # programs, Spike check, both builds
+   python3 dv/top/run.py --stage spike    # programs and the Spike check only
+   python3 dv/top/run.py --build full --only mix
+   python3 dv/top/run.py --build full --reuse   # skip the Verilator build
+
+The script builds every program once per thread base, checks the decoder's
+uop fields against a table of 47 hand-written encodings, checks the reference
+model against Spike on each program, builds ``tb_top`` once per build from the
+build's file list and runs the test list with fixed seeds. It prints a
+``PASS`` or ``FAIL`` line per check and ends with ``N passed, N failed``. It
+exits non-zero on any failure, and a missing tool is a failure. Output goes to
+``build/top``: the programs and Spike logs under ``prog``, a log per test and
+the Verilator build directories.
+
+A single test can be rerun from its log directory with the same plusargs, for
+example:
+
+.. code-block:: sh
+
+   build/top/obj_full/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
+     +test=debug +prog0=build/top/prog/ilp_t0.elf +mispredict=100
+
+The testbench is built with ``--x-initial unique --x-assign unique`` and
+assertions on, and every test runs with ``+verilator+rand+reset+2``, so the
+block starts from random state.
+
+Test programs
+-------------
+
+The programs are freestanding. They are compiled with
+``-march=rv64imac_zicsr_zifencei -mabi=lp64 -O2 -nostdlib -mcmodel=medany``
+against the project's start-up code and linker script. The start-up code
+clears every integer register (the register file is not reset), sets the
+stack and trap vector, clears ``.bss`` and calls ``main`` with the hart id.
+
+Each thread runs its own program at its own base, 0x8000_0000 plus 1 MiB times
+the thread number, so every program is linked four times. Threads share one
+flat memory but never touch each other's region.
+
+A program ends by writing to its ``tohost`` word: 1 passes, and any other odd
+value reports a failure code in the upper bits. Spike stops on that write, the
+reference model stops there, and the front end stops fetching at the
+following ``rks_halt`` loop, so the thread goes quiet. A thread that commits
+anything after its ``tohost`` store fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Class
+     - Contents
+   * - ``ptrchase``
+     - Pointer chase
+     - A shuffled linked list in the cold region, 120 dependent loads that
+       each miss
+   * - ``ilp``
+     - Medium ILP
+     - ``a[i] = b[i] + k`` with the stored array read back, a four-way dot
+       product, divides and remainders, AMO add and compare-and-swap
+   * - ``alu``
+     - Independent ALU
+     - Fifteen independent ALU chains in one loop, no memory access
+   * - ``alumem``
+     - Independent integer work
+     - Four hitting loads, two stores and ten ALU uops per iteration
+   * - ``trap``
+     - Exceptions
+     - ecall, ebreak, c.ebreak, 16-bit and 32-bit illegal instructions,
+       unknown and read-only CSRs, misaligned loads, stores and AMOs, load and
+       store access faults
+   * - ``irq``
+     - Interrupts
+     - Timer and software interrupts held pending across mret, CSR writes and
+       ecall
+   * - ``ckpt``
+     - Checkpoints
+     - Eight branches waiting on a missing load, then an ecall, 24 times
+   * - ``random1`` to ``random3``
+     - Random
+     - 2,000 random RV64IMAC instructions (compressed forms, multiply and
+       divide, loads, stores and AMOs on a buffer, forward branches and
+       jumps), repeated three times; written by ``gen_random.py`` with seeds
+       1 to 3
+
+Loads into the cold region (between ``__cold_start`` and ``__cold_end``) always
+miss in the LSU model. Programs reach the interrupt controller only by storing
+to the core-local interruptor addresses that Spike also uses: ``msip`` at
+0x0200_0000 plus 4 times the hart id and ``mtimecmp`` at 0x0200_4000 plus 8
+times the hart id.
+
+Reference model
+---------------
+
+The model executes from its own copy of memory. For every commit slot it steps
+the slot's thread and checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Check
+   * - PC
+     - Equal to the model's PC, so the commit order per thread is program order
+   * - Destination
+     - Architectural register equal to the model's. The value is the last value
+       the writeback trace wrote to the slot's physical register before the
+       commit slot
+   * - Store flag
+     - Set exactly for store instructions
+   * - Store
+     - The stores the LSU model sees released, in order, equal the model's
+       stores in address, size and data
+   * - Exception
+     - ``trap`` set with the model's cause. ``mtval`` and ``mepc`` are checked
+       when the handler reads them
+   * - Interrupt
+     - The line was high within the last 64 cycles and the interrupt was enabled
+       in the model (mstatus.MIE and the mie bit). The model then takes it at
+       that uop
+
+The model cannot know ``mcycle``, ``minstret``, ``cycle``, ``instret`` and
+``mip``, because they depend on timing. It takes the value the block wrote
+for a read of these CSRs and carries on with it. ``misa`` reads as
+RV64IMAC in the model, as in Spike. F and D are not modelled yet.
+
+The Spike check runs each program with ``--isa=rv64imac --priv=m``, the hart id
+of its thread and ``--log-commits``, and steps the model along Spike's log:
+PC, instruction bits, register writes, store address and data, trap cause,
+``mepc`` and ``mtval``, and the values written to mstatus, mie, mtvec,
+mscratch, mepc, mcause and mtval. Spike's interrupts are replayed into the
+model at the same instruction, after checking that they were enabled and that
+the program had armed the source. A log line the script does not understand
+fails the check.
+
+Neighbor models
+---------------
+
+The front end decodes each thread's program from memory into ``dec_uop_t``
+along its predicted path. Conditional branches are predicted backward taken
+and forward not taken, JAL to its target, and returns from an eight-entry
+return stack. Mispredicts are injected on conditional branches and JALR, and
+separately on JAL, which recovers without a checkpoint. On ``redirect_o`` the
+thread's queue is dropped and fetch restarts after the configured turnaround.
+The front end spends a credit per uop, adds ``dec_credit_o`` each cycle and
+fails the test if it ever holds more than ``RB_DEPTH`` credits. Slots are
+filled from randomly chosen threads with work and credit.
+
+The LSU model answers every load exactly four cycles after issue. A load hits
+unless it reads the cold region, a random miss is drawn, or a matching older
+store has not issued its data part. Data are merged byte by byte from the
+thread's older SQ entries, youngest first, over memory. A fill goes out after
+the miss latency, only in a result cycle with no hit or miss due. While a fill
+waits the model raises ``ld_fill_pending_i``, and the test fails unless the
+load port is idle in one of the ``fill_gap`` cycles that follow (one by
+default, as the Interface page states). AMOs execute at issue. Stores get their
+response four cycles after the address part. A release must name completed
+entries in order and only while ``st_release_ready_i`` (a random flop) is
+high. Released stores are written to memory and drained one a cycle per
+thread after a random delay. ``lsu_squash_o`` drops the named LQ entries and
+unreleased SQ entries, with their pending results, and fails the test if it
+names a released store.
+
+The interrupt lines are driven from the programs' stores: ``msip`` sets the
+software line, and the timer line is high while the cycle count divided by
+``mtime_divider`` is at least ``mtimecmp``. The external lines toggle at
+random when ``ext_irq`` is set. No program enables them, so the block must
+never take one.
+
+Options
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+progN=ELF``
+     - none
+     - Program of thread N; a thread without one stays idle
+   * - ``+seed=N``
+     - 1
+     - Seed of every random choice in the models
+   * - ``+mispredict=N``
+     - 20
+     - Injected mispredicts per 1,000 conditional branches and JALRs
+   * - ``+jal_mispredict=N``
+     - 0
+     - Injected mispredicts per 1,000 JALs
+   * - ``+turnaround=N``
+     - 0
+     - Cycles from a redirect to the first correct-path slot beyond the next
+       cycle
+   * - ``+slot_empty=N``
+     - 10
+     - Percent of decode slots left empty
+   * - ``+starve=N``, ``+starve_length=N``
+     - 0, 40
+     - Percent chance per cycle that a thread's slots stop, and the longest
+       such period
+   * - ``+miss=N``, ``+miss_latency=N``
+     - 2, 300
+     - Percent of random misses, and the miss latency in cycles
+   * - ``+release_block=N``
+     - 10
+     - Percent of cycles with ``st_release_ready_i`` low
+   * - ``+drain_delay=N``
+     - 8
+     - Longest delay from release to drain
+   * - ``+mtime_divider=N``
+     - 16
+     - Cycles per timer tick
+   * - ``+ext_irq=N``
+     - 0
+     - Percent chance per cycle that a thread's external line toggles
+   * - ``+x0_valid=1``
+     - 0
+     - Present x0 operands and destinations as valid register 0
+   * - ``+fill_gap=N``
+     - 1
+     - Cycles after ``ld_fill_pending_i`` within which a load-issue cycle must
+       be empty
+   * - ``+viol=N``
+     - 0
+     - Memory-order violations per 1,000 hits, raised in the hit's result
+       cycle
+   * - ``+reset_at=N``
+     - none
+     - Reset the block and every model in mid-traffic at cycle N
+   * - ``+apb_after_reset=ADDR``
+     - none
+     - APB read of ADDR in the first cycle after each reset. A read of ID is
+       checked against the build's value
+   * - ``+park_at=N``, ``+park_mask=M``, ``+unpark_at=N``
+     - none, even threads
+     - Write M to THREAD_EN at cycle N, and all threads enabled later
+   * - ``+icount_off=1``
+     - 0
+     - Write 0 to CTRL in the first cycle after reset, which switches ICOUNT
+       (and suspension) off
+   * - ``+target_ipc=X``
+     - none
+     - Fail if thread 0 commits fewer than X uops a cycle
+   * - ``+target_recovery=N``
+     - none
+     - Fail if any mispredict recovery takes more than N cycles
+   * - ``+watchdog=N``, ``+max_cycles=N``
+     - 20,000, 2,000,000
+     - Cycles without a commit, and cycles in all, before the test fails
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Threads and programs
+     - Purpose
+   * - ``alu_alone``
+     - full, management
+     - ``alu``
+     - ALU-only throughput, reported beside the target
+   * - ``alumem_target``
+     - full, management
+     - ``alumem``
+     - Single-thread throughput target
+   * - ``ilp_alone``, ``ptrchase_alone``, ``trap_alone``, ``irq_alone``,
+       ``random1_alone``
+     - full, management
+     - one each
+     - Each class alone
+   * - ``mix_four``, ``mix_three``, ``mix_two``
+     - full (``mix_two`` both)
+     - four, three and two classes
+     - Mixed classes on four, three and two threads
+   * - ``mix_two_x0``
+     - full, management
+     - ``random3``, ``alumem``
+     - x0 presented as a valid register
+   * - ``ckpt_exceptions``
+     - full, management
+     - ``ckpt`` twice
+     - Exceptions at the head with all of the thread's checkpoints taken, and
+       mispredicts beyond six unresolved branches
+   * - ``walk_mispredicts``
+     - full
+     - ``ilp``, ``random1``, ``ckpt``, ``trap``
+     - Uncheckpointed mispredicts (JAL) and traps while walks run
+   * - ``reserve_four``
+     - full
+     - two ``ptrchase``, two ``alu``
+     - Register pool pressure with four-destination groups
+   * - ``fill_starve``
+     - full, management
+     - ``ptrchase``, ``alumem``
+     - Back-to-back hitting loads while misses wait for a result cycle
+   * - ``fe_starve``
+     - full
+     - four classes
+     - Front-end starvation and empty slots
+   * - ``release_backpressure``
+     - full, management
+     - ``ilp``, ``random3``
+     - Release ready low 70% of cycles, long drains
+   * - ``reset_mid_traffic``
+     - full, management
+     - four classes
+     - Reset at cycle 3,000 and an APB read in the first cycle after each reset
+   * - ``mispredict_latency``, ``mispredict_latency_icount_off``
+     - full
+     - ``alu`` and ``alumem`` twice
+     - Recovery target, with ICOUNT on and off
+   * - ``violation_refetch``
+     - full
+     - ``ilp``, ``random1``
+     - Memory-order violations and refetch
+   * - ``park_unpark``
+     - full, management
+     - four classes
+     - Threads parked and enabled again mid-run
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured by
+   * - One thread on independent integer work: at least 3.5 commits a cycle
+     - ``alumem_target``: commits of thread 0 from its first commit to its
+       ``tohost`` store. The ALU-only figure of ``alu_alone`` is printed beside
+       it, because three ALUs bound ALU-only code at three commits a cycle
+   * - A mispredicting thread with a free checkpoint renames its first
+       correct-path group within four cycles of resolution, with no rename
+       cycle lost by other threads
+     - ``mispredict_latency``: the rename trace shows a group in the cycle after
+       its RN1, and the redirect is valid in the cycle after resolution, so the
+       latency is the cycle of the thread's first rename trace minus the cycle
+       of its redirect. The front end presents the recovering thread first in
+       the cycle after the redirect, and a recovery in which it had no uop or
+       credit then is reported apart. The test runs loops with at most three
+       branches in flight per thread, so every branch gets a checkpoint, and
+       has no misses, so the correct-path group is never held for LQ entries.
+       For the other threads, the share of cycles without any rename while a
+       thread that is not recovering had uops buffered is printed for recovery
+       windows and for all other cycles, with the idle cycles of the window
+       counted by rename cycle after resolution
+
+Cover points
+------------
+
+``tb_top`` declares these cover properties on the ports. Build with
+``--coverage-user`` to collect them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``c_commit_four``
+     - Four commits in one cycle
+   * - ``c_rename_four``
+     - A four-uop group renamed
+   * - ``c_release_two``
+     - Two or more stores of a thread released in one cycle
+   * - ``c_release_blocked``
+     - A release while another thread's release ready is low
+   * - ``c_fill_after_pending``
+     - A fill within eight cycles of fill pending
+   * - ``c_squash_lq``, ``c_squash_sq``
+     - An LSU squash that drops LQ or SQ entries
+   * - ``c_viol``
+     - A memory-order violation
+   * - ``c_load_exception``, ``c_store_exception``
+     - An exception reported by the LSU
+   * - ``g_cover_redirect[c].c_redirect``
+     - A redirect of each cause
+   * - ``g_cover_thread[t].c_interrupt``
+     - An interrupt taken by each thread
+   * - ``g_cover_thread[t].c_mispredict_then_rename``
+     - Another thread renames in the cycle after a mispredict redirect
+
+Limitations
+-----------
+
+The model and programs are RV64IMAC. F and D, the FP pipe model and FP
+programs are not written yet, and an FP issue fails the test through an
+assertion. Every refused APB write fails the test. The testbench does not yet
+read back STATUS to see when a drain ends, so ``park_unpark`` checks only that
+every thread finishes correctly. The forwarding search of the LSU model
+stops at the oldest undrained SQ entry and does not tell an entry reused by a
+younger store from an older one, which can only happen with 16 younger stores
+in flight. The idle-rename figures are estimates from credits, because the
+ports do not show whether a buffered group was admissible.

@@ -1,0 +1,1372 @@
+// Rakvere-SMT top-level testbench models
+
+#include <inttypes.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "rks_model.h"
+
+#define MAX_THREADS 4
+#define MEM_BASE 0x80000000ULL
+#define MEM_SIZE 0x400000ULL
+#define FE_QUEUE 32
+#define RAS_DEPTH 8
+#define LQ_SIZE 16
+#define SQ_SIZE 16
+#define RSP_PIPE 8
+#define MAX_FILLS 64
+#define MAX_PREG 256
+#define STORE_FIFO 256
+#define IRQ_HISTORY 64
+#define MAX_ERRORS 20
+
+// Configuration from plusargs
+typedef struct {
+  int threads;                 // threads of the build
+  int rb_depth;
+  uint64_t seed;
+  int mispredict_permille;     // injected on conditional branches and JALR
+  int jal_mispredict_permille; // injected on JAL, which recovers without a checkpoint
+  int turnaround;              // cycles from redirect to the first correct-path slot
+  int slot_empty_percent;      // chance that a decode slot stays empty
+  int starve_percent;          // chance that a starvation period starts in a cycle
+  int starve_length;
+  int miss_percent;            // random misses outside the cold region
+  int miss_latency;
+  int release_block_percent;   // chance that st_release_ready_i is low
+  int drain_delay;             // largest drain delay in cycles
+  int mtime_divider;
+  int ext_irq_percent;         // toggling of the external lines, never enabled
+  int x0_valid;                // present x0 as a valid register 0
+  int viol_permille;           // injected memory-order violations per hit
+  int fill_gap;                // cycles within which the load port must fall idle
+} tb_cfg_t;
+
+// Front-end thread
+typedef struct {
+  int used;
+  int credits;
+  uint64_t fetch_pc;
+  int fetch_stopped;
+  int resume_cycle;
+  rks_uop_t queue[FE_QUEUE];
+  int head;
+  int count;
+  uint64_t ras[RAS_DEPTH];
+  int ras_top;
+  int starved_until;
+} fe_thread_t;
+
+// Load-queue entry as seen by the LSU
+typedef struct {
+  int live;
+  int robid;
+  int amo;
+  int waiting_sq;     // SQ entry whose data the load waits for, or -1
+} lq_entry_t;
+
+typedef struct {
+  int addr_valid;
+  int data_valid;
+  int exc;
+  int released;
+  int robid;
+  uint64_t addr;
+  int size;
+  uint64_t data;
+  uint64_t drain_cycle;
+} sq_entry_t;
+
+typedef struct {
+  int valid;
+  int tid;
+  int lq_idx;
+  int kind;
+  uint64_t data;
+  int exc_valid;
+  int exc_cause;
+  uint64_t tval;
+} ld_rsp_t;
+
+typedef struct {
+  int valid;
+  int tid;
+  int sq_idx;
+  int exc_valid;
+  int exc_cause;
+  uint64_t tval;
+} st_rsp_t;
+
+typedef struct {
+  int valid;
+  int tid;
+  int lq_idx;
+  uint64_t ready_cycle;
+  uint64_t addr;
+  int size;
+  int usign;
+  int sq_idx;
+  int sq_any;
+} fill_t;
+
+typedef struct {
+  lq_entry_t lq[LQ_SIZE];
+  int lq_head;
+  sq_entry_t sq[SQ_SIZE];
+  int sq_release;     // next entry to release
+  int sq_drain;       // oldest released entry not yet drained
+  int release_ready;
+  int drain_now;
+  int reservation_valid;
+  uint64_t reservation_addr;
+  uint64_t msip;
+  uint64_t mtimecmp;
+  int irq_ext;
+} lsu_thread_t;
+
+// Expected and seen stores for the release check
+typedef struct {
+  uint64_t addr;
+  int size;
+  uint64_t data;
+} store_rec_t;
+
+typedef struct {
+  store_rec_t items[STORE_FIFO];
+  int head;
+  int count;
+} store_fifo_t;
+
+typedef struct {
+  rks_hart_t hart;
+  int used;
+  int done;
+  uint64_t tohost_value;
+  uint64_t commits;
+  uint64_t first_commit;
+  uint64_t done_cycle;
+  uint64_t last_commit;
+  uint64_t irq_history[IRQ_HISTORY];
+  store_fifo_t expected;
+  store_fifo_t seen;
+  int redirect_cycle;     // last mispredict redirect, or -1
+  int redirect_pending;
+  int presented_on_time;  // correct-path uops presented in the cycle after the redirect
+  uint64_t redirect_pc;
+} chk_thread_t;
+
+static tb_cfg_t cfg;
+static uint64_t rng_state;
+static uint64_t cycle;
+static int errors;
+static int reported;
+
+static rks_mem_t lsu_mem;
+static rks_mem_t iss_mem;
+static rks_image_t images[MAX_THREADS];
+static char elf_paths[MAX_THREADS][512];
+
+static fe_thread_t fe[MAX_THREADS];
+static rks_uop_t slot_uop[4];
+static int slot_valid[4];
+
+static lsu_thread_t lsu[MAX_THREADS];
+static ld_rsp_t ld_pipe[RSP_PIPE];
+static st_rsp_t st_pipe[RSP_PIPE];
+static int ld_issue_history[RSP_PIPE];
+static fill_t fills[MAX_FILLS];
+static ld_rsp_t ld_out;
+static st_rsp_t st_out;
+static int fill_pending_out;
+static int gap_open;
+static uint64_t gap_deadline;
+static uint64_t gap_violations;
+static int viol_valid_out;
+static int viol_tid_out;
+static int viol_lq_out;
+
+static chk_thread_t chk[MAX_THREADS];
+static uint64_t prf[2][MAX_PREG];
+static int irq_out[MAX_THREADS];
+
+// Measurements
+static uint64_t mispredicts;
+static uint64_t latency_hist[16];
+static uint64_t waiting_cycles[2];
+static uint64_t idle_cycles[2];
+static uint64_t idle_by_offset[8];
+static uint64_t recoveries_fe_late;
+static int latency_hist_over;
+static uint64_t redirects_by_cause[8];
+static uint64_t fills_sent;
+static uint64_t misses_sent;
+static uint64_t releases;
+static uint64_t violations;
+static int buffered_prev[MAX_THREADS];
+static uint64_t credit_starved[MAX_THREADS];
+
+// Random numbers from a fixed seed
+static uint64_t rnd(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return rng_state;
+}
+
+static int chance(int percent) {
+  return (int)(rnd() % 100) < percent;
+}
+
+static int chance_permille(int permille) {
+  return (int)(rnd() % 1000) < permille;
+}
+
+static void error(const char *format, ...) {
+  va_list args;
+  errors++;
+  if (errors > MAX_ERRORS) {
+    return;
+  }
+  printf("ERROR: cycle %" PRIu64 ": ", cycle);
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+}
+
+static int fifo_push(store_fifo_t *f, store_rec_t rec) {
+  if (f->count == STORE_FIFO) {
+    return 0;
+  }
+  f->items[(f->head + f->count) % STORE_FIFO] = rec;
+  f->count++;
+  return 1;
+}
+
+static store_rec_t fifo_pop(store_fifo_t *f) {
+  store_rec_t rec = f->items[f->head];
+  f->head = (f->head + 1) % STORE_FIFO;
+  f->count--;
+  return rec;
+}
+
+// ---------------------------------------------------------------------------
+// Configuration and reset
+// ---------------------------------------------------------------------------
+
+void tb_config(const char *key, long long value) {
+  struct { const char *name; int *field; } table[] = {
+    {"threads", &cfg.threads},
+    {"rb_depth", &cfg.rb_depth},
+    {"mispredict", &cfg.mispredict_permille},
+    {"jal_mispredict", &cfg.jal_mispredict_permille},
+    {"turnaround", &cfg.turnaround},
+    {"slot_empty", &cfg.slot_empty_percent},
+    {"starve", &cfg.starve_percent},
+    {"starve_length", &cfg.starve_length},
+    {"miss", &cfg.miss_percent},
+    {"miss_latency", &cfg.miss_latency},
+    {"release_block", &cfg.release_block_percent},
+    {"drain_delay", &cfg.drain_delay},
+    {"mtime_divider", &cfg.mtime_divider},
+    {"ext_irq", &cfg.ext_irq_percent},
+    {"x0_valid", &cfg.x0_valid},
+    {"viol", &cfg.viol_permille},
+    {"fill_gap", &cfg.fill_gap},
+  };
+  if (strcmp(key, "seed") == 0) {
+    cfg.seed = (uint64_t)value;
+    return;
+  }
+  for (size_t i = 0; i < sizeof(table) / sizeof(table[0]); i++) {
+    if (strcmp(key, table[i].name) == 0) {
+      *table[i].field = (int)value;
+      return;
+    }
+  }
+  error("unknown configuration key %s", key);
+}
+
+void tb_defaults(void) {
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.threads = 4;
+  cfg.rb_depth = 8;
+  cfg.seed = 1;
+  cfg.mispredict_permille = 20;
+  cfg.jal_mispredict_permille = 0;
+  cfg.slot_empty_percent = 10;
+  cfg.starve_length = 40;
+  cfg.miss_percent = 2;
+  cfg.miss_latency = 300;
+  cfg.release_block_percent = 10;
+  cfg.drain_delay = 8;
+  cfg.mtime_divider = 16;
+  cfg.fill_gap = 3;
+  for (int t = 0; t < MAX_THREADS; t++) {
+    elf_paths[t][0] = 0;
+  }
+}
+
+// Name the program of a thread; an empty name leaves the thread idle
+void tb_program(int tid, const char *path) {
+  if (tid < 0 || tid >= MAX_THREADS) {
+    error("program for thread %d out of range", tid);
+    return;
+  }
+  snprintf(elf_paths[tid], sizeof(elf_paths[tid]), "%s", path);
+}
+
+static int load_all(rks_mem_t *mem) {
+  memset(mem->bytes, 0, mem->size);
+  for (int t = 0; t < MAX_THREADS; t++) {
+    if (elf_paths[t][0] && !rks_elf_load(elf_paths[t], mem, &images[t])) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+// Reset every model, as the block is reset
+int tb_reset(void) {
+  static int allocated;
+  if (!allocated) {
+    if (!rks_mem_init(&lsu_mem, MEM_BASE, MEM_SIZE) ||
+        !rks_mem_init(&iss_mem, MEM_BASE, MEM_SIZE)) {
+      error("out of memory");
+      return 0;
+    }
+    allocated = 1;
+  }
+  rng_state = cfg.seed * 0x9e3779b97f4a7c15ULL + 1;
+  if (!load_all(&lsu_mem) || !load_all(&iss_mem)) {
+    error("cannot load the programs");
+    return 0;
+  }
+
+  memset(fe, 0, sizeof(fe));
+  memset(lsu, 0, sizeof(lsu));
+  memset(chk, 0, sizeof(chk));
+  memset(ld_pipe, 0, sizeof(ld_pipe));
+  memset(st_pipe, 0, sizeof(st_pipe));
+  memset(ld_issue_history, 0, sizeof(ld_issue_history));
+  memset(fills, 0, sizeof(fills));
+  memset(slot_valid, 0, sizeof(slot_valid));
+  memset(&ld_out, 0, sizeof(ld_out));
+  memset(&st_out, 0, sizeof(st_out));
+  memset(irq_out, 0, sizeof(irq_out));
+  fill_pending_out = 0;
+  gap_open = 0;
+  viol_valid_out = 0;
+  cycle = 0;
+
+  for (int t = 0; t < cfg.threads; t++) {
+    int used = elf_paths[t][0] != 0;
+    fe[t].used = used;
+    fe[t].credits = cfg.rb_depth;
+    fe[t].fetch_pc = used ? images[t].entry : 0;
+    fe[t].fetch_stopped = !used;
+    lsu[t].mtimecmp = ~0ULL;
+    lsu[t].release_ready = 1;
+    for (int i = 0; i < LQ_SIZE; i++) {
+      lsu[t].lq[i].waiting_sq = -1;
+    }
+    chk[t].used = used;
+    chk[t].redirect_cycle = -1;
+    if (used) {
+      rks_hart_reset(&chk[t].hart, &iss_mem, &images[t], (uint64_t)t);
+    }
+  }
+  return 1;
+}
+
+// ---------------------------------------------------------------------------
+// Front end
+// ---------------------------------------------------------------------------
+
+static int is_link(int idx) {
+  return idx == 1 || idx == 5;
+}
+
+// Decode along the predicted path until the queue is full
+static void fe_fill(int t) {
+  fe_thread_t *f = &fe[t];
+  while (f->used && !f->fetch_stopped && f->count < FE_QUEUE && (int)cycle >= f->resume_cycle) {
+    rks_uop_t *u = &f->queue[(f->head + f->count) % FE_QUEUE];
+    uint32_t raw;
+    uint64_t pc = f->fetch_pc;
+
+    if (pc == images[t].halt) {
+      f->fetch_stopped = 1;
+      return;
+    }
+    // Fetch from the LSU's memory, so code written by released stores is seen after fence.i
+    if (!rks_fetch(&lsu_mem, pc, &raw)) {
+      memset(u, 0, sizeof(*u));
+      u->pc = pc;
+      u->uclass = UC_NOP;
+      u->exc_valid = 1;
+      u->exc_cause = EXC_INSN_ACCESS;
+      u->pred_npc = pc + 4;
+      u->tid = t;
+      f->count++;
+      f->fetch_stopped = 1;
+      return;
+    }
+    rks_decode(pc, raw, u);
+    u->tid = t;
+    uint64_t len = u->rvc ? 2 : 4;
+    uint64_t seq = pc + len;
+    uint64_t imm = rks_sext(u->imm, 32);
+    uint64_t npc = seq;
+
+    switch (u->uclass) {
+      case UC_BRANCH: {
+        int taken = (int64_t)imm < 0;
+        if (chance_permille(cfg.mispredict_permille)) {
+          taken = !taken;
+        }
+        npc = taken ? pc + imm : seq;
+        break;
+      }
+      case UC_JAL:
+        npc = pc + imm;
+        if (chance_permille(cfg.jal_mispredict_permille)) {
+          npc = seq;
+        }
+        if (u->dst.valid && is_link(u->dst.idx)) {
+          f->ras[f->ras_top % RAS_DEPTH] = seq;
+          f->ras_top++;
+        }
+        break;
+      case UC_JALR: {
+        int ret = u->src1.valid && is_link(u->src1.idx) && !(u->dst.valid && is_link(u->dst.idx));
+        if (ret && f->ras_top > 0) {
+          f->ras_top--;
+          npc = f->ras[f->ras_top % RAS_DEPTH];
+        }
+        if (chance_permille(cfg.mispredict_permille)) {
+          npc = seq;
+        }
+        if (u->dst.valid && is_link(u->dst.idx)) {
+          f->ras[f->ras_top % RAS_DEPTH] = seq;
+          f->ras_top++;
+        }
+        break;
+      }
+      default:
+        break;
+    }
+    u->pred_npc = npc;
+
+    f->count++;
+    f->fetch_pc = npc;
+    if (u->exc_valid) {
+      f->fetch_stopped = 1;
+      return;
+    }
+  }
+}
+
+// Choose the decode slots of this cycle
+static void fe_slots(void) {
+  for (int t = 0; t < cfg.threads; t++) {
+    fe_fill(t);
+    if (fe[t].starved_until <= (int)cycle && chance(cfg.starve_percent)) {
+      fe[t].starved_until = (int)cycle + 1 + (int)(rnd() % (uint64_t)(cfg.starve_length + 1));
+    }
+  }
+  for (int t = 0; t < cfg.threads; t++) {
+    if (fe[t].used && fe[t].count > 0 && fe[t].credits == 0 && (int)cycle >= fe[t].resume_cycle) {
+      credit_starved[t]++;
+    }
+  }
+  for (int s = 0; s < 4; s++) {
+    int candidates[MAX_THREADS];
+    int n = 0;
+    slot_valid[s] = 0;
+    if (chance(cfg.slot_empty_percent)) {
+      continue;
+    }
+    for (int t = 0; t < cfg.threads; t++) {
+      if (fe[t].count > 0 && fe[t].credits > 0 && fe[t].starved_until <= (int)cycle &&
+          (int)cycle >= fe[t].resume_cycle) {
+        candidates[n++] = t;
+      }
+    }
+    if (n == 0) {
+      continue;
+    }
+
+    // A thread resuming after a redirect goes first, so recovery is measured from R + 2
+    int t = candidates[rnd() % (uint64_t)n];
+    for (int i = 0; i < n; i++) {
+      if (fe[candidates[i]].resume_cycle == (int)cycle) {
+        t = candidates[i];
+        chk[t].presented_on_time = 1;
+        break;
+      }
+    }
+    slot_uop[s] = fe[t].queue[fe[t].head];
+    slot_valid[s] = 1;
+    fe[t].head = (fe[t].head + 1) % FE_QUEUE;
+    fe[t].count--;
+    fe[t].credits--;
+  }
+}
+
+// Rename trace: a group shown in cycle c was renamed in c - 1. The redirect
+// of a mispredict resolved in R is seen in R + 1, so the latency from
+// resolution to the rename is c - redirect cycle.
+void tb_rename(int valid, int tid, int count) {
+  int recovering = 0;
+  int recovering_offset = 0;
+  for (int t = 0; t < cfg.threads; t++) {
+    chk_thread_t *c = &chk[t];
+    if (c->redirect_pending && (int)cycle > c->redirect_cycle) {
+      recovering = 1;
+      recovering_offset = (int)cycle - c->redirect_cycle;
+      if (valid && tid == t && count > 0) {
+        int latency = (int)cycle - c->redirect_cycle;
+        if (c->presented_on_time) {
+          latency_hist[latency < 15 ? latency : 15]++;
+          if (latency > 4 && latency_hist_over++ < 5) {
+            printf("INFO: cycle %" PRIu64 ": thread %d renamed its correct path %d cycles after"
+                   " the mispredict resolved (redirect to 0x%" PRIx64 ")\n", cycle, t, latency,
+                   c->redirect_pc);
+          }
+        } else {
+          recoveries_fe_late++;
+        }
+        c->redirect_pending = 0;
+      }
+    }
+  }
+
+  // Count cycles without a rename while a thread that is not recovering had
+  // uops buffered for two cycles, inside recovery windows and outside them
+  int waiting = 0;
+  for (int t = 0; t < cfg.threads; t++) {
+    int buffered = cfg.rb_depth - fe[t].credits;
+    if (!chk[t].redirect_pending && fe[t].used && buffered > 0 && buffered_prev[t] > 0) {
+      waiting = 1;
+    }
+  }
+  if (waiting) {
+    int window = recovering ? 1 : 0;
+    waiting_cycles[window]++;
+    idle_cycles[window] += !valid;
+    if (recovering && !valid && recovering_offset < 8) {
+      idle_by_offset[recovering_offset]++;
+    }
+  }
+  for (int t = 0; t < cfg.threads; t++) {
+    buffered_prev[t] = cfg.rb_depth - fe[t].credits;
+  }
+}
+
+void tb_credit(int tid, int count) {
+  fe[tid].credits += count;
+  if (fe[tid].credits > cfg.rb_depth) {
+    error("thread %d holds %d decode credits, more than the rename buffer depth %d", tid,
+          fe[tid].credits, cfg.rb_depth);
+    fe[tid].credits = cfg.rb_depth;
+  }
+}
+
+// Redirect: drop the thread's uops and fetch from the new PC
+void tb_redirect(int tid, int valid, long long pc, int cause) {
+  if (!valid) {
+    return;
+  }
+  if (tid >= cfg.threads || !fe[tid].used) {
+    error("redirect of idle thread %d", tid);
+    return;
+  }
+  redirects_by_cause[cause & 7]++;
+  fe[tid].head = 0;
+  fe[tid].count = 0;
+  fe[tid].fetch_pc = (uint64_t)pc;
+  fe[tid].fetch_stopped = 0;
+  // Slots of this cycle are dropped, so present again from the next cycle on
+  fe[tid].resume_cycle = (int)cycle + 1 + cfg.turnaround;
+  if (cause == RDR_MISPREDICT) {
+    mispredicts++;
+    chk[tid].redirect_cycle = (int)cycle;
+    chk[tid].redirect_pending = 1;
+    chk[tid].presented_on_time = 0;
+    chk[tid].redirect_pc = (uint64_t)pc;
+  }
+}
+
+// Slot getters for the SystemVerilog side
+int tb_slot_valid(int s) {
+  return slot_valid[s];
+}
+
+void tb_slot(int s, int *tid, long long *pc, int *rvc, int *insn, int *uclass, int *op, int *word,
+             int *size, int *usign, int *rm, int *src1, int *src2, int *src3, int *dst,
+             int *imm_valid, int *imm, long long *pred_npc, int *exc_valid, int *exc_cause,
+             int *serialize, int *ckpt_req) {
+  const rks_uop_t *u = &slot_uop[s];
+  const rks_areg_t *regs[4] = {&u->src1, &u->src2, &u->src3, &u->dst};
+  int *outs[4] = {src1, src2, src3, dst};
+  *tid = u->tid;
+  *pc = (long long)u->pc;
+  *rvc = u->rvc;
+  *insn = (int)u->insn;
+  *uclass = u->uclass;
+  *op = u->op;
+  *word = u->word;
+  *size = u->size;
+  *usign = u->usign;
+  *rm = u->rm;
+
+  // Packed areg_t: valid, class, index
+  for (int i = 0; i < 4; i++) {
+    // Present a named x0 as valid register 0 when asked; it still reads as zero
+    int valid = regs[i]->valid || (cfg.x0_valid && regs[i]->named);
+    *outs[i] = (valid << 6) | (regs[i]->rclass << 5) | (regs[i]->idx & 31);
+  }
+  *imm_valid = u->imm_valid;
+  *imm = (int)u->imm;
+  *pred_npc = (long long)u->pred_npc;
+  *exc_valid = u->exc_valid;
+  *exc_cause = u->exc_cause;
+  *serialize = u->serialize;
+  *ckpt_req = u->ckpt_req;
+}
+
+// ---------------------------------------------------------------------------
+// Load-store unit
+// ---------------------------------------------------------------------------
+
+static int size_bytes(int size) {
+  return 1 << size;
+}
+
+static int in_cold(int t, uint64_t addr) {
+  return addr >= images[t].cold_start && addr < images[t].cold_end;
+}
+
+// Build load data from memory and older stores; returns 0 when a matching
+// store's data is missing and reports that entry
+static int load_value(int t, uint64_t addr, int size, int usign, int sq_any, int sq_idx,
+                      uint64_t *value, int *wait_entry) {
+  int bytes = size_bytes(size);
+  uint8_t data[8];
+  int have[8] = {0};
+  for (int i = 0; i < bytes; i++) {
+    data[i] = (uint8_t)rks_mem_read(&lsu_mem, addr + (uint64_t)i, 1);
+  }
+
+  // Walk older stores from the youngest back to the oldest undrained one
+  if (sq_any) {
+    int idx = sq_idx;
+    for (int k = 0; k < SQ_SIZE; k++) {
+      sq_entry_t *e = &lsu[t].sq[idx];
+      if (!e->addr_valid) {
+        break;
+      }
+      int sbytes = size_bytes(e->size);
+      for (int i = 0; i < bytes; i++) {
+        uint64_t a = addr + (uint64_t)i;
+        if (!have[i] && a >= e->addr && a < e->addr + (uint64_t)sbytes) {
+          if (!e->data_valid) {
+            *wait_entry = idx;
+            return 0;
+          }
+          data[i] = (uint8_t)(e->data >> (8 * (a - e->addr)));
+          have[i] = 1;
+        }
+      }
+      if (idx == lsu[t].sq_drain) {
+        break;
+      }
+      idx = (idx + SQ_SIZE - 1) % SQ_SIZE;
+    }
+  }
+
+  uint64_t v = 0;
+  for (int i = bytes - 1; i >= 0; i--) {
+    v = (v << 8) | data[i];
+  }
+  *value = usign ? v : rks_sext(v, 8 * bytes);
+  return 1;
+}
+
+static int lq_age(int t, int idx) {
+  return (idx - lsu[t].lq_head + LQ_SIZE) % LQ_SIZE;
+}
+
+void tb_load_issue(int valid, int tid, int robid, int lq_idx, int sq_idx, int sq_any,
+                   long long base, int imm, int size, int usign, int amo, int amo_op,
+                   long long amo_operand) {
+  ld_rsp_t *r = &ld_pipe[(cycle + 4) % RSP_PIPE];
+  ld_issue_history[cycle % RSP_PIPE] = valid;
+  memset(r, 0, sizeof(*r));
+
+  // Fill pending seen high at the end of cycle c: the load port must be idle
+  // in one of the cycles c + 1 to c + fill_gap
+  if (!gap_open && fill_pending_out) {
+    gap_open = 1;
+    gap_deadline = cycle + (uint64_t)cfg.fill_gap - 1;
+  }
+  if (gap_open && !valid) {
+    gap_open = 0;
+  } else if (gap_open && cycle >= gap_deadline) {
+    gap_violations++;
+    if (gap_violations == 1) {
+      error("loads issued in every one of the %d cycles after ld_fill_pending_i was high",
+            cfg.fill_gap);
+    }
+    gap_open = 0;
+  }
+  if (!valid) {
+    return;
+  }
+  if (tid >= cfg.threads || !fe[tid].used) {
+    error("load issue of idle thread %d", tid);
+    return;
+  }
+  lsu_thread_t *l = &lsu[tid];
+  uint64_t addr = (uint64_t)base + rks_sext((uint32_t)imm, 32);
+  int bytes = size_bytes(size);
+  r->valid = 1;
+  r->tid = tid;
+  r->lq_idx = lq_idx;
+  l->lq[lq_idx].live = 1;
+  l->lq[lq_idx].robid = robid;
+  l->lq[lq_idx].amo = amo;
+  l->lq[lq_idx].waiting_sq = -1;
+
+  // Exceptions are reported in the response and get no fill
+  if (amo) {
+    addr = (uint64_t)base;
+  }
+  if (addr & (uint64_t)(bytes - 1)) {
+    r->kind = LD_HIT;
+    r->exc_valid = 1;
+    r->exc_cause = (amo && amo_op != AMO_LR) ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
+    r->tval = addr;
+    return;
+  }
+  if (!rks_mem_ok(&lsu_mem, addr, bytes)) {
+    r->kind = LD_HIT;
+    r->exc_valid = 1;
+    r->exc_cause = (amo && amo_op != AMO_LR) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    r->tval = addr;
+    return;
+  }
+
+  // Atomics run at issue; they are serialized at the head of their thread
+  if (amo) {
+    uint64_t old = rks_mem_read(&lsu_mem, addr, bytes);
+    uint64_t src = (uint64_t)amo_operand;
+    uint64_t result = rks_sext(old, 8 * bytes);
+    if (amo_op == AMO_LR) {
+      l->reservation_valid = 1;
+      l->reservation_addr = addr;
+    } else if (amo_op == AMO_SC) {
+      int ok = l->reservation_valid && l->reservation_addr == addr;
+      if (ok) {
+        rks_mem_write(&lsu_mem, addr, bytes, src);
+      }
+      result = ok ? 0 : 1;
+      l->reservation_valid = 0;
+    } else {
+      int sbits = 8 * bytes;
+      uint64_t a = rks_sext(old, sbits), b = rks_sext(src, sbits);
+      uint64_t ua = bytes == 4 ? (uint32_t)old : old, ub = bytes == 4 ? (uint32_t)src : src;
+      uint64_t w;
+      switch (amo_op) {
+        case AMO_SWAP: w = src; break;
+        case AMO_ADD: w = old + src; break;
+        case AMO_XOR: w = old ^ src; break;
+        case AMO_AND: w = old & src; break;
+        case AMO_OR: w = old | src; break;
+        case AMO_MIN: w = (int64_t)a < (int64_t)b ? old : src; break;
+        case AMO_MAX: w = (int64_t)a > (int64_t)b ? old : src; break;
+        case AMO_MINU: w = ua < ub ? old : src; break;
+        default: w = ua > ub ? old : src; break;
+      }
+      rks_mem_write(&lsu_mem, addr, bytes, w);
+    }
+    r->kind = LD_HIT;
+    r->data = result;
+    return;
+  }
+
+  uint64_t value = 0;
+  int wait_entry = -1;
+  int forwarded = load_value(tid, addr, size, usign, sq_any, sq_idx, &value, &wait_entry);
+  int miss = !forwarded || in_cold(tid, addr) || chance(cfg.miss_percent);
+  if (!miss) {
+    r->kind = LD_HIT;
+    r->data = value;
+    // Name the load in the cycle of its hit result, which is before it can commit
+    if (chance_permille(cfg.viol_permille) && !viol_valid_out) {
+      viol_valid_out = 6;
+      violations++;
+      viol_tid_out = tid;
+      viol_lq_out = lq_idx;
+    }
+    return;
+  }
+
+  // Miss: the fill comes after the memory latency, or once the store data issued
+  r->kind = LD_MISS;
+  misses_sent++;
+  for (int i = 0; i < MAX_FILLS; i++) {
+    if (!fills[i].valid) {
+      fills[i].valid = 1;
+      fills[i].tid = tid;
+      fills[i].lq_idx = lq_idx;
+      fills[i].ready_cycle = cycle + 4 + (forwarded ? (uint64_t)cfg.miss_latency : 2);
+      fills[i].addr = addr;
+      fills[i].size = size;
+      fills[i].usign = usign;
+      fills[i].sq_idx = sq_idx;
+      fills[i].sq_any = sq_any;
+      l->lq[lq_idx].waiting_sq = forwarded ? -1 : wait_entry;
+      return;
+    }
+  }
+  error("more than %d fills outstanding", MAX_FILLS);
+}
+
+void tb_store_issue(int valid, int data_part, int tid, int robid, int sq_idx, long long base,
+                    int imm, int size, long long data) {
+  st_rsp_t *r = &st_pipe[(cycle + 4) % RSP_PIPE];
+  memset(r, 0, sizeof(*r));
+  if (!valid) {
+    return;
+  }
+  if (tid >= cfg.threads || !fe[tid].used) {
+    error("store issue of idle thread %d", tid);
+    return;
+  }
+  sq_entry_t *e = &lsu[tid].sq[sq_idx];
+  if (e->released) {
+    error("store part for released SQ entry %d of thread %d", sq_idx, tid);
+    return;
+  }
+  if (data_part) {
+    if (e->data_valid) {
+      error("second data part for SQ entry %d of thread %d", sq_idx, tid);
+    }
+    e->data_valid = 1;
+    e->data = (uint64_t)data;
+    return;
+  }
+  if (e->addr_valid) {
+    error("second address part for SQ entry %d of thread %d", sq_idx, tid);
+  }
+  uint64_t addr = (uint64_t)base + rks_sext((uint32_t)imm, 32);
+  int bytes = size_bytes(size);
+  e->addr_valid = 1;
+  e->robid = robid;
+  e->addr = addr;
+  e->size = size;
+  r->valid = 1;
+  r->tid = tid;
+  r->sq_idx = sq_idx;
+  if (addr & (uint64_t)(bytes - 1)) {
+    r->exc_valid = 1;
+    r->exc_cause = EXC_STORE_MISALIGNED;
+    r->tval = addr;
+  } else if (!rks_mem_ok(&lsu_mem, addr, bytes) &&
+             !(rks_is_clint(addr) && rks_is_clint(addr + (uint64_t)bytes - 1))) {
+    r->exc_valid = 1;
+    r->exc_cause = EXC_STORE_ACCESS;
+    r->tval = addr;
+  }
+  e->exc = r->exc_valid;
+}
+
+static void check_store(int t) {
+  chk_thread_t *c = &chk[t];
+  while (c->expected.count > 0 && c->seen.count > 0) {
+    store_rec_t want = fifo_pop(&c->expected);
+    store_rec_t got = fifo_pop(&c->seen);
+    if (want.addr != got.addr || want.size != got.size || want.data != got.data) {
+      error("thread %d store release: expected %d bytes 0x%016" PRIx64 " at 0x%" PRIx64
+            ", released %d bytes 0x%016" PRIx64 " at 0x%" PRIx64,
+            t, 1 << want.size, want.data, want.addr, 1 << got.size, got.data, got.addr);
+    }
+  }
+}
+
+// Release the thread's oldest stores into memory
+void tb_release(int tid, int count) {
+  lsu_thread_t *l = &lsu[tid];
+  if (count == 0) {
+    return;
+  }
+  if (!l->release_ready) {
+    error("thread %d released %d stores while st_release_ready_i was low", tid, count);
+  }
+  for (int k = 0; k < count; k++) {
+    sq_entry_t *e = &l->sq[l->sq_release];
+    if (!e->addr_valid || !e->data_valid || e->exc || e->released) {
+      error("thread %d released SQ entry %d before it completed (address %d, data %d, "
+            "exception %d)", tid, l->sq_release, e->addr_valid, e->data_valid, e->exc);
+    }
+    int bytes = size_bytes(e->size);
+    uint64_t data = bytes == 8 ? e->data : e->data & ((1ULL << (8 * bytes)) - 1);
+    if (rks_is_clint(e->addr)) {
+      if (e->addr == RKS_CLINT_MSIP + 4 * (uint64_t)tid) {
+        l->msip = data & 1;
+      } else if (e->addr == RKS_CLINT_MTIMECMP + 8 * (uint64_t)tid) {
+        l->mtimecmp = data;
+      }
+    } else if (rks_mem_ok(&lsu_mem, e->addr, bytes)) {
+      rks_mem_write(&lsu_mem, e->addr, bytes, data);
+    }
+    e->released = 1;
+    e->drain_cycle = cycle + 1 + rnd() % (uint64_t)(cfg.drain_delay + 1);
+    store_rec_t rec = {e->addr, e->size, data};
+    if (!fifo_push(&chk[tid].seen, rec)) {
+      error("thread %d released stores overflow the check queue", tid);
+    }
+    l->sq_release = (l->sq_release + 1) % SQ_SIZE;
+    releases++;
+  }
+  check_store(tid);
+}
+
+// Squash: drop younger LQ and SQ entries and their pending results
+void tb_lsu_squash(int valid, int tid, int lq_tail, int lq_none, int sq_tail, int sq_none) {
+  if (!valid) {
+    return;
+  }
+  lsu_thread_t *l = &lsu[tid];
+  if (!lq_none) {
+    int first = lq_age(tid, lq_tail);
+    for (int i = 0; i < LQ_SIZE; i++) {
+      if (l->lq[i].live && lq_age(tid, i) >= first) {
+        l->lq[i].live = 0;
+        l->lq[i].waiting_sq = -1;
+        for (int p = 0; p < RSP_PIPE; p++) {
+          if (ld_pipe[p].valid && ld_pipe[p].tid == tid && ld_pipe[p].lq_idx == i) {
+            ld_pipe[p].valid = 0;
+          }
+        }
+        for (int f = 0; f < MAX_FILLS; f++) {
+          if (fills[f].valid && fills[f].tid == tid && fills[f].lq_idx == i) {
+            fills[f].valid = 0;
+          }
+        }
+      }
+    }
+  }
+  if (!sq_none) {
+    if (l->sq[sq_tail].released) {
+      error("squash of thread %d names released SQ entry %d", tid, sq_tail);
+      return;
+    }
+    int first = (sq_tail - l->sq_release + SQ_SIZE) % SQ_SIZE;
+    for (int k = first; k < SQ_SIZE; k++) {
+      int i = (l->sq_release + k) % SQ_SIZE;
+      if (l->sq[i].released) {
+        break;
+      }
+      memset(&l->sq[i], 0, sizeof(l->sq[i]));
+      for (int p = 0; p < RSP_PIPE; p++) {
+        if (st_pipe[p].valid && st_pipe[p].tid == tid && st_pipe[p].sq_idx == i) {
+          st_pipe[p].valid = 0;
+        }
+      }
+    }
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Commit checker
+// ---------------------------------------------------------------------------
+
+void tb_writeback(int valid, int rclass, int preg, long long data) {
+  if (valid && preg >= 0 && preg < MAX_PREG) {
+    prf[rclass & 1][preg] = (uint64_t)data;
+  }
+}
+
+static uint64_t irq_seen(int t) {
+  uint64_t lines = 0;
+  for (int i = 0; i < IRQ_HISTORY; i++) {
+    lines |= chk[t].irq_history[i];
+  }
+  return lines;
+}
+
+void tb_commit(int valid, int tid, int robid, long long pc, int dst_valid, int rclass, int areg,
+               int preg, int store, int trap, int cause) {
+  rks_step_t step;
+  if (!valid) {
+    return;
+  }
+  if (tid >= cfg.threads || !chk[tid].used) {
+    error("commit of idle thread %d at pc 0x%llx", tid, (unsigned long long)pc);
+    return;
+  }
+  chk_thread_t *c = &chk[tid];
+  rks_hart_t *h = &c->hart;
+  if (c->done) {
+    error("thread %d commits pc 0x%llx after its end", tid, (unsigned long long)pc);
+    return;
+  }
+  if (c->commits == 0) {
+    c->first_commit = cycle;
+  }
+  c->commits++;
+  c->last_commit = cycle;
+
+  // Retire the load-queue entry of a committed load
+  for (int i = 0; i < LQ_SIZE; i++) {
+    lq_entry_t *e = &lsu[tid].lq[i];
+    if (e->live && e->robid == robid) {
+      e->live = 0;
+      lsu[tid].lq_head = (i + 1) % LQ_SIZE;
+    }
+  }
+
+  if (trap && (cause & 0x20)) {
+    int code = cause & 0x1f;
+    int line = code == IRQ_EXTERNAL_M ? 2 : code == IRQ_SOFTWARE_M ? 1 : code == IRQ_TIMER_M ? 0 : -1;
+    if ((uint64_t)pc != h->pc) {
+      error("thread %d interrupt at pc 0x%llx, model pc 0x%" PRIx64, tid,
+            (unsigned long long)pc, h->pc);
+    }
+    if (line < 0 || !((irq_seen(tid) >> line) & 1)) {
+      error("thread %d took interrupt %d that was not pending", tid, code);
+    }
+    if (line >= 0 && !rks_hart_irq_enabled(h, code)) {
+      error("thread %d took interrupt %d while disabled", tid, code);
+    }
+    rks_hart_interrupt(h, code, &step);
+    return;
+  }
+
+  rks_hart_step(h, &step);
+  if ((uint64_t)pc != step.pc) {
+    error("thread %d commit pc 0x%llx, expected 0x%" PRIx64, tid, (unsigned long long)pc,
+          step.pc);
+    return;
+  }
+  if (trap) {
+    if (!step.trap || step.cause != (uint64_t)(cause & 0x1f)) {
+      error("thread %d pc 0x%llx: trap cause %d, expected %s %" PRIu64, tid,
+            (unsigned long long)pc, cause, step.trap ? "cause" : "no trap", step.cause);
+    }
+    return;
+  }
+  if (step.trap) {
+    error("thread %d pc 0x%llx retired, expected trap cause %" PRIu64, tid,
+          (unsigned long long)pc, step.cause);
+    return;
+  }
+  if (step.rd != 0) {
+    if (!dst_valid || rclass != RC_INT || areg != step.rd) {
+      error("thread %d pc 0x%llx: destination %s x%d, expected x%d", tid,
+            (unsigned long long)pc, dst_valid ? "valid" : "missing", areg, step.rd);
+    } else if (step.rd_volatile) {
+      // Take counters and mip from the block; mip may only show the three lines
+      uint32_t csr = step.insn >> 20;
+      if (csr == CSR_MIP && (prf[RC_INT][preg] & ~0x888ULL) != 0) {
+        error("thread %d pc 0x%llx: mip reads 0x%016" PRIx64, tid, (unsigned long long)pc,
+              prf[RC_INT][preg]);
+      }
+      h->x[step.rd] = prf[RC_INT][preg];
+    } else if (prf[RC_INT][preg] != step.rd_value) {
+      error("thread %d pc 0x%llx: x%d = 0x%016" PRIx64 ", expected 0x%016" PRIx64, tid,
+            (unsigned long long)pc, step.rd, prf[RC_INT][preg], step.rd_value);
+    }
+  } else if (dst_valid && !(rclass == RC_INT && areg == 0)) {
+    error("thread %d pc 0x%llx: unexpected destination x%d", tid, (unsigned long long)pc, areg);
+  }
+  if (store != (step.uclass == UC_STORE)) {
+    error("thread %d pc 0x%llx: store flag %d, expected %d", tid, (unsigned long long)pc, store,
+          step.uclass == UC_STORE);
+  }
+  if (step.store && step.uclass == UC_STORE) {
+    store_rec_t rec = {step.store_addr, step.store_size, step.store_data};
+    if (!fifo_push(&c->expected, rec)) {
+      error("thread %d expected stores overflow the check queue", tid);
+    }
+    check_store(tid);
+  }
+  if (step.done) {
+    c->done = 1;
+    c->done_cycle = cycle;
+    c->tohost_value = step.tohost_value;
+    printf("INFO: cycle %" PRIu64 ": thread %d wrote tohost 0x%" PRIx64 " after %" PRIu64
+           " commits\n", cycle, tid, step.tohost_value, c->commits);
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Cycle end: compute the inputs of the cycle whose outputs were just seen.
+// They are driven at the falling edge and sampled at the end of that cycle.
+// ---------------------------------------------------------------------------
+
+void tb_cycle_end(void) {
+  uint64_t now = cycle;
+
+  // Load results: hit or miss due, else a ready fill
+  ld_out = ld_pipe[now % RSP_PIPE];
+  ld_pipe[now % RSP_PIPE].valid = 0;
+  if (ld_out.valid && !lsu[ld_out.tid].lq[ld_out.lq_idx].live) {
+    ld_out.valid = 0;
+  }
+  int slot_free = !ld_issue_history[(now + RSP_PIPE - 4) % RSP_PIPE];
+  int waiting_fill = 0;
+  for (int i = 0; i < MAX_FILLS; i++) {
+    fill_t *f = &fills[i];
+    if (!f->valid || f->ready_cycle > now) {
+      continue;
+    }
+    lsu_thread_t *l = &lsu[f->tid];
+    uint64_t value;
+    int wait_entry = -1;
+
+    // A fill waiting for store data becomes ready once the data part issued
+    if (!load_value(f->tid, f->addr, f->size, f->usign, f->sq_any, f->sq_idx, &value, &wait_entry)) {
+      continue;
+    }
+    if (slot_free && !ld_out.valid) {
+      memset(&ld_out, 0, sizeof(ld_out));
+      ld_out.valid = 1;
+      ld_out.tid = f->tid;
+      ld_out.lq_idx = f->lq_idx;
+      ld_out.kind = LD_FILL;
+      ld_out.data = value;
+      f->valid = 0;
+      l->lq[f->lq_idx].waiting_sq = -1;
+      fills_sent++;
+    } else {
+      waiting_fill = 1;
+    }
+  }
+  fill_pending_out = waiting_fill;
+
+  // Store responses
+  st_out = st_pipe[now % RSP_PIPE];
+  st_pipe[now % RSP_PIPE].valid = 0;
+
+  // Memory-order violation countdown
+  if (viol_valid_out > 0) {
+    viol_valid_out--;
+    if (viol_valid_out == 1 && !lsu[viol_tid_out].lq[viol_lq_out].live) {
+      viol_valid_out = 0;
+    }
+  }
+
+  // Release backpressure and drains, both from flops
+  for (int t = 0; t < cfg.threads; t++) {
+    lsu_thread_t *l = &lsu[t];
+    l->release_ready = !chance(cfg.release_block_percent);
+    l->drain_now = 0;
+    sq_entry_t *e = &l->sq[l->sq_drain];
+    if (e->released && e->drain_cycle <= now) {
+      memset(e, 0, sizeof(*e));
+      l->sq_drain = (l->sq_drain + 1) % SQ_SIZE;
+      l->drain_now = 1;
+    }
+
+    // Interrupt lines: bit 2 external, bit 1 software, bit 0 timer
+    int timer = (now / (uint64_t)(cfg.mtime_divider > 0 ? cfg.mtime_divider : 1)) >= l->mtimecmp;
+    if (chance(cfg.ext_irq_percent)) {
+      l->irq_ext = !l->irq_ext;
+    }
+    irq_out[t] = (l->irq_ext << 2) | ((int)l->msip << 1) | timer;
+    chk[t].irq_history[now % IRQ_HISTORY] = (uint64_t)irq_out[t];
+  }
+
+  fe_slots();
+  cycle = now + 1;
+}
+
+// Getters for the inputs of this cycle
+void tb_ld_rsp(int *valid, int *tid, int *lq_idx, int *kind, long long *data, int *exc_valid,
+               int *exc_cause, long long *tval) {
+  *valid = ld_out.valid;
+  *tid = ld_out.tid;
+  *lq_idx = ld_out.lq_idx;
+  *kind = ld_out.kind;
+  *data = (long long)ld_out.data;
+  *exc_valid = ld_out.exc_valid;
+  *exc_cause = ld_out.exc_cause;
+  *tval = (long long)ld_out.tval;
+}
+
+int tb_fill_pending(void) {
+  return fill_pending_out;
+}
+
+void tb_viol(int *valid, int *tid, int *lq_idx) {
+  *valid = viol_valid_out == 1;
+  *tid = viol_tid_out;
+  *lq_idx = viol_lq_out;
+}
+
+void tb_st_rsp(int *valid, int *tid, int *sq_idx, int *exc_valid, int *exc_cause,
+               long long *tval) {
+  *valid = st_out.valid;
+  *tid = st_out.tid;
+  *sq_idx = st_out.sq_idx;
+  *exc_valid = st_out.exc_valid;
+  *exc_cause = st_out.exc_cause;
+  *tval = (long long)st_out.tval;
+}
+
+int tb_release_ready(int tid) {
+  return lsu[tid].release_ready;
+}
+
+int tb_drain(int tid) {
+  return lsu[tid].drain_now;
+}
+
+int tb_irq(int tid) {
+  return irq_out[tid];
+}
+
+// ---------------------------------------------------------------------------
+// Status and report
+// ---------------------------------------------------------------------------
+
+// Cycles since the last commit of any thread
+long long tb_since_commit(void) {
+  uint64_t last = 0;
+  for (int t = 0; t < cfg.threads; t++) {
+    if (chk[t].last_commit > last) {
+      last = chk[t].last_commit;
+    }
+  }
+  return (long long)(cycle - last);
+}
+
+int tb_done(void) {
+  for (int t = 0; t < cfg.threads; t++) {
+    if (!chk[t].used) {
+      continue;
+    }
+    if (!chk[t].done || chk[t].expected.count || chk[t].seen.count ||
+        lsu[t].sq_drain != lsu[t].sq_release) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+int tb_errors(void) {
+  return errors;
+}
+
+void tb_report(void) {
+  uint64_t total = 0;
+  if (reported) {
+    return;
+  }
+  reported = 1;
+  for (int t = 0; t < cfg.threads; t++) {
+    chk_thread_t *c = &chk[t];
+    if (!c->used) {
+      continue;
+    }
+    uint64_t span = c->done ? c->done_cycle - c->first_commit + 1 : cycle - c->first_commit + 1;
+    total += c->commits;
+    printf("INFO: thread %d: %" PRIu64 " commits in %" PRIu64 " cycles, %.3f commits a cycle%s, "
+           "%" PRIu64 " cycles with uops ready but no decode credit\n",
+           t, c->commits, span, (double)c->commits / (double)span,
+           c->done ? "" : " (not finished)", credit_starved[t]);
+    if (c->done && c->tohost_value != 1) {
+      error("thread %d program reported failure code %" PRIu64, t, c->tohost_value >> 1);
+    }
+    // Check that nothing is left behind once the program ended
+    if (c->done) {
+      int live_loads = 0;
+      for (int i = 0; i < LQ_SIZE; i++) {
+        live_loads += lsu[t].lq[i].live;
+      }
+      if (fe[t].credits != cfg.rb_depth) {
+        error("thread %d holds %d of %d decode credits at the end", t, fe[t].credits,
+              cfg.rb_depth);
+      }
+      if (live_loads) {
+        error("thread %d has %d issued loads that never committed or were squashed", t,
+              live_loads);
+      }
+    }
+    if (c->expected.count || c->seen.count) {
+      error("thread %d: %d committed stores never released, %d released stores never committed",
+            t, c->expected.count, c->seen.count);
+    }
+  }
+  printf("INFO: %" PRIu64 " commits in %" PRIu64 " cycles, %.3f commits a cycle\n", total, cycle,
+         cycle ? (double)total / (double)cycle : 0.0);
+  printf("INFO: redirects: mispredict %" PRIu64 ", trap %" PRIu64 ", return %" PRIu64
+         ", fence.i %" PRIu64 ", refetch %" PRIu64 "\n",
+         redirects_by_cause[RDR_MISPREDICT], redirects_by_cause[RDR_TRAP],
+         redirects_by_cause[RDR_TRAP_RET], redirects_by_cause[RDR_FENCE_I],
+         redirects_by_cause[RDR_REFETCH]);
+  printf("INFO: loads missed %" PRIu64 ", fills %" PRIu64 ", stores released %" PRIu64
+         ", violations raised %" PRIu64 "\n", misses_sent, fills_sent, releases, violations);
+  if (gap_violations) {
+    error("%" PRIu64 " times the load port stayed busy for %d cycles after fill pending",
+          gap_violations, cfg.fill_gap);
+  }
+  if (mispredicts) {
+    uint64_t within = 0, measured = 0;
+    printf("INFO: mispredict recovery, resolution to first correct-path rename:");
+    for (int i = 0; i < 16; i++) {
+      if (latency_hist[i]) {
+        printf(" %d%s cycles x%" PRIu64, i, i == 15 ? "+" : "", latency_hist[i]);
+      }
+      measured += latency_hist[i];
+      within += i <= 4 ? latency_hist[i] : 0;
+    }
+    printf("\nINFO: %" PRIu64 " of %" PRIu64 " recoveries within 4 cycles, %" PRIu64
+           " not measured because the front end had no uop or credit in the cycle after the"
+           " redirect\n", within, measured, recoveries_fe_late);
+    printf("INFO: cycles without a rename while another thread had uops buffered: %.1f%% of"
+           " %" PRIu64 " during recoveries, %.1f%% of %" PRIu64 " otherwise\n",
+           waiting_cycles[1] ? 100.0 * (double)idle_cycles[1] / (double)waiting_cycles[1] : 0.0,
+           waiting_cycles[1],
+           waiting_cycles[0] ? 100.0 * (double)idle_cycles[0] / (double)waiting_cycles[0] : 0.0,
+           waiting_cycles[0]);
+    printf("INFO: of those without a rename during recoveries, by rename cycle after the"
+           " resolution:");
+    for (int i = 1; i < 8; i++) {
+      if (idle_by_offset[i]) {
+        printf(" R + %d x%" PRIu64, i, idle_by_offset[i]);
+      }
+    }
+    printf("\n");
+  }
+}
+
+// Throughput and latency figures for target checks
+double tb_ipc(int tid) {
+  chk_thread_t *c = &chk[tid];
+  uint64_t span = c->done ? c->done_cycle - c->first_commit + 1 : cycle - c->first_commit + 1;
+  return c->commits ? (double)c->commits / (double)span : 0.0;
+}
+
+// Violations raised, and refetch redirects seen
+int tb_violations(void) {
+  return (int)violations;
+}
+
+int tb_refetches(void) {
+  return (int)redirects_by_cause[RDR_REFETCH];
+}
+
+int tb_recoveries_over(int limit) {
+  int over = 0;
+  for (int i = limit + 1; i < 16; i++) {
+    over += (int)latency_hist[i];
+  }
+  return over;
+}

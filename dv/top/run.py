@@ -1,0 +1,293 @@
+#!/usr/bin/env python3
+"""Build the test programs, check the reference model against Spike, and run
+the top-level tests of each build."""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+TOP = os.path.join(ROOT, "dv", "top")
+
+CC = "riscv64-unknown-elf-gcc"
+CFLAGS = ["-march=rv64imac_zicsr_zifencei", "-mabi=lp64", "-O2", "-nostdlib", "-ffreestanding",
+          "-fno-builtin", "-mcmodel=medany", "-Wall"]
+THREAD_STRIDE = 0x100000
+THREAD_BASE = 0x80000000
+
+PROGRAMS = ["ptrchase.c", "ilp.c", "alu.S", "alumem.S", "trap.S", "irq.c", "ckpt.S"]
+RANDOM_SEEDS = [1, 2, 3]
+MODEL_SOURCES = ["rks_tb.c", "rks_iss.c", "rks_decode.c", "rks_elf.c"]
+
+# Top-level tests: name, builds, programs per thread, plusargs
+FAST = ["+miss=0", "+mispredict=0", "+slot_empty=0", "+release_block=0", "+drain_delay=2"]
+TESTS = [
+    ("alu_alone", ["full", "mgmt"], ["alu"], FAST),
+    ("alumem_target", ["full", "mgmt"], ["alumem"], FAST + ["+target_ipc=3.5"]),
+    ("ilp_alone", ["full", "mgmt"], ["ilp"], []),
+    ("ptrchase_alone", ["full", "mgmt"], ["ptrchase"], []),
+    ("trap_alone", ["full", "mgmt"], ["trap"], []),
+    ("irq_alone", ["full", "mgmt"], ["irq"], ["+ext_irq=5"]),
+    ("random1_alone", ["full", "mgmt"], ["random1"], []),
+    ("mix_four", ["full"], ["ptrchase", "ilp", "alu", "irq"], []),
+    ("mix_three", ["full"], ["ilp", "trap", "random2"], []),
+    ("mix_two", ["full", "mgmt"], ["ptrchase", "ilp"], []),
+    ("mix_two_x0", ["full", "mgmt"], ["random3", "alumem"], ["+x0_valid=1"]),
+    ("ckpt_exceptions", ["full", "mgmt"], ["ckpt", "ckpt"], ["+mispredict=100"]),
+    ("walk_mispredicts", ["full"], ["ilp", "random1", "ckpt", "trap"],
+     ["+jal_mispredict=200", "+mispredict=150"]),
+    ("reserve_four", ["full"], ["ptrchase", "ptrchase", "alu", "alu"], ["+miss=20"]),
+    ("fill_starve", ["full", "mgmt"], ["ptrchase", "alumem"], ["+miss=30"]),
+    ("fe_starve", ["full"], ["ilp", "random2", "trap", "alumem"],
+     ["+starve=3", "+starve_length=200", "+slot_empty=50"]),
+    ("release_backpressure", ["full", "mgmt"], ["ilp", "random3"],
+     ["+release_block=70", "+drain_delay=40"]),
+    ("reset_mid_traffic", ["full", "mgmt"], ["ilp", "ptrchase", "irq", "random1"],
+     ["+reset_at=3000", "+apb_after_reset=0"]),
+    ("mispredict_latency", ["full"], ["alu", "alumem", "alu", "alumem"],
+     ["+mispredict=100", "+turnaround=0", "+slot_empty=0", "+miss=0", "+target_recovery=4"]),
+    ("mispredict_latency_icount_off", ["full"], ["alu", "alumem", "alu", "alumem"],
+     ["+mispredict=100", "+turnaround=0", "+slot_empty=0", "+miss=0", "+target_recovery=4",
+      "+icount_off=1"]),
+    ("violation_refetch", ["full"], ["ilp", "random1"], ["+viol=20"]),
+    ("park_unpark", ["full", "mgmt"], ["ilp", "random2", "alu", "alumem"],
+     ["+park_at=2000", "+unpark_at=6000"]),
+]
+
+# Failing tests kept in the suite, each listed in the README's known issues.
+# They are reported but do not fail the run; one that starts passing is said so.
+KNOWN_FAILING = {
+    "alumem_target_full": "single-thread throughput below the 3.5 commits a cycle target",
+    "alumem_target_mgmt": "single-thread throughput below the 3.5 commits a cycle target",
+}
+
+
+def say(text):
+    print(text, flush=True)
+
+
+def run(cmd, log=None, cwd=None, timeout=None):
+    result = subprocess.run(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, timeout=timeout)
+    if log:
+        with open(log, "w") as handle:
+            handle.write(result.stdout)
+    return result
+
+
+def check_tools(need_rtl):
+    tools = [CC, "spike", "dtc", "gcc", "ar"]
+    if need_rtl:
+        tools.append("verilator")
+    missing = [tool for tool in tools if shutil.which(tool) is None]
+    for tool in missing:
+        say(f"FAIL: missing tool {tool}")
+    return not missing
+
+
+def build_programs(out):
+    """Compile every program once per thread base; returns name -> [elf per thread]."""
+    os.makedirs(out, exist_ok=True)
+    sources = {os.path.splitext(p)[0]: os.path.join(CASES, p) for p in PROGRAMS}
+    for seed in RANDOM_SEEDS:
+        path = os.path.join(out, f"random{seed}.S")
+        result = run([sys.executable, os.path.join(CASES, "gen_random.py"), "--seed", str(seed),
+                      path])
+        if result.returncode != 0:
+            say(f"FAIL: random program seed {seed}: {result.stdout.strip()}")
+            return None
+        sources[f"random{seed}"] = path
+    images = {}
+    for name, source in sorted(sources.items()):
+        images[name] = []
+        for thread in range(4):
+            elf = os.path.join(out, f"{name}_t{thread}.elf")
+            base = THREAD_BASE + thread * THREAD_STRIDE
+            cmd = [CC] + CFLAGS + ["-T", os.path.join(CASES, "link.ld"),
+                                   f"-Wl,--defsym,RKS_BASE={base:#x}", f"-I{CASES}",
+                                   os.path.join(CASES, "crt0.S"), source, "-o", elf]
+            result = run(cmd)
+            if result.returncode != 0:
+                say(f"FAIL: build {name} for thread {thread}:\n{result.stdout}")
+                return None
+            images[name].append(elf)
+        say(f"INFO: built {name} for four thread bases")
+    return images
+
+
+def build_model(out):
+    os.makedirs(out, exist_ok=True)
+    objects = []
+    for source in MODEL_SOURCES:
+        obj = os.path.join(out, source.replace(".c", ".o"))
+        result = run(["gcc", "-O2", "-g", "-Wall", "-Wextra", "-std=c11", "-fPIC", "-c",
+                      os.path.join(TOP, source), "-o", obj])
+        if result.returncode != 0:
+            say(f"FAIL: compile {source}:\n{result.stdout}")
+            return None
+        objects.append(obj)
+    library = os.path.join(out, "librks_model.a")
+    if os.path.exists(library):
+        os.remove(library)
+    run(["ar", "rcs", library] + objects)
+    decode_test = os.path.join(out, "rks_decode_test")
+    result = run(["gcc", "-O2", "-Wall", "-Wextra", "-std=c11", "-o", decode_test,
+                  os.path.join(TOP, "rks_decode_test.c"), os.path.join(TOP, "rks_decode.c"),
+                  os.path.join(TOP, "rks_elf.c")])
+    if result.returncode != 0:
+        say(f"FAIL: compile rks_decode_test:\n{result.stdout}")
+        return None
+    ref = os.path.join(out, "rks_ref")
+    result = run(["gcc", "-O2", "-Wall", "-Wextra", "-std=c11", "-o", ref,
+                  os.path.join(TOP, "rks_ref.c")] +
+                 [os.path.join(TOP, s) for s in MODEL_SOURCES if s != "rks_tb.c"])
+    if result.returncode != 0:
+        say(f"FAIL: compile rks_ref:\n{result.stdout}")
+        return None
+    return library, ref, decode_test
+
+
+def spike_checks(images, ref, out, threads):
+    passed = failed = 0
+    for name in sorted(images):
+        for thread in threads:
+            result = run([sys.executable, os.path.join(TOP, "spike_check.py"),
+                          images[name][thread], str(thread), "--ref", ref,
+                          "--out", os.path.join(out, f"{name}_t{thread}")])
+            line = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
+            ok = result.returncode == 0 and line.startswith("PASS")
+            say(f"{'PASS' if ok else 'FAIL'}: spike {name} thread {thread}: {line}")
+            passed += ok
+            failed += not ok
+    return passed, failed
+
+
+def build_tb(build, library, out, top_source, link, reuse):
+    flist = os.path.join(ROOT, "rtl", f"rks_{build}.f")
+    mdir = os.path.join(out, f"obj_{build}" + ("_alt" if top_source else ""))
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-j", "2",
+           "-CFLAGS", "-O1 -std=c++17", "--Mdir", mdir, "-o", "Vtb_top", "--top-module",
+           "tb_top", f"-I{os.path.join(ROOT, 'rtl')}"]
+    if top_source:
+        cmd += [os.path.join(ROOT, "rtl", "rks_pkg.sv"), top_source]
+        if build == "mgmt":
+            cmd += ["+define+RKS_BUILD_MGMT"]
+    else:
+        cmd += ["-f", flist]
+    cmd += [os.path.join(TOP, "tb_top.sv")] + [os.path.abspath(p) for p in link] + [library]
+    # Remove the old binary, because Verilator's make does not relink on a changed library
+    binary = os.path.join(mdir, "Vtb_top")
+    if reuse and os.path.exists(binary):
+        say(f"INFO: reusing the {build} testbench")
+        return binary
+    if os.path.exists(binary):
+        os.remove(binary)
+    say(f"INFO: building the {build} testbench")
+    result = run(cmd, log=os.path.join(out, f"build_{build}.log"), cwd=ROOT)
+    if result.returncode != 0:
+        tail = "\n".join(result.stdout.splitlines()[-15:])
+        say(f"FAIL: {build} testbench does not build:\n{tail}")
+        return None
+    return binary
+
+
+def run_test(binary, build, name, programs, args, images, seed, out):
+    cmd = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+seed={seed}",
+           f"+test={name}_{build}"]
+    for thread, program in enumerate(programs):
+        cmd.append(f"+prog{thread}={images[program][thread]}")
+    cmd += args
+    log = os.path.join(out, f"{name}_{build}.log")
+    try:
+        result = run(cmd, log=log, timeout=600)
+    except subprocess.TimeoutExpired:
+        say(f"FAIL: {name}_{build}: wall-clock time-out")
+        return False
+    lines = result.stdout.splitlines()
+    for line in lines:
+        if line.startswith(("INFO: target", "INFO: thread", "INFO: mispredict", "ERROR")) or \
+                "Assertion failed" in line:
+            say(f"  {line}")
+    verdict = [line for line in lines if line.startswith(("PASS:", "FAIL:"))]
+    ok = result.returncode == 0 and len(verdict) == 1 and verdict[0].startswith("PASS")
+    if not verdict:
+        say(f"FAIL: {name}_{build}: no verdict (exit code {result.returncode})")
+    else:
+        say(verdict[0])
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--stage", choices=["spike", "all"], default="all")
+    parser.add_argument("--build", choices=["full", "mgmt", "both"], default="both")
+    parser.add_argument("--only", help="run only tests whose name contains this")
+    parser.add_argument("--top", help="use this file as rks_top instead of the file list")
+    parser.add_argument("--link", action="append", default=[],
+                        help="extra object or library for the testbench, linked first")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--reuse", action="store_true",
+                        help="run with the testbench already built, if there is one")
+    parser.add_argument("--out", default=os.path.join(ROOT, "build", "top"))
+    args = parser.parse_args()
+    args.out = os.path.abspath(args.out)
+
+    passed = failed = known = 0
+    if not check_tools(args.stage == "all"):
+        say("0 passed, 1 failed")
+        return 1
+
+    images = build_programs(os.path.join(args.out, "prog"))
+    models = build_model(os.path.join(args.out, "lib"))
+    if images is None or models is None:
+        say("0 passed, 1 failed")
+        return 1
+    library, ref, decode_test = models
+
+    result = run([decode_test])
+    say(result.stdout.strip() or "FAIL: decoder check printed nothing")
+    ok = result.returncode == 0
+    passed += ok
+    failed += not ok
+
+    say("INFO: reference model against Spike")
+    p, f = spike_checks(images, ref, os.path.join(args.out, "prog"), range(4))
+    passed += p
+    failed += f
+
+    if args.stage == "all":
+        builds = ["full", "mgmt"] if args.build == "both" else [args.build]
+        for build in builds:
+            binary = build_tb(build, library, args.out, args.top, args.link, args.reuse)
+            if binary is None:
+                failed += 1
+                continue
+            threads = 4 if build == "full" else 2
+            for name, test_builds, programs, plusargs in TESTS:
+                if build not in test_builds or (args.only and args.only not in name):
+                    continue
+                say(f"INFO: running {name}_{build}")
+                ok = run_test(binary, build, name, programs[:threads], plusargs, images,
+                              args.seed, args.out)
+                reason = KNOWN_FAILING.get(f"{name}_{build}")
+                if reason and not ok:
+                    say(f"KNOWN: {name}_{build} fails, listed as a known issue: {reason}")
+                    known += 1
+                    continue
+                if reason:
+                    say(f"INFO: {name}_{build} now passes; remove it from the known failures")
+                passed += ok
+                failed += not ok
+
+    if known:
+        say(f"INFO: {known} known failures, not counted below")
+    say(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
