@@ -172,8 +172,12 @@ module rks_disp
         .port_o      (grp_port[t])
     );
 
-    // Ready once its own needs are met, eligible when not suspended
+    // Ready once its own needs are met, eligible when not suspended. A thread
+    // whose mispredict squashes it in this cycle is left out here, from the
+    // registered resolution, so that its discarded pick does not cost the
+    // other threads a rename cycle.
     assign ready[t] = active_i[t] && !drain_i && !walk_busy_i[t] && !ser_block_q[t] &&
+                      !(br_res_i.valid && br_res_i.mispredict && (br_res_i.tid == tid_t'(t))) &&
                       (grp_count[t] != '0);
     assign elig[t] = ready[t] && !susp_i[t];
   end

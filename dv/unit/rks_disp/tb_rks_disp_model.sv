@@ -285,7 +285,8 @@ package tb_rks_disp_model;
           end
         end
         elig[t] = in.active[t] && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
-                  !ser_block[t] && (count[t] > 0);
+                  !ser_block[t] && (count[t] > 0) &&
+                  !(in.br_res.valid && in.br_res.mispredict && (int'(in.br_res.tid) == t));
       end
 
       // First eligible in priority order, restored threads ahead
