@@ -15,7 +15,7 @@ VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tools-check FORCE
+.PHONY: all lint elab test model spike top tools-check FORCE
 
 all: lint elab test
 
@@ -54,5 +54,18 @@ unit-%: tools-check FORCE
 
 FORCE:
 
-test: $(addprefix unit-,$(UNITS))
-	@echo "test: $(words $(UNITS)) unit benches passed"
+# Murphi models of the replay rules, outside CI
+model:
+	@command -v rumur >/dev/null || { echo "model: rumur not found"; exit 1; }
+	@model/run.sh $(BUILD)/model
+
+# Decoder table and reference model against Spike
+spike:
+	@python3 dv/top/run.py --stage spike
+
+# Spike check, then the top-level tests of both builds
+top:
+	@python3 dv/top/run.py
+
+test: $(addprefix unit-,$(UNITS)) top
+	@echo "test: $(words $(UNITS)) unit benches and the top-level tests passed"

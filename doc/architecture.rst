@@ -480,3 +480,170 @@ physical register file allocation (Wang and Lin, "Efficient Physical Register
 File Allocation with Thread Suspension for Simultaneous Multi-Threading
 Processors", section 4) on the integer pool. The window, thresholds and the
 decision latency are specified in :doc:`interface`.
+
+Unit details
+------------
+
+The rules below complete the sections above for each unit. They are the
+behavior the unit testbenches check.
+
+Admission and steering (rks_disp)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Admission reads room registers that are computed at the end of each cycle from
+that cycle's counters, after admission, releases and squash. A change of the
+active set or of the queue caps therefore reaches admission one cycle later.
+The ROB partition of a thread is the ROB size divided by the active thread
+count rounded up to a power of two, and one entry of it is kept free, because
+the squash names the first killed entry and the entry after a mispredicting
+branch must never be the head. The LQ and SQ tails carry no wrap bit, so a
+thread can hold 15 of its 16 LQ entries and 15 of its 16 SQ entries.
+
+A plain ALU uop is bound by its position among the group's plain ALU uops,
+taken modulo 3, to ALU2, ALU1, ALU0 in that order when twice the INT1
+reservations are fewer than the INT0 reservations, and to ALU1, ALU0, ALU2
+otherwise. Stores go to the store port, loads and AMOs to the load port.
+Uops steered nowhere take no queue entry.
+
+A thread is blocked once a group with a serializing uop is admitted, until a
+commit slot shows that uop retired without a trap or the thread is squashed. A
+thread whose mispredict resolution (``br_res_i``) is valid is left out of the
+pick in that cycle, because its pick would be discarded by the squash. A
+restore marks the thread as waiting: the first waiting thread in priority
+order that is eligible wins the pick, and the mark clears when the thread is
+admitted, squashed again or made inactive. ICOUNT is the thread's queue
+reservations. ``lsu_squash_o`` carries ``lq_none`` or ``sq_none`` when the new
+tail equals the tail before the squash.
+
+Every thread that stays active, outside a drain and a walk, not behind a
+serializing uop and with an admissible head group, is picked within
+``WINDOW_MAX + 4 x STARVE_LIMIT`` cycles (65,600 in the full build, 128 in the
+formal build). The assertion ``a_progress`` checks it.
+
+Thread select and suspension (rks_alloc)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The priority order puts active threads first. With ICOUNT enabled it then
+puts starved threads first, then fewer renamed-but-unissued uops, then the
+round-robin distance from the pointer, which moves to the picked thread plus
+one on every pick. A thread's starvation count rises in every cycle in which it
+is eligible and not picked, stops at 16 and clears on a pick or when the thread
+goes inactive. At 16 the thread leads the order from the next cycle.
+
+Every window lasts exactly W cycles and adds each cycle's integer occupancy to
+the thread's accumulator. The window length and both thresholds are latched
+at the window start, so a register write takes effect at the next window. The
+first window after reset is ``WINDOW_RESET`` cycles long. The two products are
+formed by shift and add, two threshold bits a cycle, and the decision is taken
+in cycle 4 of the next window (counted from 0) with that cycle's enable and
+active set. It shows on ``susp_o`` from cycle 5 of that window through cycle 4
+of the window after, so the decision latency is 6 cycles after the window's
+last cycle. With suspension disabled the suspension clears in the next cycle.
+No thread is suspended unless at least two threads are active.
+
+Free lists (rks_free)
+~~~~~~~~~~~~~~~~~~~~~
+
+Each bank picker takes the lowest-numbered free register of its bank from the
+bitmap as it stood at the start of the cycle. Picks enter the queue in bank
+order up to the room left after the cycle's pops, so a register freed in a
+cycle can be picked from the next cycle. After reset the queue holds the eight
+registers that follow the committed ones, in ascending order.
+
+The limits are registered. They are computed at the end of each cycle from the
+next-state queue count, free count and occupancy, with the promise of that
+cycle's pick as the last mux level. rks_free does not see squashes, so the
+promise of a discarded pick is still subtracted for one cycle, which is
+conservative. In the cycle after the active set changes both limits are zero.
+A commit slot that reports a trap frees nothing.
+
+Checkpoints (rks_ckpt)
+~~~~~~~~~~~~~~~~~~~~~~
+
+``next_id_o`` is the lowest-numbered free checkpoint. It and ``avail_o`` are
+registered from the state after the cycle's takes and releases, so a
+checkpoint released in one cycle can be taken in the next. A restore releases
+the restored checkpoint, every younger checkpoint of the owner and every
+checkpoint whose branch the squash kills. Only the allocations of uops after
+the branch in its own group enter the new checkpoint's vector. A walk frees
+only registers allocated after every live checkpoint of its thread, so each
+walk free clears one bit and lowers the count of every live checkpoint of that
+thread by one. rks_rob sends no walk free for a thread in its restore cycle.
+
+Issue queues (rks_iq)
+~~~~~~~~~~~~~~~~~~~~~
+
+A uop with a queue port that reaches DS but writes no entry, because it
+carries a front-end exception or is squashed in that cycle, is counted in the
+next cycle's ``iq_release_o``. A load or AMO is selected only when every older
+store of its thread in the MEM queue has had its address part accepted in RR,
+so a store address selected in *n* frees a younger load from *n* + 2. When both
+parts of a store are ready, the address part goes first. A divide selected in
+*n* blocks the next divide until *n* + ``DIV_LATENCY``, and an FP divide or
+square root the next one until *n* + ``FPDIV_LATENCY``, even when squashed. A
+cancelled multiply keeps the ALU2 write slot it claimed, and its reissue claims
+a new one. Loads that write x0, and AMO, LR and SC, take no shadow slot.
+
+When ``rr_starve_i`` is high, ALU1 selects nothing in that cycle, so that its
+two read ports are idle in the next RR cycle for a memory or FP uop that has
+been refused twice.
+
+Load-hit speculation (rks_replay)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hit or miss is matched to its slot in its arrival cycle, leaving out slots a
+squash clears in that cycle, because the slot may be reused in the next cycle
+and a stale response would clear another load's slot. A squash in the
+resolution cycle wins: only ``ld_clear_o`` is driven. rks_replay offers the
+lowest free slot after the cycle's clears and allocation. A held queue entry
+returns to waiting when any source's load-dependency vector meets the cancel
+mask, and only those sources become not ready.
+
+Register read and bypass (rks_prf)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Operand ``a`` is the rs1 value, ``b`` the rs2 value (zero without a source)
+and ``c`` the sign-extended immediate. FP ports get their three sources in
+``a``, ``b`` and ``c``. Bypass level 1 is chosen in RR when a wakeup carried the
+tag two cycles earlier, so every wakeup must mean a write three cycles later
+(consumers of killed producers die with them). Bypass level 2 is chosen when a
+write port writes the register in the RR cycle. Late wakeups are sent in the
+write cycle, so their consumers read the register file.
+
+The load, store and FP ports take read ports as follows. An ALU source from
+the bypass, x0 or an immediate needs no port. A refused port becomes waiting,
+waiting ports go first, oldest first, then the others in the order load,
+store, FP0, FP1, and a port gets all its read ports or none. A uop that needs
+no read port, or that is killed in RR, is never refused. With the ALU1 throttle
+above, a refused uop gets its ports at the latest on its fourth presentation.
+
+A store completes in the cycle after its address response when its data part
+has already issued, or when the response carries an exception. Otherwise it
+completes through a one-a-cycle picker, lowest SQ index first. A result already
+in the load or FP WB flop in the squash cycle is still written and reported.
+Its register is dead and rks_rob ignores the completion.
+
+Execute (rks_exu)
+~~~~~~~~~~~~~~~~~
+
+The load-shadow cancel applies to a uop in EX and to the two internal
+multiplier stages, not to the WB flop. A squash kills a uop in EX, in every
+multiplier stage, in the divider and in its WB cycle. A uop with an exception
+writes no register. The divider runs its EX cycle, 64 iterations and one
+sign-fix cycle, and accepts a new divide in the last cycle of the previous one.
+
+Replay models
+~~~~~~~~~~~~~
+
+``make model`` checks two Murphi models with rumur. The message model has two
+threads with one load each, three dependents and two shadow slots, with no
+timing. It assumes the LSU answers only after the speculative wakeup and fills
+only after the miss. The pipeline model runs the timing of this page with one
+load port and two slots. It allows one RR refusal per load and one squash per
+run and places fills in any free result cycle. It leaves out fill-pending,
+multiplies, divides, stores and FP, contention between dependents, uops with
+two load-dependent sources, and the reuse of LQ indices or ROB ids after a
+squash. Both check that no uop reads an unwritten register or completes with
+wrong data, that each uop completes once, that no stale load-dependency bit
+remains, that each slot is held by one live load, and that every live uop
+eventually completes.

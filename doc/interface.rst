@@ -113,13 +113,16 @@ Fields of ``dec_uop_t``:
      - FP rounding-mode field
    * - ``src1``, ``src2``, ``src3``, ``dst``
      - Architectural registers with class. An integer register 0 is read as
-       zero and never written
+       zero and never written, whether it is sent as a valid register 0 or as
+       not valid
    * - ``imm_valid``, ``imm``
-     - Second operand is ``imm`` (sign-extended to 64 bits). Branches and JAL
-       carry their offset in ``imm``, loads and stores their displacement.
-       For CSR uops ``imm[11:0]`` is the CSR address and ``imm[16:12]`` the
-       zimm of the immediate forms (then ``imm_valid`` is set and ``src1`` is
-       not valid)
+     - ``imm_valid`` is set when the second ALU operand is ``imm``
+       (sign-extended to 64 bits): the register-immediate ALU forms, LUI and
+       AUIPC. For shifts ``imm`` holds the shift amount only. Branches and JAL
+       carry their offset in ``imm``, JALR, loads, stores and AMOs their
+       displacement, and ``imm_valid`` is ignored for them. For CSR uops
+       ``imm[11:0]`` is the CSR address and ``imm[16:12]`` the zimm of the
+       immediate forms (then ``imm_valid`` is set and ``src1`` is not valid)
    * - ``pred_npc``
      - Predicted address of the next instruction
    * - ``exc_valid``, ``exc_cause``
@@ -219,20 +222,29 @@ Exactly four cycles after an issue in cycle *c*, the LSU returns in *c* + 4
 either ``LD_HIT`` with the data (sign- or zero-extended to 64 bits), or
 ``LD_MISS``. A load whose matching older store has not yet issued its data part
 is answered ``LD_MISS``. An exception (misaligned, access fault) is reported in
-that response with ``exc_valid``, ``exc_cause`` and ``tval`` (the address), and
-the load gets no fill. Every missed load is later answered once with
+that response as ``LD_HIT`` with ``exc_valid``, ``exc_cause`` and ``tval`` (the
+address), and the load gets no fill.
+
+The block uses the LQ entries of a thread in order and issues a load to an
+entry only after the previous load there has retired or been squashed, so the
+LSU may treat an entry as free when a new load is issued to it. An AMO, LR or
+SC takes an LQ entry and no SQ entry, is not a store in the commit trace and
+is not released: the LSU performs it when it is issued, which happens only at
+the thread's ROB head. Every missed load is later answered once with
 ``LD_FILL`` and its data, in a cycle in which no hit or miss is due, that is,
 four cycles after a cycle with ``ld_valid_o`` low. While the LSU holds a fill
-it raises ``ld_fill_pending_i``. The block then issues no load, so
-``ld_valid_o`` is low in the cycle after the input is seen high, and the fill
-can go out four cycles later.
+it raises ``ld_fill_pending_i``. A load selected before the input rose still
+issues, but none is selected while it is high, so with the input high in cycle
+*c*, ``ld_valid_o`` is low in *c* + 3 at the latest, and the fill can go out four
+cycles after that idle cycle.
 
 The LSU returns one result a cycle. A hit and a fill never meet on the port,
 and which of two pending fills goes first is the LSU's choice.
 
 When a store of another thread makes a younger load return older data than an
 older load of the same address, the LSU raises ``ld_viol_valid_i`` with the
-younger load's thread and LQ entry. The block flushes that thread from the
+younger load's thread and LQ entry, no later than the result cycle of the older
+load. The block flushes that thread from the
 load when the load reaches its ROB head and redirects fetch to the load with
 ``RDR_REFETCH``.
 
@@ -273,8 +285,10 @@ part carries ``base`` and ``imm``, the data part carries ``data`` in its low
 bits. The response reports an exception (misaligned, access fault) with the
 address in ``tval``. A store completes in the block when its address response
 has come without exception and its data part has issued, and it commits as a
-store release. Stores are released in program order per thread. With
-``st_release_ready_i[t]`` low, no store of thread *t* commits in that cycle. A
+store release. Stores are released in program order per thread.
+``st_release_o`` in cycle *X* carries the stores that retired in *X* - 1, which
+they did only if ``st_release_ready_i[t]`` was high in *X* - 1. With the ready
+high, the LSU must accept up to four releases of the thread. A
 released store can no longer be dropped.
 
 FP pipes
@@ -317,6 +331,55 @@ interrupt that is pending and enabled (mstatus.MIE and the mie bit) is taken
 at the thread's ROB head when the head uop is not a serializing uop, in the
 order external, software, timer. mepc is the head uop's PC. A disabled thread
 takes no interrupt.
+
+Thread CSRs
+-----------
+
+Each thread has its own machine-mode CSRs, reached by CSR instructions of that
+thread. An access to any other address, a write to a read-only CSR, and an FP
+CSR access while mstatus.FS is off or in a build without FP raise an
+illegal-instruction exception with the instruction bits in mtval.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CSR
+     - Reset
+     - Behavior
+   * - mstatus
+     - 0
+     - MIE (bit 3), MPIE (bit 7) and, in the full build, FS (bits 14:13) are
+       writable. MPP reads as 3
+   * - misa
+     - 0x800000000000112D (full), 0x8000000000001105 (others)
+     - Read-only value: RV64 with I, M, A, C, and F and D in the full build
+   * - mhartid
+     - thread id
+     - Read-only
+   * - mtvec
+     - 0
+     - Direct mode only: bits 1:0 read as zero
+   * - mepc
+     - 0
+     - Bit 0 reads as zero
+   * - mcause, mtval, mscratch
+     - 0
+     - Fully writable. mtval is the instruction bits for an illegal
+       instruction, the PC for ebreak, the address for a misaligned or faulting
+       access and zero otherwise
+   * - mie
+     - 0
+     - MSIE (bit 3), MTIE (bit 7) and MEIE (bit 11) are writable
+   * - mip
+     - lines
+     - Read-only view of ``irq_i``: MSIP (bit 3), MTIP (bit 7), MEIP (bit 11)
+   * - mcycle, minstret
+     - 0
+     - Count every cycle and every retired uop of the thread. cycle and
+       instret are read-only copies
+   * - fflags, frm, fcsr
+     - 0
+     - Full build only
 
 APB
 ---
