@@ -487,6 +487,25 @@ Unit details
 The rules below complete the sections above for each unit. They are the
 behavior the unit testbenches check.
 
+Rename (rks_rename)
+~~~~~~~~~~~~~~~~~~~
+
+Every squash of a thread, whatever its kind, empties its rename buffer, drops
+its decode slots and discards its RN0 pick and RN1 group, because every uop held
+there is younger than any uop in the ROB. In the next cycle ``dec_credit_o``
+returns the buffer count plus the dropped slots. Decode slots and picks are
+ignored while ``rst_ni`` is low.
+
+A uop whose destination is also written by an older uop of its group gets that
+uop's new register as ``pdst_old``. In a build without FP an FP source reads as
+no operand. A walk slot that names x0 is ignored. The RN0 map read of a thread
+sees the same cycle's RN1 writes of that thread. RN1 reads the wide uop fields
+(PC, instruction bits, immediate, predicted target) straight from the rename
+buffer, which is safe because the credit of a picked entry returns only in the
+RN1 cycle. The pops, ``alloc_o``, ``ckpt_take_o`` and ``rn1_sum_o`` are
+combinational in the RN1 cycle, so the owners of the tails, the checkpoint
+availability and the queue heads update them at the end of that cycle.
+
 Admission and steering (rks_disp)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

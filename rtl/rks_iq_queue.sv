@@ -28,6 +28,7 @@ module rks_iq_queue
     input ldvec_t                    ld_clear_i,
     input ldvec_t                    ld_cancel_i,
     input logic                      fill_pending_i,
+    input logic                      rr_starve_i,
 
     // Write-slot gates: ALU2 single-cycle, multiply, divide; FP1 short, divide
     input logic [2:0] alu2_free_i,
@@ -190,6 +191,7 @@ module rks_iq_queue
         end
         PORT_FP1:  gate = (uop_q[i].uclass == UC_FP_DIV) ? fp1_free_i[1] : fp1_free_i[0];
         PORT_LOAD: gate = !fill_pending_i && !st_block[i];
+        PORT_ALU1: gate = !rr_starve_i;
         default:   gate = 1'b1;
       endcase
 

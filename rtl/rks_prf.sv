@@ -20,6 +20,7 @@ module rks_prf
     input  ldvec_t                                  ld_cancel_i,
     input  issue_t     [        NUM_PORTS-1:0]      iss_i,
     output logic       [        NUM_PORTS-1:0]      rr_refuse_o,
+    output logic                                    rr_starve_o,
     output issue_t     [          NUM_ALU-1:0]      ex_uop_o,
     output operands_t  [          NUM_ALU-1:0]      ex_opnd_o,
     input  wb_t        [          NUM_ALU-1:0]      exu_wb_i,
@@ -378,6 +379,16 @@ module rks_prf
     rr_refuse_o = '0;
     for (int q = 0; q < NUM_REQ; q++) begin
       rr_refuse_o[NUM_ALU+q] = refuse[q];
+    end
+  end
+
+  // Ask rks_iq to leave ALU1's read ports idle for one select when a waiting
+  // port is refused again, so that the ALU uops cannot starve it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_starve_o <= 1'b0;
+    end else begin
+      rr_starve_o <= |(refuse & waiting_q);
     end
   end
 

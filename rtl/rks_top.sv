@@ -116,6 +116,7 @@ module rks_top
   src_rdy_t   [RENAME_WIDTH-1:0][2:0]     ds_rdy;
   issue_t     [NUM_PORTS-1:0]             iss;
   logic       [NUM_PORTS-1:0]             rr_refuse;
+  logic                                   rr_starve;
   wakeup_t    [NUM_WAKE-1:0]              wakeup;
   wakeup_t    [NUM_LATE_WAKE-1:0]         late_wakeup;
   shadow_alloc_t                          shadow_alloc;
@@ -265,6 +266,7 @@ module rks_top
     .rob_head_i     (rob_head),
     .iss_o          (iss),
     .rr_refuse_i    (rr_refuse),
+    .rr_starve_i    (rr_starve),
     .wakeup_o       (wakeup),
     .late_wakeup_i  (late_wakeup),
     .shadow_free_i  (shadow_free),
@@ -299,6 +301,7 @@ module rks_top
     .ld_cancel_i    (ld_cancel),
     .iss_i          (iss),
     .rr_refuse_o    (rr_refuse),
+    .rr_starve_o    (rr_starve),
     .ex_uop_o       (ex_uop),
     .ex_opnd_o      (ex_opnd),
     .exu_wb_i       (exu_wb),

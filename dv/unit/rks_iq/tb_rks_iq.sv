@@ -57,6 +57,7 @@ module tb_rks_iq;
       .rob_head_i    (rob_head),
       .iss_o         (iss),
       .rr_refuse_i   (rr_refuse),
+      .rr_starve_i   (1'b0),
       .wakeup_o      (wakeup),
       .late_wakeup_i (late_wakeup),
       .shadow_free_i (shadow_free),
