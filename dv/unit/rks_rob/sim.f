@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/rks_pkg.sv
+rtl/rks_rob_pkg.sv
+rtl/rks_rob_csr.sv
+rtl/rks_rob_cmap.sv
+rtl/rks_rob_commit.sv
+rtl/rks_rob_walk.sv
+rtl/rks_rob_entries.sv
+rtl/rks_rob.sv
+dv/unit/rks_rob/tb_rks_rob.sv
