@@ -618,6 +618,42 @@ lowest free slot after the cycle's clears and allocation. A held queue entry
 returns to waiting when any source's load-dependency vector meets the cancel
 mask, and only those sources become not ready.
 
+Commit, walk and traps (rks_rob)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A thread offers its leading entries that are written, done, not killed,
+without an exception or refetch mark, and not mret or fence.i. A store also
+needs its thread's release ready, and a fence must be at the head with no
+released store undrained. A trap takes commit slot 0, and the threads then
+take what they offer in turn from a pointer that advances by one every cycle.
+A trap slot carries the head's ROB id, PC and cause and no destination or
+flags, and every consumer ignores it. mret and fence.i retire in slot 0 in the
+cycle their squash is broadcast. ``load`` is set for loads and AMOs, ``store``
+for stores only. Entries taken at RN1 cannot retire or trap before their DS
+write.
+
+Traps start only at a head. At one head the priority is interrupt, exception,
+refetch, mret, then fence.i. ``irq_i`` is registered, and mip shows the
+registered lines. An interrupt needs a written, live head that is not a
+serializing uop, so a thread with no uops takes none until one reaches its
+head. mtval for a load or store fault is the tval of the thread's oldest such
+completion.
+
+Walk requests queue per thread and the lowest pending thread starts first. A
+walk starts in the cycle after its squash if the engine is free, and
+``walk_busy_o`` drops in the cycle after its last slot. After a trap walk the
+tail is set to the head, and ``release_o`` returns every entry when the walk
+ends. In the cycle of a trap on the walking thread, its walk slots carry no map
+write.
+
+``drain_o`` rises one cycle after a thread-enable change. The partitions change
+when every thread's ROB is empty, no RN1 group is present and no walk is
+pending or running. ``active_o``, ``part_o``, heads and tails then change
+together. An all-zero request keeps thread 0 active, and inactive threads
+report base 0. mstatus.FS resets to off, and becomes dirty when an FP
+destination retires, when non-zero fflags accumulate, or on a write to fflags,
+frm or fcsr.
+
 Register read and bypass (rks_prf)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
