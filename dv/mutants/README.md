@@ -1,0 +1,114 @@
+# Mutant table
+
+The mutant table measures whether the unit testbenches notice a fault in the RTL. Every row
+is a deliberate test bug: one line of a unit's RTL with one operator changed. A row is only
+ever applied to a copy of the repository made for that run. It is never a switch, define or
+parameter in the product, and the RTL in the repository is never edited by a run.
+
+## Table
+
+`table.tsv` is written by `scripts/mutants.py draw`, and its first line says so. Its columns
+are listed below.
+
+| Column | Contents |
+| --- | --- |
+| `id` | Row name (`M01`, `M02` and so on), never reused |
+| `file` | RTL file that holds the line |
+| `line` | Line number when the row was drawn |
+| `old` | Text of the line without its indentation |
+| `new` | The same text with the fault applied |
+| `operator` | Operator from the fixed list that made the fault |
+| `kind` | `control` or `data`, from the operator's group |
+| `test` | Test that must catch the fault (`unit-<unit>` is that unit's testbench) |
+
+The table is committed before any run of its rows. A row leaves the table only when it does not
+build or its line is gone, and a later draw only appends rows.
+
+## Drawing rows
+
+You draw rows for one unit at a time, with a fixed seed:
+
+```
+python3 scripts/mutants.py draw rks_iq --control 2 --data 1 --seed 20261220
+```
+
+The candidates are the simulated design lines of the unit's RTL files (`rtl/<unit>.sv` and
+`rtl/<unit>_*.sv`). Comments, declarations, parameters, loop headers, assertion macros, code under
+`ifndef SYNTHESIS` and elaboration checks are left out, and so are lines whose text appears
+twice in their file, because a run finds a moved line again by its text. A line is a candidate
+of a kind when an operator of that kind applies to its code. `shuf`, fed from the seed, picks the
+lines, and the first matching operator in the list makes the fault.
+
+| Kind | Operator | Fault |
+| --- | --- | --- |
+| control | ` == ` | ` != ` |
+| control | ` != ` | ` == ` |
+| control | ` && ` | ` \|\| ` |
+| control | ` \|\| ` | ` && ` |
+| control | `1'b1` | `1'b0` |
+| control | `1'b0` | `1'b1` |
+| control | ` & ~` | ` & ` |
+| data | ` + ` | ` - ` |
+| data | ` - ` | ` + ` |
+| data | ` ^ ` | ` \| ` |
+| data | ` < ` | ` <= ` |
+| data | ` >= ` | ` > ` |
+
+The 30 rows are split over the eleven units as follows, with 15 control and 15 data rows in
+total. `rks_replay` has no line that a data operator applies to, so both of its rows are control
+rows.
+
+| Unit | Control | Data |
+| --- | --- | --- |
+| rks_alloc | 1 | 1 |
+| rks_ckpt | 1 | 2 |
+| rks_disp | 1 | 2 |
+| rks_exu | 1 | 2 |
+| rks_free | 1 | 2 |
+| rks_iq | 2 | 1 |
+| rks_prf | 1 | 2 |
+| rks_regs | 1 | 1 |
+| rks_replay | 2 | 0 |
+| rks_rename | 2 | 1 |
+| rks_rob | 2 | 1 |
+
+## Running rows
+
+```
+python3 scripts/mutants.py run -j 3 --build build/mutants
+```
+
+The run copies the working tree once, builds and runs each named testbench on that copy to show
+that it passes on the real RTL, and then gives every row its own copy. A row's line is found by
+its number or, when later edits moved it, by its unique old text in the same file. Each row
+builds with two Verilator jobs, so `-j 3` occupies about six cores. `--unit` limits the run to
+the rows of the units listed, `--only` to the rows listed, and `--waive` names the waived rows.
+
+| Verdict | Meaning | Fails the run |
+| --- | --- | --- |
+| killed | The testbench reported a failure, an assertion fired or its cycle watchdog expired | no |
+| equivalent | The testbench passed, and eqy proved the mutated module equivalent to the real one | no |
+| survived | The testbench passed, and eqy did not prove equivalence | yes, unless waived |
+| no build | The copy did not build | yes, and the row leaves the table |
+| line gone | The line is at neither its number nor a unique place in its file | yes, and the row leaves the table |
+| time-out | The wall-clock limit (`--timeout`, 900 s) expired | yes |
+| crash | The simulation ended without a verdict | yes |
+| not run | The testbench fails on the real RTL, so its rows prove nothing | yes |
+
+A build error, a wall-clock time-out or a crash is never counted as a kill. The last line of a
+run reads `N passed, N failed`, where passed counts the killed rows. The run exits non-zero when
+any row is neither killed, proved equivalent nor waived.
+
+An equivalence proof is run again for every surviving row in every run. eqy reads the unit's RTL
+file list with `read_slang` for the real and the mutated tree, takes the module of the row's
+file as the top and proves each partition with SymbiYosys (smtbmc with bitwuzla, depth 4).
+
+## Equivalent rows
+
+| Row | Line | Reason |
+| --- | --- | --- |
+| M06 | `prefix_fits = 1'b1;` in rks_disp_admit | The initial value is never read. Iteration 0 of the admission loop reads `prefix_fits` only when `k > 0` and then overwrites it, so both values give the same outputs. |
+
+## Waivers
+
+No row is waived. At most two rows may be waived, each with a reason in this section.
