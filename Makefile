@@ -15,7 +15,7 @@ VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model spike top tools-check FORCE
+.PHONY: all lint elab test model formal spike top tools-check FORCE
 
 all: lint elab test
 
@@ -58,6 +58,10 @@ FORCE:
 model:
 	@command -v rumur >/dev/null || { echo "model: rumur not found"; exit 1; }
 	@model/run.sh $(BUILD)/model
+
+# SymbiYosys checks of the formal build
+formal:
+	@formal/run.sh $(BUILD)/formal
 
 # Decoder table and reference model against Spike
 spike:

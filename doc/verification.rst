@@ -420,3 +420,76 @@ stops at the oldest undrained SQ entry and does not tell an entry reused by a
 younger store from an older one, which can only happen with 16 younger stores
 in flight. The idle-rename figures are estimates from credits, because the
 ports do not show whether a buffered group was admissible.
+
+Formal checks
+-------------
+
+The formal build (two threads, 48 integer registers with 19 renamed per
+thread, a 16-entry ROB, four checkpoints and a window of 8 to 64 cycles) is
+checked with SymbiYosys. Each job reads the RTL with ``read_slang`` and
+defines ``RKS_SBY``. Every ``RKS_ASSERT_INV`` property of the units in the job
+then becomes an assertion for the solver. The same properties run as
+concurrent assertions in every Verilator test. Properties written with
+``RKS_ASSERT`` (implications and ``$past``) are not read by the formal jobs.
+
+A harness in ``formal/`` instantiates the units of a job and leaves every
+other input free. A unit's own input checks, such as ``a_no_double_free`` in
+``rks_free_list``, describe what its neighbors guarantee. The job script turns
+them into assumptions with ``chformal -assert2assume``, so the harness only
+constrains the remaining inputs. Each job also has a cover task. It must
+reach the events that make the checks meaningful, such as a free, a restore
+of a nonempty vector, a suspension and a thread passed over for 16 cycles.
+
+Run ``make formal`` from the repository root. You need SymbiYosys, Yosys with
+``read_slang``, ``yosys-abc`` and Yices. The script runs the tasks one after
+another and prints one line per property or cover point. It exits non-zero on
+a failed or undecided check, an unreached cover point, a missing tool, or a
+task that runs longer than ``FORMAL_TIMEOUT`` seconds (600 by default). All
+tasks together take about three minutes on one core.
+
+A bounded result of depth *d* means that no assertion fails in the first *d*
+cycles after reset, the reset cycle included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Units
+     - Checked properties
+     - Engine
+     - Depth
+   * - free
+     - rks_free
+     - a_conservation, a_pop_present, a_promise_range, a_queue_bound,
+       a_queue_exclusive
+     - abc bmc3
+     - 7
+   * - free
+     - rks_free
+     - a_free_count
+     - abc bmc3
+     - 4
+   * - ckpt
+     - rks_ckpt
+     - a_count_is_population, a_per_thread_limit, a_next_id_free
+     - abc bmc3
+     - 4
+   * - progress
+     - rks_disp, rks_alloc
+     - a_progress, a_admit_int, a_admit_prefix, a_admit_rob,
+       a_prio_permutation, a_window_cycle, a_total_sum
+     - abc bmc3
+     - 132
+
+Every result is bounded. k-induction and PDR do not close on the counting
+properties (a count equal to the population of a 48-bit vector), and bounded
+checks of them stall at depth 5. Depth 4 is too shallow to catch a count that
+is not lowered when a walk clears checkpoint bits.
+
+No double free, restore counts and occupancy underflow are assumptions at
+unit level, and no top-level job proves them. The checkpoint job also assumes
+``a_restore_held_by_older``, which depends on the release logic of
+``rks_ckpt``. The progress check starts from reset: the bound of 128 cycles is
+exceeded only after 129 cycles of waiting, so only waits that begin in the
+first cycles after reset are followed to their full length. The ROB rules (one
+squash a cycle, commit in order) have no formal job.

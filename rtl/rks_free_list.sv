@@ -362,6 +362,26 @@ module rks_free_list
     end
   end
 
+  // Look for a pre-picked register that is also in the bitmap or twice in the queue
+  logic queue_exclusive;
+
+  always_comb begin
+    queue_exclusive = 1'b1;
+    for (int i = 0; i < PREPICK_DEPTH; i++) begin
+      if (i < int'(count_q)) begin
+        if ((int'(queue_q[i]) >= int'(NUM_REGS)) || bitmap_q[queue_q[i]]) begin
+          queue_exclusive = 1'b0;
+        end
+        for (int j = 0; j < i; j++) begin
+          if (queue_q[j] == queue_q[i]) begin
+            queue_exclusive = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  `RKS_ASSERT_INV(a_queue_exclusive, queue_exclusive)
   `RKS_ASSERT_INV(a_pop_present, int'(pop_i) <= int'(count_q))
   `RKS_ASSERT_INV(a_pop_promised, pop_i <= promise_q)
   `RKS_ASSERT_INV(a_promise_range, promise_i <= grp_cnt_t'(RENAME_WIDTH))

@@ -1,0 +1,32 @@
+# Checkpoint counts equal their vectors, formal build
+
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 4
+cover: mode cover
+cover: depth 4
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I . rks_pkg.sv rks_ckpt_vec.sv rks_ckpt.sv rks_ckpt_formal.sv --top rks_ckpt_formal
+prep -top rks_ckpt_formal
+flatten
+# Assume the unit's input checks, which state what its neighbors guarantee
+chformal -assert2assume */*.a_alloc_not_squashed */*.a_take_available */*.a_take_free_id */*.a_take_not_squashed
+chformal -assert2assume */*.a_alloc_one_thread */*.a_walk_one_thread */*.a_resolve_live */*.a_restore_squash */*.a_no_walk_on_restore
+chformal -assert2assume */*.a_walk_frees_held */*.a_restore_held_by_older */*.a_alloc_not_held
+
+[files]
+../rtl/rks_defines.svh
+../rtl/rks_assert.svh
+../rtl/rks_pkg.sv
+../rtl/rks_ckpt_vec.sv
+../rtl/rks_ckpt.sv
+rks_ckpt_formal.sv

@@ -1,0 +1,31 @@
+# Rename progress bound of rks_disp with rks_alloc, formal build
+
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 132
+cover: mode cover
+cover: depth 40
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I . rks_pkg.sv rks_disp_admit.sv rks_disp.sv rks_alloc.sv rks_progress_formal.sv --top rks_progress_formal
+prep -top rks_progress_formal
+flatten
+# Assume the units' input checks, which state what their neighbors guarantee
+chformal -assert2assume */*.a_counter_range */*.a_pointer_range */*.a_occupancy_pool */*.a_window_range
+
+[files]
+../rtl/rks_defines.svh
+../rtl/rks_assert.svh
+../rtl/rks_pkg.sv
+../rtl/rks_disp_admit.sv
+../rtl/rks_disp.sv
+../rtl/rks_alloc.sv
+rks_progress_formal.sv

@@ -1,0 +1,106 @@
+#!/usr/bin/env bash
+# Formal proofs of the formal build
+#
+# Usage: formal/run.sh [build directory]
+# Runs every SymbiYosys job one after another and prints one line per
+# property. Any failed, undecided, timed-out or unreached result fails the run.
+set -uo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+out=$(realpath -m "${1:-$here/../build/formal}")
+limit=${FORMAL_TIMEOUT:-600}
+export TMPDIR=/tmp
+
+# Jobs as file and task. Every task but cover is a bounded check.
+jobs=(
+  "free bmc"
+  "free count"
+  "free cover"
+  "ckpt bmc"
+  "ckpt cover"
+  "progress bmc"
+  "progress cover"
+)
+
+# Check the tools
+missing=0
+for tool in sby yosys yosys-abc yices-smt2 python3 timeout; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "formal: missing tool $tool"
+    missing=1
+  fi
+done
+[ "$missing" -eq 0 ] || exit 1
+
+mkdir -p "$out"
+failed=0
+
+for entry in "${jobs[@]}"; do
+  read -r name task <<<"$entry"
+  dir="$out/${name}_$task"
+  log="$out/${name}_$task.log"
+  echo "formal: running $name $task"
+  start=$(date +%s)
+  (cd "$here" && timeout "$limit" sby -f -d "$dir" "$name.sby" "$task") >"$log" 2>&1
+  rc=$?
+  secs=$(($(date +%s) - start))
+
+  # Report every property of the job from the log and the model
+  python3 - "$name" "$task" "$rc" "$secs" "$dir" "$log" "$here/$name.sby" <<'PY'
+import json, re, sys
+name, task, rc, secs, wdir, log, sby = sys.argv[1:]
+rc = int(rc)
+text = open(log, errors="replace").read()
+
+def option(key):
+    for line in open(sby):
+        m = re.match(r"\s*%s:\s*%s\s+(\S+)" % (task, key), line)
+        if m:
+            return m.group(1)
+    return "?"
+
+depth = option("depth")
+status = "TIMEOUT" if rc == 124 else ("PASS" if rc == 0 and "DONE (PASS" in text else "FAIL")
+bad = 0
+
+if task != "cover":
+    try:
+        asserts = [a[0].lstrip("\\") for a in
+                   json.load(open(wdir + "/model/design_aiger.ywa"))["asserts"]]
+    except (OSError, ValueError, KeyError):
+        asserts = []
+    if not asserts:
+        print("formal: %-8s %-5s no property list (rc %d)" % (name, task, rc))
+        bad = 1
+    failed = set(re.findall(r"failed assertion \S+?\.\\?(\S+) at", text))
+    for a in asserts:
+        if status == "PASS":
+            verdict = "bounded depth %s" % depth
+        elif a in failed:
+            verdict = "failed"
+            bad = 1
+        else:
+            verdict = "undecided (%s)" % ("time-out" if status == "TIMEOUT" else "job failed")
+            bad = 1
+        print("formal: %-8s %-5s %-55s %s, %ss" % (name, task, a, verdict, secs))
+else:
+    reached = re.findall(r"reached cover statement \S+ at (\S+?)\.\d+-\S+ step (\d+)", text)
+    unreached = re.findall(r"unreached cover statement \S+ at (\S+?)\.\d+-", text)
+    for where, step in reached:
+        print("formal: %-8s %-5s cover %-49s reached at step %s, %ss" % (name, task, where, step, secs))
+    for where in unreached:
+        print("formal: %-8s %-5s cover %-49s unreached" % (name, task, where))
+        bad = 1
+    if status != "PASS" or not reached:
+        print("formal: %-8s %-5s cover job %s (rc %d)" % (name, task, status.lower(), rc))
+        bad = 1
+sys.exit(bad)
+PY
+  [ $? -eq 0 ] || { failed=1; echo "formal: $name $task failed, see $log"; }
+done
+
+if [ "$failed" -ne 0 ]; then
+  echo "formal: FAILED"
+  exit 1
+fi
+echo "formal: passed"
