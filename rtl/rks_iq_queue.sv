@@ -154,10 +154,12 @@ module rks_iq_queue
     end
   end
 
-  // Stores whose address part has not issued, for load ordering
+  // Stores whose address part is not yet selected, for load ordering. A part
+  // in RR no longer blocks, because rks_prf holds a load in RR in the cycle
+  // after a refusal of that part.
   always_comb begin
     for (int j = 0; j < IQ_SIZE; j++) begin
-      st_pending[j] = valid_q[j] && is_store[j] && (part_a_q[j] != PART_DONE);
+      st_pending[j] = valid_q[j] && is_store[j] && (part_a_q[j] == PART_WAIT);
     end
     for (int i = 0; i < IQ_SIZE; i++) begin
       logic [IQ_SIZE-1:0] same_thread;
@@ -208,12 +210,19 @@ module rks_iq_queue
     end
   end
 
-  // Oldest-ready select per port
+  // Oldest-ready select per port. On the store port any address part goes
+  // ahead of older data parts, because loads wait for older store addresses.
   always_comb begin
     for (int p = 0; p < NUM_QPORTS; p++) begin
+      logic [IQ_SIZE-1:0] req_addr;
+      logic [IQ_SIZE-1:0] grant_addr;
+      logic [IQ_SIZE-1:0] grant_any;
+      req_addr = req[p] & a_req & is_store;
       for (int i = 0; i < IQ_SIZE; i++) begin
-        grant[p][i] = req[p][i] && ((req[p] & older_q[i]) == '0);
+        grant_addr[i] = req_addr[i] && ((req_addr & older_q[i]) == '0);
+        grant_any[i]  = req[p][i] && ((req[p] & older_q[i]) == '0);
       end
+      grant[p] = ((qport(p) == PORT_STORE) && (req_addr != '0)) ? grant_addr : grant_any;
     end
     grant_a = '0;
     grant_b = '0;

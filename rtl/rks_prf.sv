@@ -298,6 +298,10 @@ module rks_prf
   logic [      NUM_REQ-1:0][  CNT_W-1:0] int_base;
   logic [      NUM_REQ-1:0][  CNT_W-1:0] fp_base;
   logic [      NUM_REQ-1:0]              refuse;
+  logic                                  load_hold;
+
+  localparam int unsigned LoadReq = int'(PORT_LOAD) - NUM_ALU;
+  localparam int unsigned StoreReq = int'(PORT_STORE) - NUM_ALU;
 
   always_comb begin
     free_int = '0;
@@ -308,7 +312,7 @@ module rks_prf
     end
 
     for (int q = 0; q < NUM_REQ; q++) begin
-      req[q]     = iss_i[NUM_ALU+q].valid;
+      req[q]     = iss_i[NUM_ALU+q].valid && !((q == LoadReq) && load_hold);
       cnt_int[q] = '0;
       cnt_fp[q]  = '0;
       for (int s = 0; s < NUM_SRC; s++) begin
@@ -380,7 +384,27 @@ module rks_prf
     for (int q = 0; q < NUM_REQ; q++) begin
       rr_refuse_o[NUM_ALU+q] = refuse[q];
     end
+    rr_refuse_o[PORT_LOAD] = refuse[LoadReq] || (load_hold && !rr_kill[PORT_LOAD]);
   end
+
+  // Hold a load of the thread whose store address part was refused in the
+  // previous cycle. rks_iq may select a load while an older address part is in
+  // RR, so the load must not reach the LSU ahead of that part.
+  logic st_addr_refused_q;
+  tid_t st_addr_tid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_addr_refused_q <= 1'b0;
+      st_addr_tid_q     <= '0;
+    end else begin
+      st_addr_refused_q <= refuse[StoreReq] && !iss_i[PORT_STORE].store_data;
+      st_addr_tid_q     <= iss_i[PORT_STORE].tid;
+    end
+  end
+
+  assign load_hold = st_addr_refused_q && iss_i[PORT_LOAD].valid &&
+                     (iss_i[PORT_LOAD].tid == st_addr_tid_q);
 
   // Ask rks_iq to leave ALU1's read ports idle for one select when a waiting
   // port is refused again, so that the ALU uops cannot starve it

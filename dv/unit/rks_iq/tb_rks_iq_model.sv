@@ -144,9 +144,10 @@ package tb_rks_iq_model;
       return 1'b1;
     endfunction
 
+    // An older store blocks a load until its address part is selected
     function bit store_blocks(entry_c ld, entry_c st);
       return st.seq < ld.seq && st.uop.uclass == UC_STORE && st.uop.tid == ld.uop.tid &&
-             st.a != PART_DONE;
+             st.a == PART_WAIT;
     endfunction
 
     function bit eligible(entry_c e, int part, in_t in);
@@ -187,13 +188,18 @@ package tb_rks_iq_model;
         sel_vec[p] = '0;
       end
 
-      // Oldest eligible per port; the address part of a store goes first
+      // Oldest eligible per port; the address part of a store goes first, and
+      // on the store port any address part goes ahead of every data part
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
         bit     ea = eligible(e, 0, in);
         bit     eb = eligible(e, 1, in);
-        if ((ea || eb) && (sel[p] == null || e.seq < sel[p].seq)) begin
+        bit     first;
+        if (sel[p] == null) first = 1'b1;
+        else if ((p == int'(PORT_STORE)) && (ea != !sel_b[p])) first = ea;
+        else first = e.seq < sel[p].seq;
+        if ((ea || eb) && first) begin
           sel[p]     = e;
           sel_b[p]   = !ea;
           sel_vec[p] = ea ? part_vec(e, 0, in.clear, 1'b0) : '0;

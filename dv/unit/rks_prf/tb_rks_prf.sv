@@ -212,6 +212,9 @@ module tb_rks_prf;
   exp_wake_t exp_wake         [            $];
 
   int        refuse_streak    [      NUM_REQ];
+  bit        st_addr_refused;
+  int        st_addr_tid;
+  int        cnt_load_holds;
   int        max_fp_streak;
   int        max_int_streak;
   int        cnt_refused;
@@ -1271,7 +1274,11 @@ module tb_rks_prf;
   endfunction
 
   task automatic check_rr();
+    localparam int LOAD_REQ = int'(PORT_LOAD) - NUM_ALU;
+    localparam int STORE_REQ = int'(PORT_STORE) - NUM_ALU;
     bit present[NUM_REQ];
+    bit contend[NUM_REQ];
+    bit hold;
     bit killed[NUM_REQ];
     bit grant[NUM_REQ];
     int need_int[NUM_REQ];
@@ -1305,7 +1312,18 @@ module tb_rks_prf;
         else need_fp[q]++;
       end
     end
-    arb.decide(present, need_int, need_fp, idle_int, NUM_IQ_FP_RD, grant);
+    // A load of the thread whose store address part was refused in the
+    // previous cycle is refused and takes no part in the arbitration
+    contend = present;
+    hold = st_addr_refused && present[LOAD_REQ] && (int'(cur_rr[PORT_LOAD].iss.tid) == st_addr_tid);
+    if (hold) begin
+      contend[LOAD_REQ] = 1'b0;
+      cnt_load_holds++;
+    end
+    arb.decide(contend, need_int, need_fp, idle_int, NUM_IQ_FP_RD, grant);
+    st_addr_refused = present[STORE_REQ] && !grant[STORE_REQ] && !killed[STORE_REQ] &&
+                      !cur_rr[PORT_STORE].iss.store_data;
+    st_addr_tid = present[STORE_REQ] ? int'(cur_rr[PORT_STORE].iss.tid) : 0;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit exp_refuse;
@@ -1338,7 +1356,7 @@ module tb_rks_prf;
         refuse_streak[q] = 0;
       end
     end
-    arb.update(present, grant, killed, cyc);
+    arb.update(contend, grant, killed, cyc);
 
     // Move RR uops on
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1953,6 +1971,7 @@ module tb_rks_prf;
     foreach (sq_busy[t, e]) sq_busy[t][e] = 1'b0;
     foreach (lq_known[t, e]) lq_known[t][e] = 1'b0;
     foreach (refuse_streak[q]) refuse_streak[q] = 0;
+    st_addr_refused = 1'b0;
     prev_viol_expect = 1'b0;
     free_int.delete();
     free_fp.delete();
@@ -1996,6 +2015,7 @@ module tb_rks_prf;
     foreach (trap_at[t]) trap_at[t] = 0;
     foreach (rob_next[t]) rob_next[t] = 0;
     foreach (refuse_streak[q]) refuse_streak[q] = 0;
+    st_addr_refused = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cur_rr[p] = null;
       ex_now[p] = null;
@@ -2063,12 +2083,13 @@ module tb_rks_prf;
              cnt_checked_opnd, cnt_byp1, cnt_byp2);
     $display("INFO %0d refusals, longest run %0d with integer need, %0d without (bound %0d)",
              cnt_refused, max_int_streak, max_fp_streak, 3);
+    $display("INFO %0d loads held behind a refused store address part", cnt_load_holds);
     $display(
         "INFO %0d squashes, %0d cancel cycles, %0d FP results dropped, %0d refetches, %0d DS races",
         cnt_squash, cnt_cancel, cnt_fp_killed, cnt_refetch, cnt_ds_race);
     if (max_fp_streak > 3) fail("FP read-port wait exceeds its bound");
     if (cnt_fills == 0 || (HAS_FP && (cnt_fp_killed == 0)) || cnt_refused == 0 || cnt_byp1 == 0 ||
-        cnt_byp2 == 0 || cnt_refetch == 0) begin
+        cnt_byp2 == 0 || cnt_refetch == 0 || cnt_load_holds == 0) begin
       fail("a planned case did not occur");
     end
     foreach (stores[i]) begin
