@@ -377,8 +377,13 @@ speculative load wakeup) and by rks_prf (``late_wakeup_o``: load fills,
 AMO results and FP results). rks_prf's scoreboard records every wakeup at the
 end of its cycle.
 
-A store's address and data parts issue separately on the store port. A load
-issues only when every older store of its thread has issued its address part.
+A store's address and data parts issue separately on the store port. A ready
+address part goes ahead of every data part, oldest first, and a data part is
+selected, oldest first, only in a cycle with no address part ready. A load is
+selected only when every older store of its thread has had its address part
+selected. In the cycle after rks_prf refuses a store address part, it refuses
+in RR every load of that thread, so a load reaches the LSU only after every
+older address part of its thread.
 Serializing uops (CSR, fence, fence.i, AMO, mret, ecall, ebreak, wfi) issue
 only at their thread's ROB head (``rob_head_i``).
 
@@ -594,10 +599,7 @@ Issue queues (rks_iq)
 
 A uop with a queue port that reaches DS but writes no entry, because it
 carries a front-end exception or is squashed in that cycle, is counted in the
-next cycle's ``iq_release_o``. A load or AMO is selected only when every older
-store of its thread in the MEM queue has had its address part accepted in RR,
-so a store address selected in *n* frees a younger load from *n* + 2. When both
-parts of a store are ready, the address part goes first. A divide selected in
+next cycle's ``iq_release_o``. A divide selected in
 *n* blocks the next divide until *n* + ``DIV_LATENCY``, and an FP divide or
 square root the next one until *n* + ``FPDIV_LATENCY``, even when squashed. A
 cancelled multiply keeps the ALU2 write slot it claimed, and its reissue claims
