@@ -15,7 +15,7 @@ VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model formal spike top tools-check FORCE
+.PHONY: all lint elab test model formal mutants spike top tools-check FORCE
 
 all: lint elab test
 
@@ -58,6 +58,14 @@ FORCE:
 model:
 	@command -v rumur >/dev/null || { echo "model: rumur not found"; exit 1; }
 	@model/run.sh $(BUILD)/model
+
+# Units whose mutant rows have joined CI
+MUTANT_UNITS ?= rks_alloc rks_ckpt rks_disp rks_exu rks_free rks_iq rks_prf rks_regs rks_replay rks_rename rks_rob
+
+# Run every mutant row on its own copy against its test
+mutants: tools-check
+	@command -v eqy >/dev/null || { echo "missing tool: eqy"; exit 1; }
+	@python3 scripts/mutants.py run -j 3 --build $(BUILD)/mutants --unit $(MUTANT_UNITS)
 
 # SymbiYosys checks of the formal build
 formal:

@@ -218,6 +218,8 @@ def run(args):
         if not row["test"].startswith("unit-"):
             sys.exit(f"mutants: {row['id']} names a test this script cannot run: {row['test']}")
     work = pathlib.Path(args.build).resolve()
+    if work == pathlib.Path.cwd() or work in pathlib.Path.cwd().parents:
+        sys.exit(f"mutants: {args.build} would remove the repository")
     shutil.rmtree(work, ignore_errors=True)
 
     # Snapshot the sources once, so every row and the baseline see the same RTL
