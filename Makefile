@@ -15,7 +15,7 @@ VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model formal mutants spike top tools-check FORCE
+.PHONY: all lint elab test model coverage formal mutants spike top tools-check FORCE
 
 all: lint elab test
 
@@ -66,6 +66,10 @@ MUTANT_UNITS ?= rks_alloc rks_ckpt rks_disp rks_exu rks_free rks_iq rks_prf rks_
 mutants: tools-check
 	@command -v eqy >/dev/null || { echo "missing tool: eqy"; exit 1; }
 	@python3 scripts/mutants.py run -j 3 --build $(BUILD)/mutants --unit $(MUTANT_UNITS)
+
+# Line, branch and cover-point coverage of every testbench (outside CI for now)
+coverage: tools-check
+	@python3 scripts/coverage.py --jobs $(JOBS) --out $(BUILD)/cov
 
 # SymbiYosys checks of the formal build
 formal:

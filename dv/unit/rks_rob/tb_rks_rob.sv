@@ -234,6 +234,7 @@ module tb_rks_rob;
   int             p_exc;
   int             p_irq_change;
   int             p_csr;
+  bit             csr_counter_writes;
   int             p_st_ready;
   int             branch_delay;
   bit             admit_en;
@@ -1477,6 +1478,11 @@ module tb_rks_rob;
       };
       u.insn[31:20] = pct(40) ? CSR_MSTATUS : addrs[$urandom_range(13)];
       u.insn[13:12] = 2'($urandom_range(1, 3));
+
+      // Add mcycle writes and ignored misa and mip writes
+      if (csr_counter_writes && pct(60)) begin
+        u.insn[31:20] = pct(50) ? CSR_MCYCLE : (pct(50) ? CSR_MISA : CSR_MIP);
+      end
       if (forced == SET_MIE || forced == SET_IRQ_EN) begin
         u.insn[31:20] = (forced == SET_MIE) ? CSR_MSTATUS : CSR_MIE;
         u.insn[13:12] = 2'(CSR_RS);
@@ -1921,6 +1927,13 @@ module tb_rks_rob;
       do_reset(2 + k);
     end
     repeat (800) run_cycle();
+    quiesce(3000);
+    check_conservation();
+
+    set_phase("counter and ignored CSR writes", 12, 25, 50, 3, 2, 5, 75);
+    csr_counter_writes = 1'b1;
+    repeat (2000) run_cycle();
+    csr_counter_writes = 1'b0;
     quiesce(3000);
     check_conservation();
 

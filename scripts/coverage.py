@@ -1,0 +1,339 @@
+#!/usr/bin/env python3
+# RTL line, branch and cover-point coverage
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
+import run as top  # noqa: E402  dv/top/run.py, the top-level test list and runner
+
+# Target of the requirements, in percent of lines and of branches
+TARGET = 90.0
+EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.txt")
+# Split the generated functions, because the one that registers every point
+# otherwise holds tens of thousands of statements and takes gcc most of an hour.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
+
+# Verilator files if/else arms, ?: arms, else-if chains and case items under
+# its line points too, so they are taken apart here by their comment field.
+BRANCH_ARMS = ("if", "else", "cond_then", "cond_else")
+LINE_ARMS = ("if", "else", "elsif", "case")
+
+# Same flags as the unit rule of the Makefile, plus coverage
+UNIT_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+              "--x-initial", "unique", "--x-assign", "unique",
+              "-CFLAGS", "-O1 -std=c++17"] + COVERAGE_FLAGS
+
+
+def say(text):
+    print(text, flush=True)
+
+
+def read_points(path):
+    """Return the points of a coverage data file as (keys, count)."""
+    points = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            if not line.startswith("C '") or line.count("'") != 2:
+                raise ValueError(f"{path}:{number}: unparsed line")
+            body, count = line[3:].rsplit("' ", 1)
+            keys = {}
+            for field in body.split("\x01"):
+                if field:
+                    name, _, value = field.partition("\x02")
+                    keys[name] = value
+            points.append((keys, int(count)))
+    return points
+
+
+def unit_of(path, units):
+    name = os.path.basename(path)[:-3]
+    for unit in sorted(units, key=len, reverse=True):
+        if name == unit or name.startswith(unit + "_"):
+            return unit
+    return "rks_top"
+
+
+def keep_if_passed(data, ok):
+    """Set the data of a failed run aside, so that no report counts it."""
+    if ok and os.path.exists(data):
+        return data
+    if os.path.exists(data):
+        os.replace(data, data[:-4] + ".failed")
+    return None
+
+
+def run_unit(unit, out, jobs):
+    mdir = os.path.join(out, "unit", unit)
+    os.makedirs(mdir, exist_ok=True)
+    extra = sorted(glob.glob(os.path.join(ROOT, "dv", "unit", unit, "*.c")) +
+                   glob.glob(os.path.join(ROOT, "dv", "unit", unit, "*.cpp")))
+    cmd = ["verilator"] + UNIT_FLAGS + ["-j", str(jobs), "--Mdir", mdir, "-o", "Vtb",
+                                        "--top-module", f"tb_{unit}",
+                                        "-f", f"dv/unit/{unit}/sim.f"] + extra
+    say(f"INFO: building {unit}")
+    result = top.run(cmd, log=os.path.join(mdir, "build.log"), cwd=ROOT)
+    if result.returncode != 0:
+        say(f"FAIL: {unit} does not build")
+        return None
+    say(f"INFO: running {unit}")
+    data = os.path.join(mdir, "coverage.dat")
+    if os.path.exists(data):
+        os.remove(data)
+    try:
+        result = top.run(["./Vtb", "+verilator+rand+reset+2", "+verilator+seed+1",
+                          f"+verilator+coverage+file+{data}"],
+                         log=os.path.join(mdir, "run.log"), cwd=mdir, timeout=900)
+    except subprocess.TimeoutExpired:
+        say(f"FAIL: {unit}: wall-clock time-out")
+        return None
+    lines = result.stdout.splitlines()
+    bad = [line for line in lines if line.startswith(("FAIL", "ERROR"))
+           or "Assertion failed" in line or "%Error" in line]
+    ok = any(line.startswith("PASS") for line in lines) and not bad
+    say(f"{'PASS' if ok else 'FAIL'}: unit {unit}")
+    return keep_if_passed(data, ok)
+
+
+def run_top(out, builds, jobs):
+    images = top.build_programs(os.path.join(out, "prog"))
+    models = top.build_model(os.path.join(out, "lib"))
+    if images is None or models is None:
+        return None
+    library = models[0]
+
+    # Build the testbench with run.py's own command plus the coverage flags
+    plain_run = top.run
+
+    def run_with_coverage(cmd, **kwargs):
+        if cmd and cmd[0] == "verilator":
+            cmd = cmd[:1] + COVERAGE_FLAGS + cmd[1:]
+        return plain_run(cmd, **kwargs)
+
+    top.run = run_with_coverage
+    jobs_list = []
+    try:
+        for build in builds:
+            binary = top.build_tb(build, library, out, None, [], False)
+            if binary is None:
+                return None
+            threads = 4 if build == "full" else 2
+            for name, test_builds, programs, plusargs in top.TESTS:
+                if build in test_builds:
+                    data = os.path.join(out, f"{name}_{build}.dat")
+                    jobs_list.append((binary, build, name, programs[:threads],
+                                      plusargs + [f"+verilator+coverage+file+{data}"], data))
+    finally:
+        top.run = plain_run
+
+    # Run the tests on the fixed seed, as run.py does
+    def one(job):
+        binary, build, name, programs, plusargs, data = job
+        if os.path.exists(data):
+            os.remove(data)
+        say(f"INFO: running {name}_{build}")
+        ok = top.run_test(binary, build, name, programs, plusargs, images, 1, out)
+        return keep_if_passed(data, ok)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        return list(pool.map(one, jobs_list))
+
+
+def load_exclusions():
+    """Return [(file, text, arm, reason)] from the exclusion list."""
+    rules = []
+    with open(EXCLUSIONS) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) != 4 or not all(fields):
+                raise ValueError(f"exclusion list line {number}: needs file | text | arm | reason")
+            rules.append(tuple(fields))
+    return rules
+
+
+def summarize(merged, out, rules):
+    """Print line, branch and cover-point figures; return True when every target is met."""
+    units = [os.path.basename(path) for path in glob.glob(os.path.join(ROOT, "dv", "unit", "*"))]
+    sources = {}
+    points = {}
+    user = {}
+    for keys, count in read_points(merged):
+        path = keys.get("f", "")
+        path = os.path.relpath(path, ROOT) if os.path.isabs(path) else path
+        kind = keys.get("t")
+        if kind == "user" or keys.get("page", "").startswith("v_user"):
+            name = keys.get("h", "").split(".", 1)[-1]
+            for code, text in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
+                name = name.replace(code, text)
+            user[(path, name)] = user.get((path, name), 0) + count
+            continue
+        if not (path.startswith("rtl/") and path.endswith(".sv")):
+            continue
+
+        # Count a statement block as a line and every decision arm as a branch
+        arm = keys.get("o", "")
+        if kind == "line" and arm == "block":
+            kind = "line"
+        elif (kind == "branch" and arm in BRANCH_ARMS) or (kind == "line" and arm in LINE_ARMS):
+            kind = "branch"
+        else:
+            raise ValueError(f"unknown point {keys.get('t')} {arm} at {path}:{keys.get('l')}")
+
+        # Merge every instance of one source point
+        key = (path, int(keys["l"]), keys.get("n", ""), kind, keys.get("o", ""))
+        points[key] = points.get(key, 0) + count
+        if path not in sources:
+            with open(os.path.join(ROOT, path)) as handle:
+                sources[path] = handle.read().splitlines()
+
+    # Apply the exclusion list and fail on a rule that matches nothing
+    excluded = set()
+    ok = True
+    for path, text, arm, reason in rules:
+        lines = sources.get(path, [])
+        hits = [key for key in points if key[0] == path and text in lines[key[1] - 1]
+                and arm in ("any", key[4])]
+        if not hits:
+            say(f"FAIL: exclusion matches no point: {path} | {text} | {arm}")
+            ok = False
+        hit = sum(points[key] > 0 for key in hits)
+        say(f"INFO: excluded {len(hits)} points ({hit} hit) at {path} | {text} | {arm}: {reason}")
+        excluded.update(hits)
+    missed_log = os.path.join(out, "missed.txt")
+    with open(missed_log, "w") as handle:
+        for key in sorted(points):
+            if points[key] == 0 and key not in excluded:
+                path, line = key[0], key[1]
+                handle.write(f"{path}:{line}: {key[3]} {key[4]}: {sources[path][line - 1].strip()}\n")
+
+    # Count per file and per unit
+    table = {}
+    for key, count in points.items():
+        if key in excluded:
+            continue
+        path, kind = key[0], key[3]
+        for group in (("file", path), ("unit", unit_of(path, units)), ("total", "total")):
+            entry = table.setdefault(group, {"line": [0, 0], "branch": [0, 0]})
+            entry[kind][0] += count > 0
+            entry[kind][1] += 1
+
+    def row(name, entry):
+        cells = []
+        passed = True
+        for kind in ("line", "branch"):
+            hit, total = entry[kind]
+            percent = 100.0 * hit / total if total else 100.0
+            passed &= percent >= TARGET
+            cells.append(f"{hit:6d}/{total:<6d} {percent:6.1f}%")
+        return f"{name:28s} {cells[0]}   {cells[1]}", passed
+
+    say(f"{'Source':28s} {'Lines (blocks)':22s}   Branches")
+    for level in ("file", "unit", "total"):
+        for group in sorted(key for key in table if key[0] == level):
+            text, passed = row(group[1], table[group])
+            say(text)
+            if level == "total" and not passed:
+                say(f"FAIL: total line or branch coverage under {TARGET:.0f}%")
+                ok = False
+        say("")
+    say(f"INFO: {len(excluded)} points excluded, missed points listed in {missed_log}")
+
+    # Report the test plan's cover points
+    plan = [(name, count) for (path, name), count in sorted(user.items())
+            if path.endswith("dv/top/tb_top.sv")]
+    if not plan:
+        say("FAIL: no cover point of the top-level testbench in the coverage data")
+        ok = False
+    for name, count in plan:
+        # Verilator sums a cover point over its generate indices, so one index can't be told apart
+        if "[*]" in name:
+            say(f"FAIL: cover {name} {count} summed over every index, per-index hits unknown")
+            ok = False
+            continue
+        say(f"{'PASS' if count else 'FAIL'}: cover {name} {count}")
+        ok &= count > 0
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--out", default=os.path.join(ROOT, "build", "cov"))
+    parser.add_argument("--build", choices=["full", "mgmt", "both"], default="both")
+    parser.add_argument("--part", choices=["units", "top", "all"], default="all",
+                        help="run only the unit or the top-level testbenches, then report all")
+    parser.add_argument("--report", action="store_true",
+                        help="only merge and report the data files already in the output folder")
+    args = parser.parse_args()
+    out = os.path.abspath(args.out)
+    os.makedirs(out, exist_ok=True)
+    start = time.time()
+
+    # Check tools and the exclusion list before any build
+    tools = ["verilator", "verilator_coverage", top.CC, "gcc", "ar"]
+    missing = [tool for tool in tools if subprocess.run(["which", tool],
+                                                        capture_output=True).returncode]
+    if missing:
+        say(f"FAIL: missing tools {' '.join(missing)}")
+        return 1
+    try:
+        rules = load_exclusions()
+    except (OSError, ValueError) as error:
+        say(f"FAIL: {error}")
+        return 1
+
+    # Run every unit testbench and the top-level tests
+    data = []
+    failed = False
+    units = sorted(os.path.basename(path) for path in glob.glob(os.path.join(ROOT, "dv/unit/*")))
+    if args.report:
+        data = sorted(glob.glob(os.path.join(out, "unit", "*", "coverage.dat")) +
+                      glob.glob(os.path.join(out, "**", "top", "*_full.dat"), recursive=True) +
+                      glob.glob(os.path.join(out, "**", "top", "*_mgmt.dat"), recursive=True))
+        for path in sorted(glob.glob(os.path.join(out, "**", "*.failed"), recursive=True)):
+            say(f"FAIL: data of a failed run left out: {os.path.relpath(path, out)}")
+            failed = True
+    else:
+        for unit in units if args.part != "top" else []:
+            result = run_unit(unit, out, args.jobs)
+            failed |= result is None
+            data += [result] if result else []
+        builds = ["full", "mgmt"] if args.build == "both" else [args.build]
+        if args.part != "units":
+            results = run_top(os.path.join(out, "top"), builds, args.jobs)
+            failed |= results is None or None in results
+            data += [path for path in results or [] if path]
+
+    # Merge with verilator_coverage and annotate the sources
+    merged = os.path.join(out, "merged.dat")
+    say(f"INFO: merging {len(data)} coverage files")
+    result = top.run(["verilator_coverage", "--write", merged] + data)
+    if result.returncode != 0 or not data:
+        say(f"FAIL: verilator_coverage merge: {result.stdout.strip()}")
+        return 1
+    top.run(["verilator_coverage", "--annotate", os.path.join(out, "annotate"),
+             "--annotate-min", "1", merged], cwd=ROOT)
+    try:
+        ok = summarize(merged, out, rules) and not failed
+    except (OSError, ValueError, KeyError) as error:
+        say(f"FAIL: {error}")
+        ok = False
+    if failed:
+        say("FAIL: a testbench failed, so its coverage is missing")
+    say(f"INFO: coverage took {time.time() - start:.0f} s")
+    say("PASS: coverage" if ok else "FAIL: coverage")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
