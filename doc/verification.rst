@@ -176,7 +176,7 @@ store has not issued its data part. Data are merged byte by byte from the
 thread's older SQ entries, youngest first, over memory. A fill goes out after
 the miss latency, only in a result cycle with no hit or miss due. While a fill
 waits the model raises ``ld_fill_pending_i``, and the test fails unless the
-load port is idle in one of the ``fill_gap`` cycles that follow (one by
+load port is idle in one of the ``fill_gap`` cycles that follow (three by
 default, as the Interface page states). AMOs execute at issue. Stores get their
 response four cycles after the address part. A release must name completed
 entries in order and only while ``st_release_ready_i`` (a random flop) is
@@ -242,7 +242,7 @@ Options
      - 0
      - Present x0 operands and destinations as valid register 0
    * - ``+fill_gap=N``
-     - 1
+     - 3
      - Cycles after ``ld_fill_pending_i`` within which a load-issue cycle must
        be empty
    * - ``+viol=N``
@@ -493,3 +493,149 @@ unit level, and no top-level job proves them. The checkpoint job also assumes
 exceeded only after 129 cycles of waiting, so only waits that begin in the
 first cycles after reset are followed to their full length. The ROB rules (one
 squash a cycle, commit in order) have no formal job.
+
+Thread suspension
+-----------------
+
+The suspension tests run register-bound four-thread mixes, in which long
+pointer chases keep most of the shared integer registers in flight beside ALU
+and ILP threads. The ILP and ALU programs loop until ``mcycle`` reaches
+141,000. The chase runs a fixed 576 steps, because a CSR read would drain its
+ROB partition.
+
+Each ``susp_gain`` test runs its mix twice on the same build with the same
+seed. Both runs write WINDOW (1,024), TH_O and TH_IH in the first window and
+differ only in CTRL.SUSP_EN. The IPC of a thread is its commits in cycles
+16,384 to 139,264 (120 windows) divided by 122,880. A run fails if a program
+ends before that interval does, so a program that ends early cannot distort
+the sum. Summed IPC is the sum of the four IPCs, and harmonic IPC is 4 divided
+by the sum of their reciprocals, as defined in the reference document on
+thread suspension (section 2.3). The test passes when both runs pass the
+reference-model check, no thread is suspended in the run with suspension off,
+the summed IPC is at least 10% higher with suspension on and the harmonic IPC
+is no lower.
+
+The thresholds are TH_O = 184 (72%, the reset value and the best overall
+threshold in section 5.1 of the reference document) and TH_IH = 0 (section
+5.2 finds no gain from a 40% threshold over none at 160 and 192 registers).
+With the reset TH_IH of 154 (60%) no thread is suspended in these mixes,
+because no thread holds 60% of the registers in flight.
+
+The testbench follows the suspension at the ports. It reads CYCLE_LO in the
+first cycle to align its cycle count with the block's, and STATUS in the
+middle of every window. The first window after reset lasts ``WINDOW_RESET``
+cycles, and the programmed length applies from its end. For the thread that
+STATUS names, the testbench checks that:
+
+- it was not suspended in the previous window,
+- it shows no group on the rename trace from window cycle 8 to window cycle 7
+  of the next window. The suspension shows on ``susp_o`` from window cycle 5,
+  the pick reads the priority order registered one cycle earlier, and the
+  trace shows a group two cycles after its pick.
+
+It also counts the mispredicts of that thread whose resolution cycle (one
+cycle before the redirect) falls in the last cycle of the previous window, in
+the decision cycle (window cycle 4) and in the first suspended cycle (window
+cycle 5). ``susp_corner`` fails unless it sees each of the three at least
+once. Note that the ports cannot show that the block saw these events in one
+cycle, because the window count is inferred from CYCLE_LO on the assumption
+that both start in the first cycle after reset.
+
+The rename progress check (``+progress_check=1``) fails a test when a thread
+has uops in its rename buffer (decode credits outstanding) for more than
+``WINDOW_MAX + 4 x STARVE_LIMIT`` cycles (65,600 in the full build) without a
+group on the rename trace. It cannot see drains, so it refuses to run with
+parking or a mid-run reset. It also counts cycles in which the thread waits
+for ROB entries or behind a serializing uop, because the ports do not show
+them, so the longest gap printed for each thread is an upper bound of the
+delay caused by the policy.
+
+Suspension programs
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Class
+     - Contents
+   * - ``chase_regs``
+     - Pointer chase
+     - 576 dependent steps through 256 nodes in the cold region, two missing
+       loads and three dependent destinations a step
+   * - ``ilp_regs``
+     - Medium ILP
+     - Six accumulators over two hitting arrays, two multiplies an iteration
+   * - ``alu_regs``
+     - Independent ALU
+     - Fourteen independent ALU chains in one loop
+
+Suspension options
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+ctrl=N``, ``+window=N``, ``+th_o=N``, ``+th_ih=N``
+     - none
+     - Write CTRL, WINDOW, TH_O or TH_IH in the first cycles after reset
+   * - ``+measure_from=N``, ``+measure_cycles=N``
+     - none
+     - Count each thread's commits in this interval, and fail if a program
+       ends before it does
+   * - ``+susp_watch=1``
+     - 0
+     - Follow suspensions through CYCLE_LO and STATUS reads and check them
+   * - ``+min_coincidences=N``
+     - none
+     - Fail unless each of the three coincidences is seen N times
+   * - ``+progress_check=1``
+     - 0
+     - Rename progress check
+   * - ``+poll=ADDR``, ``+poll_every=N``
+     - none, 1,024
+     - Read ADDR every N cycles and print the value
+
+Suspension tests
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Threads and programs
+     - Purpose
+   * - ``susp_gain_chase``
+     - full
+     - ``chase_regs`` twice, ``alu_regs`` twice
+     - Suspension target, two chases beside two ALU streams
+   * - ``susp_gain_three``
+     - full
+     - ``chase_regs`` three times, ``alu_regs``
+     - Suspension target, three chases beside one ALU stream
+   * - ``susp_gain_mixed``
+     - full
+     - ``chase_regs`` twice, ``ilp_regs``, ``alu_regs``
+     - Suspension target, all three classes
+   * - ``susp_corner``
+     - full
+     - ``ilp_regs`` three times, ``alu_regs``
+     - A 256-cycle window, both thresholds 0, 60% mispredicted branches and
+       20% random misses
+
+Row for the Targets table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured by
+   * - Suspension on against off, same build, register-bound four-thread
+       mixes, 1,024-cycle window: summed IPC at least 10% higher and harmonic
+       IPC no lower
+     - ``susp_gain_chase``, ``susp_gain_three`` and ``susp_gain_mixed``: each
+       thread's commits in cycles 16,384 to 139,264, TH_O = 184, TH_IH = 0

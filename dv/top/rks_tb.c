@@ -42,6 +42,13 @@ typedef struct {
   int x0_valid;                // present x0 as a valid register 0
   int viol_permille;           // injected memory-order violations per hit
   int fill_gap;                // cycles within which the load port must fall idle
+  int fe_start;                // cycles after reset before the front end presents uops
+  int measure_from;            // first cycle of the IPC measurement
+  int measure_cycles;          // length of the IPC measurement, 0 for none
+  int progress_bound;          // longest rename gap of a thread with work, 0 for no check
+  int susp_watch;              // follow suspensions through STATUS reads
+  int window;                  // programmed window length
+  int window_reset;            // length of the first window after reset
 } tb_cfg_t;
 
 // Front-end thread
@@ -205,7 +212,47 @@ static uint64_t misses_sent;
 static uint64_t releases;
 static uint64_t violations;
 static int buffered_prev[MAX_THREADS];
+static int credit_now[MAX_THREADS];
+static int64_t flushed_at[MAX_THREADS];
 static uint64_t credit_starved[MAX_THREADS];
+
+// IPC measurement over a fixed cycle budget
+static uint64_t measure_commits[MAX_THREADS];
+
+// Rename progress of threads with buffered uops
+static uint64_t progress_gap[MAX_THREADS];
+static uint64_t progress_max[MAX_THREADS];
+
+// Suspension watch, in the block's cycle count
+#define RENAME_RING 2048
+#define MISPREDICT_RING 32
+#define COINCIDE_FIRST (-2)
+#define COINCIDE_LAST 8
+#define SUSP_FIRST 5       // first window cycle of a suspension
+#define PRIO_DELAY 1       // the pick reads the priority order registered a cycle earlier
+#define PICK_TO_TRACE 2    // a group picked in RN0 shows on the rename trace two cycles later
+typedef struct {
+  int calibrated;
+  int64_t offset;                          // block cycle minus model cycle
+  int64_t renames[MAX_THREADS][RENAME_RING];
+  int rename_head[MAX_THREADS];
+  int64_t mispredicts[MAX_THREADS][MISPREDICT_RING];
+  int mispredict_head[MAX_THREADS];
+  int64_t last_window;                     // window of the last STATUS read, or -1
+  int last_tid;                            // thread suspended in it, or -1
+  int64_t block_from[MAX_THREADS];         // renames of the thread forbidden in [from, to]
+  int64_t block_to[MAX_THREADS];
+  int64_t resume_after[MAX_THREADS];       // first rename after this cycle is measured
+  uint64_t suspensions[MAX_THREADS];
+  uint64_t windows_read;
+  uint64_t windows_missed;
+  uint64_t coincide[MAX_THREADS][COINCIDE_LAST - COINCIDE_FIRST + 1];
+  int64_t last_before_max;                 // latest rename before the blocked range, by offset
+  int64_t first_after_min;                 // earliest rename after it, by offset
+  int64_t first_after_max;
+  uint64_t resumes;
+} susp_watch_t;
+static susp_watch_t sw;
 
 // Random numbers from a fixed seed
 static uint64_t rnd(void) {
@@ -275,6 +322,13 @@ void tb_config(const char *key, long long value) {
     {"x0_valid", &cfg.x0_valid},
     {"viol", &cfg.viol_permille},
     {"fill_gap", &cfg.fill_gap},
+    {"fe_start", &cfg.fe_start},
+    {"measure_from", &cfg.measure_from},
+    {"measure_cycles", &cfg.measure_cycles},
+    {"progress_bound", &cfg.progress_bound},
+    {"susp_watch", &cfg.susp_watch},
+    {"window", &cfg.window},
+    {"window_reset", &cfg.window_reset},
   };
   if (strcmp(key, "seed") == 0) {
     cfg.seed = (uint64_t)value;
@@ -304,6 +358,8 @@ void tb_defaults(void) {
   cfg.drain_delay = 8;
   cfg.mtime_divider = 16;
   cfg.fill_gap = 3;
+  cfg.window = 8000;
+  cfg.window_reset = 8000;
   for (int t = 0; t < MAX_THREADS; t++) {
     elf_paths[t][0] = 0;
   }
@@ -348,6 +404,11 @@ int tb_reset(void) {
   memset(fe, 0, sizeof(fe));
   memset(lsu, 0, sizeof(lsu));
   memset(chk, 0, sizeof(chk));
+  for (int t = 0; t < MAX_THREADS; t++) {
+    buffered_prev[t] = 0;
+    credit_now[t] = 0;
+    flushed_at[t] = -1;
+  }
   memset(ld_pipe, 0, sizeof(ld_pipe));
   memset(st_pipe, 0, sizeof(st_pipe));
   memset(ld_issue_history, 0, sizeof(ld_issue_history));
@@ -360,11 +421,25 @@ int tb_reset(void) {
   gap_open = 0;
   viol_valid_out = 0;
   cycle = 0;
+  memset(measure_commits, 0, sizeof(measure_commits));
+  memset(progress_gap, 0, sizeof(progress_gap));
+  memset(&sw, 0, sizeof(sw));
+  sw.last_window = -1;
+  sw.last_tid = -1;
+  sw.last_before_max = INT64_MIN;
+  sw.first_after_min = INT64_MAX;
+  sw.first_after_max = INT64_MIN;
+  for (int t = 0; t < MAX_THREADS; t++) {
+    sw.block_from[t] = -1;
+    sw.block_to[t] = -2;
+    sw.resume_after[t] = -1;
+  }
 
   for (int t = 0; t < cfg.threads; t++) {
     int used = elf_paths[t][0] != 0;
     fe[t].used = used;
     fe[t].credits = cfg.rb_depth;
+    fe[t].resume_cycle = cfg.fe_start;
     fe[t].fetch_pc = used ? images[t].entry : 0;
     fe[t].fetch_stopped = !used;
     lsu[t].mtimecmp = ~0ULL;
@@ -516,17 +591,235 @@ static void fe_slots(void) {
   }
 }
 
+// ---------------------------------------------------------------------------
+// Suspension watch and rename progress
+// ---------------------------------------------------------------------------
+
+// Window of a block cycle: 0 is the first window after reset, then one per
+// programmed length, which takes effect at the first window boundary
+static int64_t window_of(int64_t block) {
+  if (block < cfg.window_reset) {
+    return 0;
+  }
+  return 1 + (block - cfg.window_reset) / cfg.window;
+}
+
+static int64_t window_start(int64_t window) {
+  return window == 0 ? 0 : cfg.window_reset + (window - 1) * (int64_t)cfg.window;
+}
+
+long long tb_now(void) {
+  return (long long)cycle;
+}
+
+// Ask for a STATUS read once per window, halfway through it
+int tb_status_due(void) {
+  if (!cfg.susp_watch || !sw.calibrated) {
+    return 0;
+  }
+  int64_t block = (int64_t)cycle + sw.offset;
+  return block >= cfg.window_reset && (block - cfg.window_reset) % cfg.window == cfg.window / 2;
+}
+
+static void watch_status(int64_t block, uint32_t data) {
+  int64_t window = window_of(block);
+  if (window < 1) {
+    return;
+  }
+  int64_t start = window_start(window);
+  int valid = (int)(data & 1);
+  int t = (int)((data >> 4) & 3);
+  sw.windows_read++;
+  if (sw.last_window >= 0 && window != sw.last_window + 1) {
+    sw.windows_missed += (uint64_t)(window - sw.last_window - 1);
+  }
+  if (valid && t < cfg.threads) {
+    if (sw.last_window == window - 1 && sw.last_tid == t) {
+      error("thread %d suspended in two windows in a row (windows starting at block cycles "
+            "%" PRId64 " and %" PRId64 ")", t, window_start(window - 1), start);
+    }
+    sw.suspensions[t]++;
+
+    // Mispredicts of the thread resolved around the boundary that suspends it
+    for (int i = 0; i < MISPREDICT_RING; i++) {
+      int64_t redirect = sw.mispredicts[t][i];
+      if (redirect <= 0) {
+        continue;
+      }
+      int64_t offset = redirect - 1 + sw.offset - start;
+      if (offset >= COINCIDE_FIRST && offset <= COINCIDE_LAST) {
+        sw.coincide[t][offset - COINCIDE_FIRST]++;
+      }
+    }
+
+    // Renames of the thread already seen inside its suspension, and the last one before it
+    int64_t from = start + SUSP_FIRST + PRIO_DELAY + PICK_TO_TRACE;
+    int64_t to = start + cfg.window + SUSP_FIRST - 1 + PRIO_DELAY + PICK_TO_TRACE;
+    for (int i = 0; i < RENAME_RING; i++) {
+      int64_t r = sw.renames[t][i];
+      if (r >= from && r <= block) {
+        error("thread %d renamed at block cycle %" PRId64 ", inside its suspension in the "
+              "window starting at %" PRId64, t, r, start);
+      } else if (r >= start - 16 && r < from && r - start > sw.last_before_max) {
+        sw.last_before_max = r - start;
+      }
+    }
+    sw.block_from[t] = from;
+    sw.block_to[t] = to;
+    sw.resume_after[t] = block;
+  }
+  sw.last_window = window;
+  sw.last_tid = valid ? t : -1;
+}
+
+// Completed APB reads: the cycle counter calibrates the window count, STATUS
+// shows the suspended thread of the setup cycle
+void tb_apb_read(int addr, int data, long long setup) {
+  if (!cfg.susp_watch) {
+    return;
+  }
+  if (addr == 0x030 && !sw.calibrated) {
+    sw.offset = (int64_t)(uint32_t)data - (int64_t)setup;
+    sw.calibrated = 1;
+    printf("INFO: suspension watch: block cycle = model cycle %+" PRId64 "\n", sw.offset);
+  } else if (addr == 0x018) {
+    if (!sw.calibrated) {
+      error("STATUS read before the cycle counter was read");
+      return;
+    }
+    watch_status((int64_t)setup + sw.offset, (uint32_t)data);
+  }
+}
+
+static void watch_rename(int valid, int tid, int count) {
+  int renamed = valid && count > 0;
+
+  // Rename gap of every thread with uops in the rename buffer
+  for (int t = 0; t < cfg.threads; t++) {
+    int buffered = cfg.rb_depth - fe[t].credits;
+    if (renamed && tid == t) {
+      progress_gap[t] = 0;
+    } else if (fe[t].used && buffered > 0) {
+      progress_gap[t]++;
+    } else {
+      progress_gap[t] = 0;
+    }
+    if (progress_gap[t] > progress_max[t]) {
+      progress_max[t] = progress_gap[t];
+    }
+    if (cfg.progress_bound > 0 && progress_gap[t] == (uint64_t)cfg.progress_bound + 1) {
+      error("thread %d had uops buffered for %d cycles without a rename", t, cfg.progress_bound);
+    }
+  }
+  if (!renamed || !cfg.susp_watch || !sw.calibrated || tid >= cfg.threads) {
+    return;
+  }
+
+  // No rename inside a suspension; measure the first one after it
+  int64_t block = (int64_t)cycle + sw.offset;
+  sw.renames[tid][sw.rename_head[tid]] = block;
+  sw.rename_head[tid] = (sw.rename_head[tid] + 1) % RENAME_RING;
+  if (block >= sw.block_from[tid] && block <= sw.block_to[tid]) {
+    error("thread %d renamed at block cycle %" PRId64 ", inside its suspension %" PRId64
+          " to %" PRId64, tid, block, sw.block_from[tid], sw.block_to[tid]);
+  }
+  if (sw.resume_after[tid] >= 0 && block > sw.block_to[tid]) {
+    int64_t offset = block - (sw.block_to[tid] - (SUSP_FIRST - 1 + PRIO_DELAY + PICK_TO_TRACE));
+    sw.first_after_min = offset < sw.first_after_min ? offset : sw.first_after_min;
+    sw.first_after_max = offset > sw.first_after_max ? offset : sw.first_after_max;
+    sw.resumes++;
+    sw.resume_after[tid] = -1;
+  }
+}
+
+static void watch_report(void) {
+  if (cfg.measure_cycles > 0) {
+    uint64_t end = (uint64_t)cfg.measure_from + (uint64_t)cfg.measure_cycles;
+    for (int t = 0; t < cfg.threads; t++) {
+      if (!chk[t].used) {
+        continue;
+      }
+      printf("INFO: measure: thread %d: %" PRIu64 " commits in %d cycles from cycle %d\n", t,
+             measure_commits[t], cfg.measure_cycles, cfg.measure_from);
+      if (chk[t].done && chk[t].done_cycle < end) {
+        error("thread %d ended at cycle %" PRIu64 ", before the measurement ended at %" PRIu64,
+              t, chk[t].done_cycle, end);
+      }
+    }
+    if (cycle < end) {
+      error("the run ended at cycle %" PRIu64 ", before the measurement ended", cycle);
+    }
+  }
+  if (cfg.progress_bound > 0) {
+    printf("INFO: progress: longest run of cycles with uops buffered and no rename:");
+    for (int t = 0; t < cfg.threads; t++) {
+      if (chk[t].used) {
+        printf(" thread %d %" PRIu64, t, progress_max[t]);
+      }
+    }
+    printf(", bound %d\n", cfg.progress_bound);
+  }
+  if (!cfg.susp_watch) {
+    return;
+  }
+  if (!sw.calibrated || sw.windows_read == 0) {
+    error("suspension watch: no cycle counter or STATUS read completed");
+    return;
+  }
+  printf("INFO: suspension: %" PRIu64 " windows read, %" PRIu64 " missed, suspensions per"
+         " thread", sw.windows_read, sw.windows_missed);
+  for (int t = 0; t < cfg.threads; t++) {
+    printf(" %" PRIu64, sw.suspensions[t]);
+  }
+  printf("\n");
+  if (sw.last_before_max != INT64_MIN) {
+    printf("INFO: suspension: last rename before a suspension at window cycle %" PRId64 "\n",
+           sw.last_before_max);
+  }
+  if (sw.resumes) {
+    printf("INFO: suspension: first rename after a suspension at window cycle %" PRId64
+           " to %" PRId64 " of the next window (%" PRIu64 " resumes)\n", sw.first_after_min,
+           sw.first_after_max, sw.resumes);
+  }
+  printf("INFO: coincidence: mispredicts of the suspended thread resolved in window cycle N of"
+         " the window that suspends it:");
+  for (int k = 0; k <= COINCIDE_LAST - COINCIDE_FIRST; k++) {
+    uint64_t n = 0;
+    for (int t = 0; t < cfg.threads; t++) {
+      n += sw.coincide[t][k];
+    }
+    printf(" %d:%" PRIu64, k + COINCIDE_FIRST, n);
+  }
+  printf("\n");
+}
+
+int tb_coincidences(int offset) {
+  int n = 0;
+  if (offset < COINCIDE_FIRST || offset > COINCIDE_LAST) {
+    return 0;
+  }
+  for (int t = 0; t < cfg.threads; t++) {
+    n += (int)sw.coincide[t][offset - COINCIDE_FIRST];
+  }
+  return n;
+}
+
+int tb_suspensions(void) {
+  uint64_t n = 0;
+  for (int t = 0; t < cfg.threads; t++) {
+    n += sw.suspensions[t];
+  }
+  return (int)n;
+}
+
 // Rename trace: a group shown in cycle c was renamed in c - 1. The redirect
 // of a mispredict resolved in R is seen in R + 1, so the latency from
 // resolution to the rename is c - redirect cycle.
 void tb_rename(int valid, int tid, int count) {
-  int recovering = 0;
-  int recovering_offset = 0;
+  watch_rename(valid, tid, count);
   for (int t = 0; t < cfg.threads; t++) {
     chk_thread_t *c = &chk[t];
     if (c->redirect_pending && (int)cycle > c->redirect_cycle) {
-      recovering = 1;
-      recovering_offset = (int)cycle - c->redirect_cycle;
       if (valid && tid == t && count > 0) {
         int latency = (int)cycle - c->redirect_cycle;
         if (c->presented_on_time) {
@@ -544,21 +837,39 @@ void tb_rename(int valid, int tid, int count) {
     }
   }
 
-  // Count cycles without a rename while a thread that is not recovering had
-  // uops buffered for two cycles, inside recovery windows and outside them
+  // Count RN0 cycles without a pick while a thread other than the recovering
+  // one had uops in its rename buffer, in the RN0 cycles R + 1 to R + 3 of a
+  // mispredict resolved in R and outside them. The credits of this cycle show
+  // the pick of the previous cycle, except for a thread flushed in that cycle,
+  // and the buffer counts RN0 saw then were taken at the previous call. Whether
+  // the buffered group was admissible (ROB, queue, LQ, SQ and register room,
+  // serialization) is not modelled, so a count here is not yet a lost cycle.
+  int rn0 = (int)cycle - 1;
+  int picked = 0;
+  int rec_tid = -1;
+  int rec_offset = 0;
   int waiting = 0;
   for (int t = 0; t < cfg.threads; t++) {
-    int buffered = cfg.rb_depth - fe[t].credits;
-    if (!chk[t].redirect_pending && fe[t].used && buffered > 0 && buffered_prev[t] > 0) {
+    if (credit_now[t] > 0 && flushed_at[t] != (int64_t)rn0) {
+      picked = 1;
+    }
+    if (chk[t].redirect_cycle >= 0 && rn0 >= chk[t].redirect_cycle &&
+        rn0 < chk[t].redirect_cycle + 3) {
+      rec_tid = t;
+      rec_offset = rn0 - chk[t].redirect_cycle + 1;
+    }
+  }
+  for (int t = 0; t < cfg.threads; t++) {
+    if (t != rec_tid && fe[t].used && buffered_prev[t] > 0) {
       waiting = 1;
     }
   }
-  if (waiting) {
-    int window = recovering ? 1 : 0;
+  if (waiting && rn0 >= 0) {
+    int window = rec_tid >= 0 ? 1 : 0;
     waiting_cycles[window]++;
-    idle_cycles[window] += !valid;
-    if (recovering && !valid && recovering_offset < 8) {
-      idle_by_offset[recovering_offset]++;
+    idle_cycles[window] += !picked;
+    if (window && !picked) {
+      idle_by_offset[rec_offset]++;
     }
   }
   for (int t = 0; t < cfg.threads; t++) {
@@ -567,6 +878,7 @@ void tb_rename(int valid, int tid, int count) {
 }
 
 void tb_credit(int tid, int count) {
+  credit_now[tid] = count;
   fe[tid].credits += count;
   if (fe[tid].credits > cfg.rb_depth) {
     error("thread %d holds %d decode credits, more than the rename buffer depth %d", tid,
@@ -585,6 +897,12 @@ void tb_redirect(int tid, int valid, long long pc, int cause) {
     return;
   }
   redirects_by_cause[cause & 7]++;
+  flushed_at[tid] = (int64_t)cycle;
+  progress_gap[tid] = 0;
+  if (cause == RDR_MISPREDICT) {
+    sw.mispredicts[tid][sw.mispredict_head[tid]] = (int64_t)cycle;
+    sw.mispredict_head[tid] = (sw.mispredict_head[tid] + 1) % MISPREDICT_RING;
+  }
   fe[tid].head = 0;
   fe[tid].count = 0;
   fe[tid].fetch_pc = (uint64_t)pc;
@@ -1020,6 +1338,10 @@ void tb_commit(int valid, int tid, int robid, long long pc, int dst_valid, int r
     c->first_commit = cycle;
   }
   c->commits++;
+  if (!trap && cfg.measure_cycles > 0 && cycle >= (uint64_t)cfg.measure_from &&
+      cycle < (uint64_t)cfg.measure_from + (uint64_t)cfg.measure_cycles) {
+    measure_commits[tid]++;
+  }
   c->last_commit = cycle;
 
   // Retire the load-queue entry of a committed load
@@ -1270,6 +1592,7 @@ void tb_report(void) {
     return;
   }
   reported = 1;
+  watch_report();
   for (int t = 0; t < cfg.threads; t++) {
     chk_thread_t *c = &chk[t];
     if (!c->used) {
@@ -1330,14 +1653,14 @@ void tb_report(void) {
     printf("\nINFO: %" PRIu64 " of %" PRIu64 " recoveries within 4 cycles, %" PRIu64
            " not measured because the front end had no uop or credit in the cycle after the"
            " redirect\n", within, measured, recoveries_fe_late);
-    printf("INFO: cycles without a rename while another thread had uops buffered: %.1f%% of"
-           " %" PRIu64 " during recoveries, %.1f%% of %" PRIu64 " otherwise\n",
+    printf("INFO: RN0 cycles without a pick while another thread had uops buffered: %.1f%%"
+           " of %" PRIu64 " in the cycles R + 1 to R + 3, %.1f%% of %" PRIu64 " otherwise\n",
            waiting_cycles[1] ? 100.0 * (double)idle_cycles[1] / (double)waiting_cycles[1] : 0.0,
            waiting_cycles[1],
            waiting_cycles[0] ? 100.0 * (double)idle_cycles[0] / (double)waiting_cycles[0] : 0.0,
            waiting_cycles[0]);
-    printf("INFO: of those without a rename during recoveries, by rename cycle after the"
-           " resolution:");
+    printf("INFO: of those without a pick in the cycles R + 1 to R + 3, by RN0 cycle after"
+           " the resolution R:");
     for (int i = 1; i < 8; i++) {
       if (idle_by_offset[i]) {
         printf(" R + %d x%" PRIu64, i, idle_by_offset[i]);

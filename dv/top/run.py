@@ -18,15 +18,16 @@ CFLAGS = ["-march=rv64imac_zicsr_zifencei", "-mabi=lp64", "-O2", "-nostdlib", "-
 THREAD_STRIDE = 0x100000
 THREAD_BASE = 0x80000000
 
-PROGRAMS = ["ptrchase.c", "ilp.c", "alu.S", "alumem.S", "trap.S", "irq.c", "ckpt.S"]
+PROGRAMS = ["ptrchase.c", "ilp.c", "alu.S", "alumem.S", "trap.S", "irq.c", "ckpt.S",
+            "chase_regs.c", "ilp_regs.c", "alu_regs.S"]
 RANDOM_SEEDS = [1, 2, 3]
 MODEL_SOURCES = ["rks_tb.c", "rks_iss.c", "rks_decode.c", "rks_elf.c"]
 
 # Top-level tests: name, builds, programs per thread, plusargs
 FAST = ["+miss=0", "+mispredict=0", "+slot_empty=0", "+release_block=0", "+drain_delay=2"]
 TESTS = [
-    ("alu_alone", ["full", "mgmt"], ["alu"], FAST),
-    ("alumem_target", ["full", "mgmt"], ["alumem"], FAST + ["+target_ipc=3.5"]),
+    ("alu_alone", ["full", "mgmt"], ["alu"], FAST + ["+thread_en=1"]),
+    ("alumem_target", ["full", "mgmt"], ["alumem"], FAST + ["+target_ipc=3.5", "+thread_en=1"]),
     ("ilp_alone", ["full", "mgmt"], ["ilp"], []),
     ("ptrchase_alone", ["full", "mgmt"], ["ptrchase"], []),
     ("trap_alone", ["full", "mgmt"], ["trap"], []),
@@ -55,7 +56,25 @@ TESTS = [
     ("violation_refetch", ["full"], ["ilp", "random1"], ["+viol=20"]),
     ("park_unpark", ["full", "mgmt"], ["ilp", "random2", "alu", "alumem"],
      ["+park_at=2000", "+unpark_at=6000"]),
+    ("susp_corner", ["full"], ["ilp_regs", "ilp_regs", "alu_regs", "ilp_regs"],
+     ["+ctrl=3", "+window=256", "+th_o=0", "+th_ih=0", "+susp_watch=1", "+progress_check=1",
+      "+mispredict=600", "+miss=20", "+min_coincidences=1"]),
 ]
+
+# Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).
+# Both runs write the same registers and differ only in CTRL.SUSP_EN. Each thread's IPC is
+# its commits in cycles 16,384 to 139,264, which every program outlasts. TH_O is the reset
+# value (72%, the best overall threshold of the reference's section 5.1). TH_IH is 0, which
+# section 5.2 reports as no worse than 40% at 160 and 192 registers; the reset value (60%)
+# never suspends in these mixes, because no thread holds 60% of the registers in flight.
+SUSP_RUN = ["+miss=0", "+window=1024", "+measure_from=16384", "+measure_cycles=122880",
+            "+susp_watch=1", "+progress_check=1"]
+SUSP_TESTS = [
+    ("susp_gain_chase", ["chase_regs", "chase_regs", "alu_regs", "alu_regs"], (184, 0)),
+    ("susp_gain_three", ["chase_regs", "chase_regs", "chase_regs", "alu_regs"], (184, 0)),
+    ("susp_gain_mixed", ["chase_regs", "chase_regs", "ilp_regs", "alu_regs"], (184, 0)),
+]
+SUSP_SUM_GAIN = 0.10
 
 # Failing tests kept in the suite, each listed in the README's known issues.
 # They are reported but do not fail the run; one that starts passing is said so.
@@ -209,7 +228,9 @@ def run_test(binary, build, name, programs, args, images, seed, out):
         return False
     lines = result.stdout.splitlines()
     for line in lines:
-        if line.startswith(("INFO: target", "INFO: thread", "INFO: mispredict", "ERROR")) or \
+        if line.startswith(("INFO: target", "INFO: thread", "INFO: mispredict", "INFO: measure",
+                            "INFO: suspension", "INFO: progress", "INFO: coincidence",
+                            "ERROR")) or \
                 "Assertion failed" in line:
             say(f"  {line}")
     verdict = [line for line in lines if line.startswith(("PASS:", "FAIL:"))]
@@ -218,6 +239,58 @@ def run_test(binary, build, name, programs, args, images, seed, out):
         say(f"FAIL: {name}_{build}: no verdict (exit code {result.returncode})")
     else:
         say(verdict[0])
+    return ok
+
+
+def measured_ipc(log, threads):
+    """IPC per thread from the measurement lines of a log, or None."""
+    ipc = {}
+    with open(log) as handle:
+        for line in handle:
+            words = line.split()
+            if line.startswith("INFO: measure: thread"):
+                ipc[int(words[3].rstrip(":"))] = int(words[4]) / int(words[7])
+    return [ipc[t] for t in range(threads)] if len(ipc) == threads else None
+
+
+def run_susp_test(binary, name, programs, thresholds, images, seed, out):
+    """Run a mix with suspension off and on and judge the gains."""
+    th_o, th_ih = thresholds
+    figures = {}
+    ok = True
+    for mode, ctrl in (("off", 2), ("on", 3)):
+        args = SUSP_RUN + [f"+th_o={th_o}", f"+th_ih={th_ih}", f"+ctrl={ctrl}"]
+        say(f"INFO: running {name}_full with suspension {mode}")
+        ok &= run_test(binary, "full", f"{name}_{mode}", programs, args, images, seed, out)
+        log = os.path.join(out, f"{name}_{mode}_full.log")
+        ipc = measured_ipc(log, len(programs))
+        if ipc is None:
+            say(f"FAIL: {name}_full: no measurement in {log}")
+            return False
+        if mode == "off":
+            with open(log) as handle:
+                if any(line.startswith("INFO: suspension:") and "suspensions per thread" in line
+                       and line.split()[-4:] != ["0"] * 4 for line in handle):
+                    say(f"ERROR: {name}_full: a thread was suspended with suspension off")
+                    ok = False
+        if min(ipc) <= 0.0:
+            say(f"FAIL: {name}_full: a thread committed nothing in the measurement")
+            return False
+        figures[mode] = (sum(ipc), len(ipc) / sum(1.0 / x for x in ipc))
+        say(f"INFO: measure: {name} suspension {mode}: IPC per thread " +
+            " ".join(f"{x:.4f}" for x in ipc) +
+            f", summed {figures[mode][0]:.4f}, harmonic {figures[mode][1]:.4f}")
+    sum_gain = figures["on"][0] / figures["off"][0] - 1.0
+    harm_gain = figures["on"][1] / figures["off"][1] - 1.0
+    met = sum_gain >= SUSP_SUM_GAIN and harm_gain >= 0.0
+    say(f"INFO: target: {name} with TH_O {th_o}, TH_IH {th_ih}: summed IPC "
+        f"{figures['off'][0]:.4f} off, {figures['on'][0]:.4f} on, {100 * sum_gain:+.1f}% "
+        f"(target +10%); harmonic IPC {figures['off'][1]:.4f} off, {figures['on'][1]:.4f} on, "
+        f"{100 * harm_gain:+.1f}% (target no lower)")
+    if not met:
+        say(f"ERROR: {name}_full: suspension target missed")
+    ok &= met
+    say(f"{'PASS' if ok else 'FAIL'}: {name}_full")
     return ok
 
 
@@ -280,6 +353,22 @@ def main():
                     continue
                 if reason:
                     say(f"INFO: {name}_{build} now passes; remove it from the known failures")
+                passed += ok
+                failed += not ok
+            if build != "full":
+                continue
+            for name, programs, thresholds in SUSP_TESTS:
+                if args.only and args.only not in name:
+                    continue
+                ok = run_susp_test(binary, name, programs, thresholds, images, args.seed,
+                                   args.out)
+                reason = KNOWN_FAILING.get(f"{name}_full")
+                if reason and not ok:
+                    say(f"KNOWN: {name}_full fails, listed as a known issue: {reason}")
+                    known += 1
+                    continue
+                if reason:
+                    say(f"INFO: {name}_full now passes; remove it from the known failures")
                 passed += ok
                 failed += not ok
 

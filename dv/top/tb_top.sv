@@ -68,6 +68,11 @@ module tb_top;
   import "DPI-C" function int tb_recoveries_over(input int limit);
   import "DPI-C" function int tb_violations();
   import "DPI-C" function int tb_refetches();
+  import "DPI-C" function longint tb_now();
+  import "DPI-C" function int tb_status_due();
+  import "DPI-C" function void tb_apb_read(input int addr, input int data, input longint setup);
+  import "DPI-C" function int tb_coincidences(input int offset);
+  import "DPI-C" function int tb_suspensions();
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -179,6 +184,11 @@ module tb_top;
   localparam int REG_ID = 'h000;
   localparam int REG_CTRL = 'h004;
   localparam int REG_THREAD_EN = 'h008;
+  localparam int REG_WINDOW = 'h00C;
+  localparam int REG_TH_O = 'h010;
+  localparam int REG_TH_IH = 'h014;
+  localparam int REG_STATUS = 'h018;
+  localparam int REG_CYCLE_LO = 'h030;
   localparam int CTRL_ICOUNT_OFF = 'h0;
   localparam logic [31:0] ID_VALUE = HAS_FP ? 32'h524B_0104 : 32'h524B_0002;
 
@@ -191,9 +201,11 @@ module tb_top;
 
   apb_op_t apb_queue[$];
   apb_op_t apb_cur;
+  longint  apb_setup;
   bit      apb_busy;
   int      apb_phase;
   int      apb_errors;
+  bit      watch_quiet;
 
   task automatic drive_idle();
     dec_valid        = '0;
@@ -367,6 +379,7 @@ module tb_top;
       if (apb_queue.size() > 0) begin
         apb_cur  = apb_queue.pop_front();
         apb_busy = 1'b1;
+        apb_setup = tb_now();
         psel     = 1'b1;
         paddr    = apb_cur.addr;
         pwrite   = apb_cur.write;
@@ -380,9 +393,12 @@ module tb_top;
       if (apb_cur.write) begin
         $display("INFO: cycle %0d: APB write 0x%03h = 0x%08h%s", cycle, apb_cur.addr,
                  apb_cur.data, note);
+      end else if (apb_cur.addr == 12'(REG_STATUS) && watch_quiet) begin
+        tb_apb_read(int'(apb_cur.addr), int'(prdata), apb_setup);
       end else begin
         $display("INFO: cycle %0d: APB read 0x%03h = 0x%08h%s", cycle, apb_cur.addr, prdata,
                  note);
+        tb_apb_read(int'(apb_cur.addr), int'(prdata), apb_setup);
         if (apb_cur.addr == 12'(REG_ID) && prdata != ID_VALUE) begin
           $display("ERROR: cycle %0d: ID reads 0x%08h, expected 0x%08h", cycle, prdata,
                    ID_VALUE);
@@ -399,6 +415,7 @@ module tb_top;
       if (apb_queue.size() > 0) begin
         apb_cur  = apb_queue.pop_front();
         apb_busy = 1'b1;
+        apb_setup = tb_now();
         psel     = 1'b1;
         paddr    = apb_cur.addr;
         pwrite   = apb_cur.write;
@@ -531,7 +548,8 @@ module tb_top;
   // ---------------------------------------------------------------------------
   string keys[$] = '{"seed", "mispredict", "jal_mispredict", "turnaround", "slot_empty",
                      "starve", "starve_length", "miss", "miss_latency", "release_block",
-                     "drain_delay", "mtime_divider", "ext_irq", "x0_valid", "viol", "fill_gap"};
+                     "drain_delay", "mtime_divider", "ext_irq", "x0_valid", "viol", "fill_gap",
+                     "measure_from", "measure_cycles"};
 
   initial begin
     string  path;
@@ -544,10 +562,22 @@ module tb_top;
     longint unpark_at;
     int     apb_after_reset;
     int     icount_off;
+    int     thread_en;
     int     ctrl_addr;
     int     ctrl_value;
     int     failed;
+    bit     failed_setup;
     string  build_name;
+    int     ctrl_write;
+    int     window;
+    int     th_o;
+    int     th_ih;
+    int     susp_watch;
+    int     min_coincidences;
+    int     progress_bound;
+    int     progress_check;
+    int     poll_addr;
+    int     poll_every;
 
     tb_defaults();
     tb_config("threads", NUM_THREADS);
@@ -573,8 +603,31 @@ module tb_top;
     void'($value$plusargs("park_mask=%h", park_mask));
     if (!$value$plusargs("thread_en_addr=%h", park_addr)) park_addr = REG_THREAD_EN;
     if (!$value$plusargs("icount_off=%d", icount_off)) icount_off = 0;
+    if (!$value$plusargs("thread_en=%h", thread_en)) thread_en = -1;
     if (!$value$plusargs("ctrl_addr=%h", ctrl_addr)) ctrl_addr = REG_CTRL;
     if (!$value$plusargs("ctrl_value=%h", ctrl_value)) ctrl_value = CTRL_ICOUNT_OFF;
+    if (!$value$plusargs("ctrl=%d", ctrl_write)) ctrl_write = -1;
+    if (!$value$plusargs("window=%d", window)) window = -1;
+    if (!$value$plusargs("th_o=%d", th_o)) th_o = -1;
+    if (!$value$plusargs("th_ih=%d", th_ih)) th_ih = -1;
+    if (!$value$plusargs("susp_watch=%d", susp_watch)) susp_watch = 0;
+    if (!$value$plusargs("min_coincidences=%d", min_coincidences)) min_coincidences = -1;
+    if (!$value$plusargs("poll=%h", poll_addr)) poll_addr = -1;
+    if (!$value$plusargs("poll_every=%d", poll_every)) poll_every = 1024;
+    tb_config("window_reset", WINDOW_RESET);
+    tb_config("window", window > 0 ? window : WINDOW_RESET);
+    tb_config("susp_watch", susp_watch);
+    watch_quiet = susp_watch != 0;
+    // Check rename progress against the specification's bound
+    if (!$value$plusargs("progress_check=%d", progress_check)) progress_check = 0;
+    progress_bound = progress_check != 0 ? WINDOW_MAX + 4 * STARVE_LIMIT : 0;
+    tb_config("progress_bound", progress_bound);
+    failed_setup = 1'b0;
+    if ((susp_watch != 0 || progress_bound > 0) && (park_at >= 0 || reset_at >= 0)) begin
+      $display("ERROR: the suspension watch and the progress check need a run without %s",
+               "parking or reset");
+      failed_setup = 1'b1;
+    end
 
     build_name = HAS_FP ? "full" : "management";
     $display("INFO: test %s, %0d threads, %s build", test_name, NUM_THREADS, build_name);
@@ -593,10 +646,28 @@ module tb_top;
     if (apb_after_reset >= 0) apb_queue.push_back('{addr: 12'(apb_after_reset), write: 1'b0,
                                                     data: '0});
 
+    // Set the thread-enable mask in the first cycles and hold the front end
+    // until the drain it starts has ended, so that no drain falls in a measurement
+    if (thread_en >= 0) begin
+      tb_config("fe_start", 8);
+      apb_queue.push_back('{addr: 12'(park_addr), write: 1'b1, data: 32'(thread_en)});
+    end
+
     // Switch ICOUNT off through the control register in the first cycle
-    failed = 0;
+    failed = failed_setup;
     if (icount_off != 0) begin
       apb_queue.push_back('{addr: 12'(ctrl_addr), write: 1'b1, data: 32'(ctrl_value)});
+    end
+
+    // Calibrate the window count, then set the policy registers in the first window
+    if (susp_watch != 0) begin
+      apb_queue.push_back('{addr: 12'(REG_CYCLE_LO), write: 1'b0, data: '0});
+    end
+    if (window > 0) apb_queue.push_back('{addr: 12'(REG_WINDOW), write: 1'b1, data: 32'(window)});
+    if (th_o >= 0) apb_queue.push_back('{addr: 12'(REG_TH_O), write: 1'b1, data: 32'(th_o)});
+    if (th_ih >= 0) apb_queue.push_back('{addr: 12'(REG_TH_IH), write: 1'b1, data: 32'(th_ih)});
+    if (ctrl_write >= 0) begin
+      apb_queue.push_back('{addr: 12'(REG_CTRL), write: 1'b1, data: 32'(ctrl_write)});
     end
 
     // Run until every program ended, with a watchdog on commits
@@ -615,6 +686,12 @@ module tb_top;
       if (unpark_at >= 0 && cycle == unpark_at) begin
         apb_queue.push_back('{addr: 12'(park_addr), write: 1'b1,
                               data: 32'((1 << NUM_THREADS) - 1)});
+      end
+      if (poll_addr >= 0 && cycle > 0 && cycle % poll_every == 0) begin
+        apb_queue.push_back('{addr: 12'(poll_addr), write: 1'b0, data: '0});
+      end
+      if (tb_status_due() != 0) begin
+        apb_queue.push_back('{addr: 12'(REG_STATUS), write: 1'b0, data: '0});
       end
       if (cycle > 0 && cycle % 20000 == 0) begin
         $display("INFO: cycle %0d, %0d cycles since the last commit", cycle, tb_since_commit());
@@ -650,6 +727,18 @@ module tb_top;
       $display("ERROR: %0d mispredict recoveries took more than %0d cycles",
                tb_recoveries_over(target_recovery), target_recovery);
       failed = 1;
+    end
+    if (min_coincidences >= 0) begin
+      $display("INFO: target: %0d suspensions, mispredicts of the suspended thread %s",
+               tb_suspensions(), "resolved at the window boundary that suspends it:");
+      $display("INFO: target: %0d in the last cycle before, %0d in the decision cycle, %0d %s %0d",
+               tb_coincidences(-1), tb_coincidences(4), tb_coincidences(5),
+               "in the first suspended cycle, required at least", min_coincidences);
+      if (tb_coincidences(-1) < min_coincidences || tb_coincidences(4) < min_coincidences ||
+          tb_coincidences(5) < min_coincidences) begin
+        $display("ERROR: too few coincidences of mispredict, window boundary and suspension");
+        failed = 1;
+      end
     end
     if (tb_violations() > 0 && tb_refetches() == 0) begin
       $display("ERROR: %0d memory-order violations raised and no refetch redirect seen",

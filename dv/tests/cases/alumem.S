@@ -5,7 +5,7 @@
 main:
   la s2, src
   la s3, dst
-  li t0, 128
+  li t0, 1024
   .align 3
 1:
   ld a1, 0(s2)
