@@ -85,30 +85,61 @@ device-tree-compiler, and Spike from the PyPI package `spike`) and calls
 
 ## Results
 
+Figures from the full build on seed 1 unless a row says otherwise.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Programs matching Spike commit by commit | every program, every thread | 10 programs on 4 thread bases | `make top` |
-| Top-level tests, full and management builds | all pass | 75 pass, 2 known failures | `make top` |
-| One thread, integer work with loads and stores | 3.5 commits a cycle | 1.94 | `make top` (`alumem_target`) |
-| One thread, ALU-only work (for reference) | none | 2.62 | `make top` (`alu_alone`) |
-| Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery | `make top` (`mispredict_latency`) |
-| Rename cycles lost by other threads during a recovery | none | 10.1% of recovery cycles | `make top` (`mispredict_latency`) |
+| Programs matching Spike commit by commit | every program, every thread | 13 programs on 4 thread bases | `make top` |
+| Top-level tests, full and management builds | all pass | all pass except `alumem_target` (known issue) | `make top` |
+| One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.44 (management build 2.65) | `make top` (`alumem_target`) |
+| One thread alone, ALU-only work, for reference | none | 2.94 | `make top` (`alu_alone`) |
+| Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off | `make top` (`mispredict_latency`) |
+| Rename cycles lost by other threads in a recovery | none | 2.1% of recovery cycles show no rename, an upper bound (see known issues) | `make top` (`mispredict_latency`) |
+| Suspension on against off, summed IPC, window 1,024 | at least +10% | +119.6%, +31.7%, +194.9% on three mixes | `make top` (`susp_gain_*`) |
+| Suspension on against off, harmonic IPC | no lower | +8.4%, +0.5%, +9.0% | `make top` (`susp_gain_*`) |
+| Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 equivalent, none waived | `make mutants` |
+| Formal checks at two threads and 48 registers | proofs | bounded only: depth 7, 4, 4 and 132 | `make formal` |
+| Line and branch coverage of the RTL | 90% each | 100% of lines, 98.5% of branches after 19 exclusions | `make coverage` |
+
+The suspension figures use TH_O = 184 (72%) and TH_IH = 0, and the mixes are
+described in `doc/verification.rst`.
 
 ## Known issues
 
-- The single-thread throughput target is missed: 1.94 commits a cycle against
-  3.5 (`alumem_target`, full and management builds). The test stays in the
-  suite and is reported as a known failure.
-- Other threads lose rename cycles during a mispredict recovery: 10.1% of the
-  recovery cycles had no rename while another thread had uops buffered. The
-  requirement allows none.
+- The single-thread throughput target is missed: 3.44 commits a cycle against
+  3.5 in the full build and 2.65 in the management build (`alumem_target`,
+  kept in the suite as a known failure). The LQ and SQ tails carry no wrap
+  bit, so a thread uses 15 of its 16 LQ entries, which bounds this four-loads-
+  in-sixteen program near 3.5. A wrap bit would lift that bound.
+- The rename-loss check during recoveries is an upper bound: the ports do not
+  show whether another thread's group was admissible. A probe of every idle
+  cycle in the recovery window found no admissible other thread, but that
+  probe is not part of the suite.
+- `susp_gain_three` passes its harmonic target narrowly: +0.5% on seed 1,
+  -0.1% on seed 2, +0.3% on seed 3. Suspended chase threads lose about 1% IPC.
+  With the reset TH_IH (60%) no thread is suspended in these mixes.
+- With suspension off, an ALU stream beside two missing pointer chases runs
+  near 0.15 commits a cycle while 17 to 36 integer registers are free, which
+  points at queue occupancy (caps of 10 of 16 per queue) rather than the
+  register pool. Not analysed further.
+- A suspended thread is still picked in the first cycle in which the
+  suspension shows, as seen at the ports. The specification's cycle numbering
+  of the decision and the pick differ by one here.
 - FP is not verified end to end: the reference model, decoder and programs
-  cover RV64IMAC only, and the dynamic rounding mode (frm) is not passed to the
-  FP ports.
-- The suspension target (summed IPC at least 10% higher with suspension on,
-  harmonic IPC no lower) is not measured yet.
-- The LQ and SQ tails carry no wrap bit, so a thread uses 15 of its 16 LQ and
-  SQ entries.
+  cover RV64IMAC only, the dynamic rounding mode (frm) is not passed to the FP
+  ports, and the rks_prf bench reports an FP read-port wait past its bound
+  when built with coverage (it passes without).
+- `make coverage` fails today and is not in CI: the rks_ckpt bench misses one
+  of its stimulus classes in the coverage build, the rks_prf bench fails as
+  above, and the full run takes about 75 minutes on a loaded machine. Three
+  cover points inside generate loops are summed by Verilator and cannot be
+  decided per thread.
+- Formal results are bounded, not proofs: conservation to depth 7, the free
+  count and checkpoint counts to depth 4 (too shallow to catch a missed count
+  update on a walk), progress to depth 132 from reset. No double free is an
+  assumption at unit level, and the ROB rules have no formal job.
+- The mutant rows were run before the commits that added them to the table.
+  The committed rows are the ones that were run.
 - Interrupts wait while any serializing uop is at the head, including ecall,
   so the interrupt boundary can differ from Spike's. The reference model takes
   the interrupt where the design took it, after checking that it was pending
@@ -116,5 +147,5 @@ device-tree-compiler, and Spike from the PyPI package `spike`) and calls
 - The reference models of the unit benches were written by the designers of
   the units, so a misreading shared by unit and model is not caught there. The
   top-level model and tests were written from the specification alone.
-- `make synth`, `make pnr`, `make coverage`, `make formal` and `make mutants`
-  are not in CI yet.
+- `make synth` and `make pnr` do not exist yet, so the clock, the area share of
+  rks_alloc and the layout are not measured.
