@@ -15,7 +15,7 @@ VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model coverage formal mutants spike top tools-check FORCE
+.PHONY: all lint elab test model coverage formal mutants spike synth top tools-check FORCE
 
 all: lint elab test
 
@@ -58,6 +58,11 @@ FORCE:
 model:
 	@command -v rumur >/dev/null || { echo "model: rumur not found"; exit 1; }
 	@model/run.sh $(BUILD)/model
+
+# Synthesize and time the full-size builds with the OpenROAD flow, outside CI
+synth:
+	@syn/synth.sh full
+	@syn/synth.sh mgmt
 
 # Units whose mutant rows have joined CI
 MUTANT_UNITS ?= rks_alloc rks_ckpt rks_disp rks_exu rks_free rks_iq rks_prf rks_regs rks_replay rks_rename rks_rob

@@ -1,0 +1,53 @@
+# Rakvere-SMT OpenROAD flow configuration
+
+RKS_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# Build, top and source tree (synth.sh points RKS_ROOT at a copy of the sources)
+export RKS_BUILD ?= full
+export RKS_TOP   ?= rks_top
+export RKS_ROOT  ?= $(abspath $(RKS_SYN_DIR)/..)
+
+RKS_FILELIST := $(shell cat $(RKS_ROOT)/rtl/rks_$(RKS_BUILD).f)
+
+export DESIGN_NAME     = $(RKS_TOP)
+export DESIGN_NICKNAME = $(RKS_BUILD)_$(RKS_TOP)
+export PLATFORM        = asap7
+
+export VERILOG_FILES        = $(addprefix $(RKS_ROOT)/,$(filter %.sv,$(RKS_FILELIST)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(RKS_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(RKS_FILELIST))))
+export VERILOG_DEFINES      = $(patsubst +define+%,-D %,$(filter +define+%,$(RKS_FILELIST)))
+export SDC_FILE             = $(RKS_SYN_DIR)/rks.sdc
+
+# Front end and mapping. -noabc drops only the generic ABC pass inside Yosys's
+# synth, so that adders keep their parallel-prefix carry tree. The flow's own
+# ABC pass still maps every module against the clock period. Full adders are
+# left to ABC instead of the weak ASAP7 full-adder cell.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# Keep the units as the only hierarchy, so that the area report splits by unit.
+# slang names each module after its instance path, so the names carry it too.
+RKS_UNITS = rename free ckpt disp alloc iq replay prf exu rob regs
+
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+ifeq ($(RKS_TOP),rks_top)
+export SYNTH_KEEP_MODULES = $(foreach unit,$(RKS_UNITS),rks_$(unit)$$rks_top.u_$(unit))
+endif
+
+# Yosys infers memories from the ROB payload and from small arrays in
+# rks_rename, and memory_map turns them into flops because no RAM macro is
+# listed. Raise the guard above the full ROB payload so that they pass.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
+# Corners: map at the slow corner, check hold at the fast one
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Layout, used by make pnr on reduced sizes or on one unit
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY    ?= 0.60
+export TNS_END_PERCENT   = 100

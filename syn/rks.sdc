@@ -1,0 +1,49 @@
+# Rakvere-SMT timing constraints
+
+# ASAP7 Liberty units are picoseconds
+set clk_period 2500
+set clk_port   clk_i
+set rst_port   rst_ni
+
+create_clock -name clk -period $clk_period [get_ports $clk_port]
+
+# Leave margin for jitter and for the skew the clock tree will add
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold  20  [get_clocks clk]
+
+# Data ports: every neighbour launches and captures with flops on clk
+set data_inputs  [lsearch -inline -all -not -exact [all_inputs] [get_ports $clk_port]]
+set data_inputs  [lsearch -inline -all -not -exact $data_inputs [get_ports $rst_port]]
+set data_outputs [all_outputs]
+
+# Give the neighbour 40% of the cycle for its clock-to-output and the wire
+set_input_delay -max [expr {0.40 * $clk_period}] -clock clk $data_inputs
+# Assume a fast-corner clock-to-output of 20 ps and no wire for hold
+set_input_delay -min 20 -clock clk $data_inputs
+
+# Leave the neighbour 40% of the cycle for the wire, its logic and setup
+set_output_delay -max [expr {0.40 * $clk_period}] -clock clk $data_outputs
+# Hold at the neighbour's capturing flop, taken as 10 ps with no wire
+set_output_delay -min -10 -clock clk $data_outputs
+
+# Reset deassertion comes from the integrator's synchronizer placed beside the block
+set_input_delay -max [expr {0.10 * $clk_period}] -clock clk [get_ports $rst_port]
+set_input_delay -min 20 -clock clk [get_ports $rst_port]
+
+# Drive and load like a neighbour's flop and gate input
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $rst_port]
+set_load 1.0 $data_outputs
+
+# Unit runs: the RN0 pick leaves rks_disp with no flop and ends in the last
+# map-read mux level of rks_rename (and at flops in rks_free and rks_alloc).
+# Split the cycle at 60% so that the two sides of that path add up to one period.
+set pick_split [expr {0.60 * $clk_period}]
+set pick_out [get_ports -quiet pick_o*]
+set pick_in  [get_ports -quiet pick_i*]
+if {[llength $pick_out] > 0} {
+  set_output_delay -max [expr {$clk_period - $pick_split}] -clock clk $pick_out
+}
+if {[llength $pick_in] > 0} {
+  set_input_delay -max $pick_split -clock clk $pick_in
+}

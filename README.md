@@ -100,6 +100,8 @@ Figures from the full build on seed 1 unless a row says otherwise.
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 equivalent, none waived | `make mutants` |
 | Formal checks at two threads and 48 registers | proofs | bounded only: depth 7, 4, 4 and 132 | `make formal` |
 | Line and branch coverage of the RTL | 90% each | 100% of lines, 98.5% of branches after 19 exclusions | `make coverage` |
+| Clock, management build at full size, ASAP7 slow corner | 400 MHz (2.5 ns) | worst setup slack -1.70 ns, 616,872 cells, 74,754 um2 | `make synth` |
+| rks_alloc share of cell area | at most 3% of the full build | 0.55% of the management build; full build not synthesized whole | `make synth` |
 
 The suspension figures use TH_O = 184 (72%) and TH_IH = 0, and the mixes are
 described in `doc/verification.rst`.
@@ -147,5 +149,19 @@ described in `doc/verification.rst`.
 - The reference models of the unit benches were written by the designers of
   the units, so a misreading shared by unit and model is not caught there. The
   top-level model and tests were written from the specification alone.
-- `make synth` and `make pnr` do not exist yet, so the clock, the area share of
-  rks_alloc and the layout are not measured.
+- Timing is missed by a wide margin: the management build at full size has a
+  worst setup slack of -1.70 ns against 2.5 ns. Nearly every failing path
+  starts at the squash broadcast, which is combinational from rks_rob's flops
+  and is then used to gate outputs of rks_exu (write-back, CSR request),
+  rks_replay (cancel), rks_rename (RN1 allocation) and rks_prf (refusal) in the
+  same cycle, against the rule that cross-unit paths start or end at a flop.
+  The fix is to build the squash one cycle early and drive it from flops, and
+  to stop gating unit outputs with the same-cycle squash. rks_iq's release
+  count after the RR refusal is near-critical (+85 ps) on its own.
+- The full build has not been synthesized whole: two attempts ran out of time
+  and memory on this machine. Its rks_alloc share is estimated at most 0.84%
+  from the unit run. Full-build units synthesized alone miss setup in
+  rks_disp, rks_ckpt, rks_free, rks_exu and rks_replay, partly from the same
+  cross-unit paths and partly from port budgets that double-count.
+- `make pnr` does not exist yet. Hold at input ports (-15 ps) and the reset
+  recovery checks are left to layout.
