@@ -251,7 +251,7 @@ module rks_iq
         .ld_clear_i    (ld_clear_i),
         .ld_cancel_i   (ld_cancel_i),
         .fill_pending_i(fill_pending_i),
-      .rr_starve_i   (rr_starve_i),
+        .rr_starve_i   (rr_starve_i),
         .alu2_free_i   (alu2_free),
         .fp1_free_i    (fp1_free),
         .rr_refuse_i   (rr_refuse_i[NUM_PORTS-1:NUM_PORTS-2]),

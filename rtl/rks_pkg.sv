@@ -9,126 +9,126 @@ package rks_pkg;
   // rtl/rks_mgmt.f, rtl/rks_formal.f), because a package cannot take parameters.
 
 `ifdef RKS_BUILD_FORMAL
-  localparam int unsigned NUM_THREADS     = 2;
-  localparam bit          HAS_FP          = 1'b0;
-  localparam int unsigned NUM_PREG_INT    = 48;
-  localparam int unsigned NUM_PREG_FP     = 0;
-  localparam int unsigned NUM_AREG_INT    = 19;
-  localparam int unsigned ROB_SIZE        = 16;
-  localparam int unsigned NUM_CKPT        = 4;
+  localparam int unsigned NUM_THREADS = 2;
+  localparam bit HAS_FP = 1'b0;
+  localparam int unsigned NUM_PREG_INT = 48;
+  localparam int unsigned NUM_PREG_FP = 0;
+  localparam int unsigned NUM_AREG_INT = 19;
+  localparam int unsigned ROB_SIZE = 16;
+  localparam int unsigned NUM_CKPT = 4;
   localparam int unsigned CKPT_PER_THREAD = 3;
-  localparam int unsigned IQ_SIZE         = 4;
-  localparam int unsigned RB_DEPTH        = 4;
-  localparam int unsigned LQ_PER_THREAD   = 4;
-  localparam int unsigned SQ_PER_THREAD   = 4;
-  localparam int unsigned WINDOW_MIN      = 8;
-  localparam int unsigned WINDOW_MAX      = 64;
-  localparam int unsigned WINDOW_RESET    = 16;
+  localparam int unsigned IQ_SIZE = 4;
+  localparam int unsigned RB_DEPTH = 4;
+  localparam int unsigned LQ_PER_THREAD = 4;
+  localparam int unsigned SQ_PER_THREAD = 4;
+  localparam int unsigned WINDOW_MIN = 8;
+  localparam int unsigned WINDOW_MAX = 64;
+  localparam int unsigned WINDOW_RESET = 16;
 `elsif RKS_BUILD_MGMT
-  localparam int unsigned NUM_THREADS     = 2;
-  localparam bit          HAS_FP          = 1'b0;
-  localparam int unsigned NUM_PREG_INT    = 96;
-  localparam int unsigned NUM_PREG_FP     = 0;
-  localparam int unsigned NUM_AREG_INT    = 31;
-  localparam int unsigned ROB_SIZE        = 64;
-  localparam int unsigned NUM_CKPT        = 16;
+  localparam int unsigned NUM_THREADS = 2;
+  localparam bit HAS_FP = 1'b0;
+  localparam int unsigned NUM_PREG_INT = 96;
+  localparam int unsigned NUM_PREG_FP = 0;
+  localparam int unsigned NUM_AREG_INT = 31;
+  localparam int unsigned ROB_SIZE = 64;
+  localparam int unsigned NUM_CKPT = 16;
   localparam int unsigned CKPT_PER_THREAD = 6;
-  localparam int unsigned IQ_SIZE         = 16;
-  localparam int unsigned RB_DEPTH        = 8;
-  localparam int unsigned LQ_PER_THREAD   = 16;
-  localparam int unsigned SQ_PER_THREAD   = 16;
-  localparam int unsigned WINDOW_MIN      = 256;
-  localparam int unsigned WINDOW_MAX      = 65536;
-  localparam int unsigned WINDOW_RESET    = 8000;
+  localparam int unsigned IQ_SIZE = 16;
+  localparam int unsigned RB_DEPTH = 8;
+  localparam int unsigned LQ_PER_THREAD = 16;
+  localparam int unsigned SQ_PER_THREAD = 16;
+  localparam int unsigned WINDOW_MIN = 256;
+  localparam int unsigned WINDOW_MAX = 65536;
+  localparam int unsigned WINDOW_RESET = 8000;
 `else
-  localparam int unsigned NUM_THREADS     = 4;
-  localparam bit          HAS_FP          = 1'b1;
-  localparam int unsigned NUM_PREG_INT    = 192;
-  localparam int unsigned NUM_PREG_FP     = 160;
-  localparam int unsigned NUM_AREG_INT    = 31;
-  localparam int unsigned ROB_SIZE        = 128;
-  localparam int unsigned NUM_CKPT        = 16;
+  localparam int unsigned NUM_THREADS = 4;
+  localparam bit HAS_FP = 1'b1;
+  localparam int unsigned NUM_PREG_INT = 192;
+  localparam int unsigned NUM_PREG_FP = 160;
+  localparam int unsigned NUM_AREG_INT = 31;
+  localparam int unsigned ROB_SIZE = 128;
+  localparam int unsigned NUM_CKPT = 16;
   localparam int unsigned CKPT_PER_THREAD = 6;
-  localparam int unsigned IQ_SIZE         = 16;
-  localparam int unsigned RB_DEPTH        = 8;
-  localparam int unsigned LQ_PER_THREAD   = 16;
-  localparam int unsigned SQ_PER_THREAD   = 16;
-  localparam int unsigned WINDOW_MIN      = 256;
-  localparam int unsigned WINDOW_MAX      = 65536;
-  localparam int unsigned WINDOW_RESET    = 8000;
+  localparam int unsigned IQ_SIZE = 16;
+  localparam int unsigned RB_DEPTH = 8;
+  localparam int unsigned LQ_PER_THREAD = 16;
+  localparam int unsigned SQ_PER_THREAD = 16;
+  localparam int unsigned WINDOW_MIN = 256;
+  localparam int unsigned WINDOW_MAX = 65536;
+  localparam int unsigned WINDOW_RESET = 8000;
 `endif
 
   // ---------------------------------------------------------------------------
   // Sizes common to every build
   // ---------------------------------------------------------------------------
-  localparam int unsigned XLEN           = 64;
-  localparam int unsigned RENAME_WIDTH   = 4;
-  localparam int unsigned COMMIT_WIDTH   = 4;
-  localparam int unsigned WALK_WIDTH     = 4;
-  localparam int unsigned NUM_AREG_FP    = 32;
-  localparam int unsigned RESERVE_REGS   = 4;
-  localparam int unsigned PREPICK_DEPTH  = 8;
-  localparam int unsigned NUM_SHADOW     = 8;
+  localparam int unsigned XLEN = 64;
+  localparam int unsigned RENAME_WIDTH = 4;
+  localparam int unsigned COMMIT_WIDTH = 4;
+  localparam int unsigned WALK_WIDTH = 4;
+  localparam int unsigned NUM_AREG_FP = 32;
+  localparam int unsigned RESERVE_REGS = 4;
+  localparam int unsigned PREPICK_DEPTH = 8;
+  localparam int unsigned NUM_SHADOW = 8;
   localparam int unsigned QUEUE_CAP_RESET = 10;
-  localparam int unsigned STARVE_LIMIT   = 16;
-  localparam int unsigned MUL_LATENCY    = 3;
-  localparam int unsigned FP0_LATENCY    = 4;
-  localparam int unsigned FP1_LATENCY    = 2;
-  localparam int unsigned FPDIV_LATENCY  = 20;
-  localparam int unsigned LOAD_LATENCY   = 4;
-  localparam int unsigned DIV_LATENCY    = 66;   // EX start to result, every divide
-  localparam int unsigned TH_O_RESET     = 184;  // 72 percent in 1/256 units
-  localparam int unsigned TH_IH_RESET    = 154;  // 60 percent in 1/256 units
+  localparam int unsigned STARVE_LIMIT = 16;
+  localparam int unsigned MUL_LATENCY = 3;
+  localparam int unsigned FP0_LATENCY = 4;
+  localparam int unsigned FP1_LATENCY = 2;
+  localparam int unsigned FPDIV_LATENCY = 20;
+  localparam int unsigned LOAD_LATENCY = 4;
+  localparam int unsigned DIV_LATENCY = 66;  // EX start to result, every divide
+  localparam int unsigned TH_O_RESET = 184;  // 72 percent in 1/256 units
+  localparam int unsigned TH_IH_RESET = 154;  // 60 percent in 1/256 units
 
   // Issue queues and ports
-  localparam int unsigned NUM_IQ         = HAS_FP ? 4 : 3;
-  localparam int unsigned NUM_IQ_INT_RD  = 6;
-  localparam int unsigned NUM_IQ_FP_RD   = 4;
-  localparam int unsigned NUM_INT_WR     = HAS_FP ? 5 : 4;
-  localparam int unsigned NUM_FP_WR      = 3;
-  localparam int unsigned NUM_ALU        = 3;
-  localparam int unsigned NUM_PORTS      = HAS_FP ? 7 : 5;   // indexed by port_e
-  localparam int unsigned NUM_WAKE       = 4;    // ALU0, ALU1, ALU2, load speculative
-  localparam int unsigned NUM_LATE_WAKE  = HAS_FP ? 3 : 1;   // load fill, FP0, FP1
-  localparam int unsigned NUM_WB_TRACE   = NUM_INT_WR + (HAS_FP ? NUM_FP_WR : 0);
+  localparam int unsigned NUM_IQ = HAS_FP ? 4 : 3;
+  localparam int unsigned NUM_IQ_INT_RD = 6;
+  localparam int unsigned NUM_IQ_FP_RD = 4;
+  localparam int unsigned NUM_INT_WR = HAS_FP ? 5 : 4;
+  localparam int unsigned NUM_FP_WR = 3;
+  localparam int unsigned NUM_ALU = 3;
+  localparam int unsigned NUM_PORTS = HAS_FP ? 7 : 5;  // indexed by port_e
+  localparam int unsigned NUM_WAKE = 4;  // ALU0, ALU1, ALU2, load speculative
+  localparam int unsigned NUM_LATE_WAKE = HAS_FP ? 3 : 1;  // load fill, FP0, FP1
+  localparam int unsigned NUM_WB_TRACE = NUM_INT_WR + (HAS_FP ? NUM_FP_WR : 0);
 
   // ---------------------------------------------------------------------------
   // Derived widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned TID_W       = (NUM_THREADS > 1) ? $clog2(NUM_THREADS) : 1;
+  localparam int unsigned TID_W = (NUM_THREADS > 1) ? $clog2(NUM_THREADS) : 1;
   localparam int unsigned NUM_PREG_MAX = (NUM_PREG_INT > NUM_PREG_FP) ? NUM_PREG_INT : NUM_PREG_FP;
-  localparam int unsigned PREG_W      = $clog2(NUM_PREG_MAX);
-  localparam int unsigned PREG_CNT_W  = $clog2(NUM_PREG_MAX + 1);
-  localparam int unsigned AREG_W      = 5;
-  localparam int unsigned ROB_ID_W    = $clog2(ROB_SIZE);
-  localparam int unsigned ROB_CNT_W   = $clog2(ROB_SIZE + 1);
-  localparam int unsigned CKPT_ID_W   = $clog2(NUM_CKPT);
-  localparam int unsigned IQ_IDX_W    = $clog2(IQ_SIZE);
-  localparam int unsigned IQ_CNT_W    = $clog2(IQ_SIZE + 1);
-  localparam int unsigned LQ_IDX_W    = $clog2(LQ_PER_THREAD);
-  localparam int unsigned SQ_IDX_W    = $clog2(SQ_PER_THREAD);
-  localparam int unsigned LQ_CNT_W    = $clog2(LQ_PER_THREAD + 1);
-  localparam int unsigned SQ_CNT_W    = $clog2(SQ_PER_THREAD + 1);
-  localparam int unsigned RB_CNT_W    = $clog2(RB_DEPTH + 1);
-  localparam int unsigned GRP_CNT_W   = $clog2(RENAME_WIDTH + 1);
+  localparam int unsigned PREG_W = $clog2(NUM_PREG_MAX);
+  localparam int unsigned PREG_CNT_W = $clog2(NUM_PREG_MAX + 1);
+  localparam int unsigned AREG_W = 5;
+  localparam int unsigned ROB_ID_W = $clog2(ROB_SIZE);
+  localparam int unsigned ROB_CNT_W = $clog2(ROB_SIZE + 1);
+  localparam int unsigned CKPT_ID_W = $clog2(NUM_CKPT);
+  localparam int unsigned IQ_IDX_W = $clog2(IQ_SIZE);
+  localparam int unsigned IQ_CNT_W = $clog2(IQ_SIZE + 1);
+  localparam int unsigned LQ_IDX_W = $clog2(LQ_PER_THREAD);
+  localparam int unsigned SQ_IDX_W = $clog2(SQ_PER_THREAD);
+  localparam int unsigned LQ_CNT_W = $clog2(LQ_PER_THREAD + 1);
+  localparam int unsigned SQ_CNT_W = $clog2(SQ_PER_THREAD + 1);
+  localparam int unsigned RB_CNT_W = $clog2(RB_DEPTH + 1);
+  localparam int unsigned GRP_CNT_W = $clog2(RENAME_WIDTH + 1);
   localparam int unsigned SHADOW_ID_W = $clog2(NUM_SHADOW);
-  localparam int unsigned WINDOW_W    = $clog2(WINDOW_MAX + 1);
-  localparam int unsigned POOL_INT    = NUM_PREG_INT - NUM_THREADS * NUM_AREG_INT;
-  localparam int unsigned ACC_W       = $clog2(POOL_INT * WINDOW_MAX + 1);
-  localparam int unsigned ICOUNT_W    = $clog2(NUM_IQ * IQ_SIZE + 2 * RENAME_WIDTH + 1);
+  localparam int unsigned WINDOW_W = $clog2(WINDOW_MAX + 1);
+  localparam int unsigned POOL_INT = NUM_PREG_INT - NUM_THREADS * NUM_AREG_INT;
+  localparam int unsigned ACC_W = $clog2(POOL_INT * WINDOW_MAX + 1);
+  localparam int unsigned ICOUNT_W = $clog2(NUM_IQ * IQ_SIZE + 2 * RENAME_WIDTH + 1);
 
   // ---------------------------------------------------------------------------
   // Scalar types
   // ---------------------------------------------------------------------------
-  typedef logic [TID_W-1:0]       tid_t;
-  typedef logic [XLEN-1:0]        xlen_t;
-  typedef logic [PREG_W-1:0]      preg_t;
-  typedef logic [AREG_W-1:0]      areg_idx_t;
-  typedef logic [ROB_ID_W-1:0]    robid_t;
-  typedef logic [CKPT_ID_W-1:0]   ckpt_id_t;
-  typedef logic [LQ_IDX_W-1:0]    lq_idx_t;
-  typedef logic [SQ_IDX_W-1:0]    sq_idx_t;
-  typedef logic [NUM_SHADOW-1:0]  ldvec_t;
+  typedef logic [TID_W-1:0] tid_t;
+  typedef logic [XLEN-1:0] xlen_t;
+  typedef logic [PREG_W-1:0] preg_t;
+  typedef logic [AREG_W-1:0] areg_idx_t;
+  typedef logic [ROB_ID_W-1:0] robid_t;
+  typedef logic [CKPT_ID_W-1:0] ckpt_id_t;
+  typedef logic [LQ_IDX_W-1:0] lq_idx_t;
+  typedef logic [SQ_IDX_W-1:0] sq_idx_t;
+  typedef logic [NUM_SHADOW-1:0] ldvec_t;
   typedef logic [NUM_THREADS-1:0] tmask_t;
 
   // ---------------------------------------------------------------------------
@@ -317,23 +317,23 @@ package rks_pkg;
 
   // Machine-mode CSR addresses implemented per thread
   typedef enum logic [11:0] {
-    CSR_FFLAGS    = 12'h001,
-    CSR_FRM       = 12'h002,
-    CSR_FCSR      = 12'h003,
-    CSR_MSTATUS   = 12'h300,
-    CSR_MISA      = 12'h301,
-    CSR_MIE       = 12'h304,
-    CSR_MTVEC     = 12'h305,
-    CSR_MSCRATCH  = 12'h340,
-    CSR_MEPC      = 12'h341,
-    CSR_MCAUSE    = 12'h342,
-    CSR_MTVAL     = 12'h343,
-    CSR_MIP       = 12'h344,
-    CSR_MCYCLE    = 12'hB00,
-    CSR_MINSTRET  = 12'hB02,
-    CSR_CYCLE     = 12'hC00,
-    CSR_INSTRET   = 12'hC02,
-    CSR_MHARTID   = 12'hF14
+    CSR_FFLAGS   = 12'h001,
+    CSR_FRM      = 12'h002,
+    CSR_FCSR     = 12'h003,
+    CSR_MSTATUS  = 12'h300,
+    CSR_MISA     = 12'h301,
+    CSR_MIE      = 12'h304,
+    CSR_MTVEC    = 12'h305,
+    CSR_MSCRATCH = 12'h340,
+    CSR_MEPC     = 12'h341,
+    CSR_MCAUSE   = 12'h342,
+    CSR_MTVAL    = 12'h343,
+    CSR_MIP      = 12'h344,
+    CSR_MCYCLE   = 12'hB00,
+    CSR_MINSTRET = 12'hB02,
+    CSR_CYCLE    = 12'hC00,
+    CSR_INSTRET  = 12'hC02,
+    CSR_MHARTID  = 12'hF14
   } csr_addr_e;
 
   // ---------------------------------------------------------------------------
@@ -362,19 +362,19 @@ package rks_pkg;
   typedef struct packed {
     tid_t        tid;
     xlen_t       pc;
-    logic        rvc;         // 16-bit instruction
-    logic [31:0] insn;        // instruction bits, for mtval
+    logic        rvc;        // 16-bit instruction
+    logic [31:0] insn;       // instruction bits, for mtval
     uop_class_e  uclass;
     logic [4:0]  op;
-    logic        word;        // W-form integer op, or double-precision FP
+    logic        word;       // W-form integer op, or double-precision FP
     mem_size_e   size;
-    logic        usign;       // unsigned load or conversion
-    logic [2:0]  rm;          // FP rounding-mode field of the instruction
+    logic        usign;      // unsigned load or conversion
+    logic [2:0]  rm;         // FP rounding-mode field of the instruction
     areg_t       src1;
     areg_t       src2;
     areg_t       src3;
     areg_t       dst;
-    logic        imm_valid;   // second operand is imm
+    logic        imm_valid;  // second operand is imm
     logic [31:0] imm;
     xlen_t       pred_npc;
     logic        exc_valid;
@@ -399,12 +399,12 @@ package rks_pkg;
   // RN0 pick, from rks_disp to rks_rename and the units that count it
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                      valid;
-    tid_t                      tid;
-    logic [GRP_CNT_W-1:0]      count;     // uops admitted from the head
-    logic [GRP_CNT_W-1:0]      int_regs;  // integer registers promised
-    logic [GRP_CNT_W-1:0]      fp_regs;   // FP registers promised
-    port_e [RENAME_WIDTH-1:0]  port;      // port of each admitted uop
+    logic                     valid;
+    tid_t                     tid;
+    logic [GRP_CNT_W-1:0]     count;     // uops admitted from the head
+    logic [GRP_CNT_W-1:0]     int_regs;  // integer registers promised
+    logic [GRP_CNT_W-1:0]     fp_regs;   // FP registers promised
+    port_e [RENAME_WIDTH-1:0] port;      // port of each admitted uop
   } pick_t;
 
   // ---------------------------------------------------------------------------
@@ -474,35 +474,35 @@ package rks_pkg;
   // ---------------------------------------------------------------------------
   // Checkpoints
   // ---------------------------------------------------------------------------
-  typedef preg_t [NUM_AREG_INT-1:0] int_map_t;   // entry i maps x(i+1)
-  typedef preg_t [NUM_AREG_FP-1:0]  fp_map_t;
+  typedef preg_t [NUM_AREG_INT-1:0] int_map_t;  // entry i maps x(i+1)
+  typedef preg_t [NUM_AREG_FP-1:0] fp_map_t;
 
   typedef struct packed {
-    logic     valid;
-    tid_t     tid;
-    int_map_t int_map;
-    fp_map_t  fp_map;
-    robid_t   rob_tail;   // first entry after the branch
-    lq_idx_t  lq_tail;
-    sq_idx_t  sq_tail;
-    robid_t   robid;      // the branch
-    logic [$clog2(RENAME_WIDTH)-1:0] slot;   // position of the branch in its group
+    logic                            valid;
+    tid_t                            tid;
+    int_map_t                        int_map;
+    fp_map_t                         fp_map;
+    robid_t                          rob_tail;  // first entry after the branch
+    lq_idx_t                         lq_tail;
+    sq_idx_t                         sq_tail;
+    robid_t                          robid;     // the branch
+    logic [$clog2(RENAME_WIDTH)-1:0] slot;      // position of the branch in its group
   } ckpt_take_t;
 
   // Restore, driven in the cycle after the mispredict resolves
   typedef struct packed {
-    logic                         valid;
-    tid_t                         tid;
-    ckpt_id_t                     id;
-    int_map_t                     int_map;
-    fp_map_t                      fp_map;
-    logic [NUM_PREG_INT-1:0]      int_free;    // allocated since the branch
-    logic [PREG_CNT_W-1:0]        int_count;
+    logic                                  valid;
+    tid_t                                  tid;
+    ckpt_id_t                              id;
+    int_map_t                              int_map;
+    fp_map_t                               fp_map;
+    logic [NUM_PREG_INT-1:0]               int_free;   // allocated since the branch
+    logic [PREG_CNT_W-1:0]                 int_count;
     logic [(HAS_FP ? NUM_PREG_FP : 1)-1:0] fp_free;
-    logic [PREG_CNT_W-1:0]        fp_count;
-    robid_t                       rob_tail;
-    lq_idx_t                      lq_tail;
-    sq_idx_t                      sq_tail;
+    logic [PREG_CNT_W-1:0]                 fp_count;
+    robid_t                                rob_tail;
+    lq_idx_t                               lq_tail;
+    sq_idx_t                               sq_tail;
   } restore_t;
 
   // ---------------------------------------------------------------------------
@@ -513,10 +513,10 @@ package rks_pkg;
     tid_t     tid;
     robid_t   robid;
     logic     mispredict;
-    xlen_t    target;     // correct next PC
+    xlen_t    target;      // correct next PC
     logic     ckpt_valid;
     ckpt_id_t ckpt_id;
-    lq_idx_t  lq_tail;    // LQ and SQ tails after the branch, for a walk
+    lq_idx_t  lq_tail;     // LQ and SQ tails after the branch, for a walk
     sq_idx_t  sq_tail;
   } br_res_t;
 
@@ -564,7 +564,7 @@ package rks_pkg;
     logic       store;
     logic       serialize;
     logic       trap;
-    logic [5:0] cause;    // bit 5 set for an interrupt
+    logic [5:0] cause;      // bit 5 set for an interrupt
   } commit_t;
 
   // Walk slot: restore a map entry to the old register and free the new one.
@@ -616,8 +616,8 @@ package rks_pkg;
     lq_idx_t     lq_idx;
     sq_idx_t     sq_idx;
     logic        sq_any;
-    logic        store_data;   // store data part (else address part)
-    ldvec_t      ldvec;        // load shadow slots the uop depends on
+    logic        store_data;  // store data part (else address part)
+    ldvec_t      ldvec;       // load shadow slots the uop depends on
   } issue_t;
 
   // Operands at the EX inputs, after the bypass select
@@ -685,12 +685,12 @@ package rks_pkg;
   // CSR access from ALU0 into the thread CSR file
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic       valid;
-    tid_t       tid;
+    logic        valid;
+    tid_t        tid;
     logic [11:0] addr;
-    csr_op_e    op;
-    xlen_t      operand;
-    logic       write;    // CSRRS/CSRRC with a zero source do not write
+    csr_op_e     op;
+    xlen_t       operand;
+    logic        write;    // CSRRS/CSRRC with a zero source do not write
   } csr_req_t;
 
   typedef struct packed {
@@ -717,19 +717,19 @@ package rks_pkg;
   } lsu_squash_t;
 
   typedef struct packed {
-    tid_t       tid;
-    robid_t     robid;
-    lq_idx_t    lq_idx;
-    sq_idx_t    sq_idx;     // youngest older store
-    logic       sq_any;     // an older store exists
-    xlen_t      base;
+    tid_t        tid;
+    robid_t      robid;
+    lq_idx_t     lq_idx;
+    sq_idx_t     sq_idx;       // youngest older store
+    logic        sq_any;       // an older store exists
+    xlen_t       base;
     logic [31:0] imm;
-    mem_size_e  size;
-    logic       usign;
-    logic       amo;
-    amo_op_e    amo_op;
-    xlen_t      amo_operand;
-    pr_t        pdst;
+    mem_size_e   size;
+    logic        usign;
+    logic        amo;
+    amo_op_e     amo_op;
+    xlen_t       amo_operand;
+    pr_t         pdst;
   } load_req_t;
 
   typedef enum logic [1:0] {
@@ -759,10 +759,10 @@ package rks_pkg;
     tid_t        tid;
     robid_t      robid;
     sq_idx_t     sq_idx;
-    xlen_t       base;      // address part
+    xlen_t       base;       // address part
     logic [31:0] imm;
     mem_size_e   size;
-    xlen_t       data;      // data part
+    xlen_t       data;       // data part
   } store_req_t;
 
   typedef struct packed {
@@ -774,17 +774,17 @@ package rks_pkg;
   } store_rsp_t;
 
   typedef struct packed {
-    tid_t        tid;
-    robid_t      robid;
-    fp_op_e      op;
-    logic        dbl;
-    logic [2:0]  rm;        // resolved rounding mode
-    logic        usign;
-    logic        word;
-    xlen_t       a;
-    xlen_t       b;
-    xlen_t       c;
-    pr_t         pdst;
+    tid_t       tid;
+    robid_t     robid;
+    fp_op_e     op;
+    logic       dbl;
+    logic [2:0] rm;     // resolved rounding mode
+    logic       usign;
+    logic       word;
+    xlen_t      a;
+    xlen_t      b;
+    xlen_t      c;
+    pr_t        pdst;
   } fp_req_t;
 
   typedef struct packed {
@@ -809,29 +809,29 @@ package rks_pkg;
   // Configuration and status between rks_regs and the units
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                              susp_en;
-    logic                              icount_en;
-    tmask_t                            thread_en;
-    logic [WINDOW_W-1:0]               window;
-    logic [7:0]                        th_o;
-    logic [7:0]                        th_ih;
-    logic [NUM_IQ-1:0][IQ_CNT_W-1:0]   queue_cap;
+    logic                            susp_en;
+    logic                            icount_en;
+    tmask_t                          thread_en;
+    logic [WINDOW_W-1:0]             window;
+    logic [7:0]                      th_o;
+    logic [7:0]                      th_ih;
+    logic [NUM_IQ-1:0][IQ_CNT_W-1:0] queue_cap;
   } cfg_t;
 
   // ---------------------------------------------------------------------------
   // Operand source chosen in RR by rks_prf
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    OPND_ZERO = 2'd0,   // no source, x0 or unused
-    OPND_RF   = 2'd1,   // register-file read port
-    OPND_BYP1 = 2'd2,   // result in a WB flop during EX
-    OPND_BYP2 = 2'd3    // written in the RR cycle, from rks_prf's copy
+    OPND_ZERO = 2'd0,  // no source, x0 or unused
+    OPND_RF   = 2'd1,  // register-file read port
+    OPND_BYP1 = 2'd2,  // result in a WB flop during EX
+    OPND_BYP2 = 2'd3   // written in the RR cycle, from rks_prf's copy
   } opnd_src_e;
 
   typedef struct packed {
-    opnd_src_e  src;
+    opnd_src_e src;
     reg_class_e rclass;
-    logic [2:0] idx;    // read port, WB flop or write port
+    logic [2:0] idx;  // read port, WB flop or write port
   } opnd_sel_t;
 
   // ---------------------------------------------------------------------------
@@ -847,7 +847,7 @@ package rks_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic squash_hit(squash_t sq, tid_t tid, robid_t robid);
     return sq.valid && (sq.tid == tid) &&
-           (sq.all || (rob_age(robid, sq.head, sq.mask) >= rob_age(sq.first, sq.head, sq.mask)));
+        (sq.all || (rob_age(robid, sq.head, sq.mask) >= rob_age(sq.first, sq.head, sq.mask)));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
