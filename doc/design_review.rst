@@ -6,7 +6,9 @@ and were given only the requirements and the plan. A second review of the plan
 followed, also by reading alone. Each row below is a fault shown with a
 concrete case, the fix now in the design, and the test or run that covers it.
 A covering test named here that does not yet exist or does not yet pass is
-listed in the README's known issues.
+listed in the README's known issues. The last row was found by a unit
+testbench during design, not in review, and is kept here because it changed
+the plan.
 
 .. list-table::
    :header-rows: 1
@@ -162,3 +164,12 @@ listed in the README's known issues.
      - One squash a cycle. Mispredicts win, and a trap starts only in a cycle
        with no mispredict.
      - rks_rob unit test, one-squash-a-cycle assertion
+   * - D-1
+     - A thread's ROB partition is full and its youngest uop is a branch that
+       mispredicts. The first killed entry is then the head, so the squash test
+       kills the whole thread, the branch and its older uops included.
+     - high
+     - One entry of each partition is kept free at admission, so the entry
+       after a mispredicting branch is never the head.
+     - rks_rob unit test, assertion ``a_mispredict_not_at_head``, rks_disp
+       unit test of the partition room
