@@ -289,10 +289,13 @@ def run(args):
         if results[ident] != "killed":
             note = " (waived)" if ident in waived else ""
             print(f"mutants: not killed: {ident} {results[ident]}{note}")
-    print(f"mutants: {len(results)} rows in {time.time() - started:.0f} s")
-    print(f"{killed} passed, {len(results) - killed} failed")
-    if any(verdict not in ("killed", "equivalent") and ident not in waived
-           for ident, verdict in results.items()):
+    settled = sum(1 for ident, verdict in results.items()
+                  if verdict in ("killed", "equivalent") or ident in waived)
+    print(f"mutants: {len(results)} rows in {time.time() - started:.0f} s, {killed} killed, "
+          f"{settled - killed} proved equivalent or waived")
+    # A row passes when it is killed, proved equivalent or waived
+    print(f"{settled} passed, {len(results) - settled} failed")
+    if settled != len(results):
         sys.exit(1)
 
 

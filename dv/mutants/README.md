@@ -96,7 +96,8 @@ the rows of the units listed, `--only` to the rows listed, and `--waive` names t
 | not run | The testbench fails on the real RTL, so its rows prove nothing | yes |
 
 A build error, a wall-clock time-out or a crash is never counted as a kill. The last line of a
-run reads `N passed, N failed`, where passed counts the killed rows. The run exits non-zero when
+run reads `N passed, N failed`, where passed counts the rows that are killed, proved equivalent
+or waived, and the line before it gives the killed rows alone. The run exits non-zero when
 any row is neither killed, proved equivalent nor waived.
 
 An equivalence proof is run again for every surviving row in every run. eqy reads the unit's RTL
