@@ -146,6 +146,9 @@ described in `doc/verification.rst`.
   count and checkpoint counts to depth 4 (too shallow to catch a missed count
   update on a walk), progress to depth 132 from reset. No double free is an
   assumption at unit level, and the ROB rules have no formal job.
+- The unit benches build the full configuration in CI. Run by hand in the
+  formal build, the rks_ckpt bench fails, because its nested-restore case needs
+  a larger ROB partition than the formal build's eight entries.
 - The mutant rows were run before the commits that added them to the table.
   The committed rows are the ones that were run.
 - Interrupts wait while any serializing uop is at the head, including ecall,
