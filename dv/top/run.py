@@ -294,6 +294,19 @@ def run_susp_test(binary, name, programs, thresholds, images, seed, out):
     return ok
 
 
+def tally(counts, test, ok):
+    """Count one top-level test, setting a listed known failure aside."""
+    reason = KNOWN_FAILING.get(test)
+    if reason and not ok:
+        say(f"KNOWN: {test} fails, listed as a known issue: {reason}")
+        counts["known"] += 1
+        return
+    if reason:
+        say(f"INFO: {test} now passes; remove it from the known failures")
+    counts["passed"] += ok
+    counts["failed"] += not ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--stage", choices=["spike", "all"], default="all")
@@ -309,7 +322,7 @@ def main():
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
 
-    passed = failed = known = 0
+    counts = {"passed": 0, "failed": 0, "known": 0}
     if not check_tools(args.stage == "all"):
         say("0 passed, 1 failed")
         return 1
@@ -323,21 +336,19 @@ def main():
 
     result = run([decode_test])
     say(result.stdout.strip() or "FAIL: decoder check printed nothing")
-    ok = result.returncode == 0
-    passed += ok
-    failed += not ok
+    tally(counts, "decoder", result.returncode == 0)
 
     say("INFO: reference model against Spike")
     p, f = spike_checks(images, ref, os.path.join(args.out, "prog"), range(4))
-    passed += p
-    failed += f
+    counts["passed"] += p
+    counts["failed"] += f
 
     if args.stage == "all":
         builds = ["full", "mgmt"] if args.build == "both" else [args.build]
         for build in builds:
             binary = build_tb(build, library, args.out, args.top, args.link, args.reuse)
             if binary is None:
-                failed += 1
+                counts["failed"] += 1
                 continue
             threads = 4 if build == "full" else 2
             for name, test_builds, programs, plusargs in TESTS:
@@ -346,15 +357,7 @@ def main():
                 say(f"INFO: running {name}_{build}")
                 ok = run_test(binary, build, name, programs[:threads], plusargs, images,
                               args.seed, args.out)
-                reason = KNOWN_FAILING.get(f"{name}_{build}")
-                if reason and not ok:
-                    say(f"KNOWN: {name}_{build} fails, listed as a known issue: {reason}")
-                    known += 1
-                    continue
-                if reason:
-                    say(f"INFO: {name}_{build} now passes; remove it from the known failures")
-                passed += ok
-                failed += not ok
+                tally(counts, f"{name}_{build}", ok)
             if build != "full":
                 continue
             for name, programs, thresholds in SUSP_TESTS:
@@ -362,20 +365,12 @@ def main():
                     continue
                 ok = run_susp_test(binary, name, programs, thresholds, images, args.seed,
                                    args.out)
-                reason = KNOWN_FAILING.get(f"{name}_full")
-                if reason and not ok:
-                    say(f"KNOWN: {name}_full fails, listed as a known issue: {reason}")
-                    known += 1
-                    continue
-                if reason:
-                    say(f"INFO: {name}_full now passes; remove it from the known failures")
-                passed += ok
-                failed += not ok
+                tally(counts, f"{name}_full", ok)
 
-    if known:
-        say(f"INFO: {known} known failures, not counted below")
-    say(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    if counts["known"]:
+        say(f"INFO: {counts['known']} known failures, not counted below")
+    say(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 0 if counts["failed"] == 0 else 1
 
 
 if __name__ == "__main__":
