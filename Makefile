@@ -9,9 +9,16 @@ JOBS       ?= $(shell nproc)
 BUILDS     := full mgmt
 UNITS      := $(notdir $(wildcard dv/unit/*))
 
-VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                 --x-initial unique --x-assign unique -j $(JOBS) \
+# Verilator writes the C++ here and the recursive make below compiles it, so the
+# compile shares the job slots of make -j instead of starting jobs of its own.
+VL_TEST_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                 --x-initial unique --x-assign unique \
                  -CFLAGS "-O1 -std=c++17" --Mdir
+VL_MAKE_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+# Cache the C++ compile, so a rebuild or a mutant compiles only the files that changed
+export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 export TMPDIR := /tmp
 
@@ -41,15 +48,19 @@ elab: tools-check
 	done
 	@echo "elab: passed"
 
-# Unit testbenches: dv/unit/NAME/sim.f names the sources, tb_NAME is the top
+# Unit testbenches: dv/unit/NAME/sim.f names the sources, tb_NAME is the top.
+# Verilator skips a run whose inputs are unchanged, so a built bench is reused.
+# PLUSARGS selects a part of a bench, as the mutant rows do.
 unit-%: tools-check FORCE
 	@echo "unit: building $*"
 	@mkdir -p $(BUILD)/unit/$*
 	@$(VERILATOR) $(VL_TEST_FLAGS) $(BUILD)/unit/$* -o Vtb --top-module tb_$* \
 	  -f dv/unit/$*/sim.f $(wildcard dv/unit/$*/*.c dv/unit/$*/*.cpp) \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
-	@echo "unit: running $*"
-	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+1 | tee run.log | grep -E '^(PASS|FAIL|ERROR|INFO)' ; \
+	@$(MAKE) -s $(VL_MAKE_JOBS) -C $(BUILD)/unit/$* -f Vtb_$*.mk Vtb \
+	  >> $(BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	@echo "unit: running $* $(PLUSARGS)"
+	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) | tee run.log | grep -E '^(PASS|FAIL|ERROR|INFO)' ; \
 	  grep -q '^PASS' run.log && ! grep -qE '^(FAIL|ERROR)|Assertion failed|%Error' run.log
 
 FORCE:
@@ -70,7 +81,7 @@ MUTANT_UNITS ?= rks_alloc rks_ckpt rks_disp rks_exu rks_free rks_iq rks_prf rks_
 # Run every mutant row on its own copy against its test
 mutants: tools-check
 	@command -v eqy >/dev/null || { echo "missing tool: eqy"; exit 1; }
-	@python3 scripts/mutants.py run -j 3 --build $(BUILD)/mutants --unit $(MUTANT_UNITS)
+	@python3 scripts/mutants.py run -j $(JOBS) --build $(BUILD)/mutants --unit $(MUTANT_UNITS)
 
 # Line, branch and cover-point coverage of every testbench (outside CI for now)
 coverage: tools-check
@@ -78,15 +89,15 @@ coverage: tools-check
 
 # SymbiYosys checks of the formal build
 formal:
-	@formal/run.sh $(BUILD)/formal
+	@FORMAL_JOBS=$(JOBS) formal/run.sh $(BUILD)/formal
 
 # Decoder table and reference model against Spike
 spike:
-	@python3 dv/top/run.py --stage spike
+	@python3 dv/top/run.py --stage spike --jobs $(JOBS)
 
 # Spike check, then the top-level tests of both builds
 top:
-	@python3 dv/top/run.py
+	@python3 dv/top/run.py --jobs $(JOBS)
 
 test: $(addprefix unit-,$(UNITS)) top
 	@echo "test: $(words $(UNITS)) unit benches and the top-level tests passed"

@@ -2,13 +2,15 @@
 # Formal proofs of the formal build
 #
 # Usage: formal/run.sh [build directory]
-# Runs every SymbiYosys job one after another and prints one line per
-# property. Any failed, undecided, timed-out or unreached result fails the run.
+# Runs the SymbiYosys jobs side by side, FORMAL_JOBS at a time (default: the
+# core count), and prints one line per property. Any failed, undecided,
+# timed-out or unreached result fails the run.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 out=$(realpath -m "${1:-$here/../build/formal}")
 limit=${FORMAL_TIMEOUT:-600}
+parallel=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
 # Jobs as file and task. Every task but cover is a bounded check.
@@ -35,15 +37,29 @@ done
 mkdir -p "$out"
 failed=0
 
+# Start every job, at most $parallel at a time; each leaves its exit code and time
+for entry in "${jobs[@]}"; do
+  read -r name task <<<"$entry"
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+  done
+  echo "formal: starting $name $task"
+  rm -f "$out/${name}_$task.rc"
+  (
+    start=$(date +%s)
+    cd "$here" && timeout "$limit" sby -f -d "$out/${name}_$task" "$name.sby" "$task" \
+      >"$out/${name}_$task.log" 2>&1
+    echo "$? $(($(date +%s) - start))" >"$out/${name}_$task.rc"
+    echo "formal: finished $name $task"
+  ) &
+done
+wait
+
 for entry in "${jobs[@]}"; do
   read -r name task <<<"$entry"
   dir="$out/${name}_$task"
   log="$out/${name}_$task.log"
-  echo "formal: running $name $task"
-  start=$(date +%s)
-  (cd "$here" && timeout "$limit" sby -f -d "$dir" "$name.sby" "$task") >"$log" 2>&1
-  rc=$?
-  secs=$(($(date +%s) - start))
+  read -r rc secs <"$out/${name}_$task.rc" || { rc=1; secs=0; }
 
   # Report every property of the job from the log and the model
   python3 - "$name" "$task" "$rc" "$secs" "$dir" "$log" "$here/$name.sby" <<'PY'

@@ -161,9 +161,10 @@ def locate(lines, row):
 
 def call(command, tree, log, timeout):
     """Run a command in its own process group; None on a wall-clock time-out."""
+    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
     with open(log, "w") as handle:
         proc = subprocess.Popen(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
-                                start_new_session=True)
+                                start_new_session=True, env=env)
         try:
             return proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -172,11 +173,20 @@ def call(command, tree, log, timeout):
             return None
 
 
-def run_test(tree, test, timeout):
+def bench(test):
+    """Unit of a test such as 'unit-rks_rob +part=walk'."""
+    return test.split()[0][len("unit-"):]
+
+
+def run_test(tree, test, timeout, fresh=True):
     """Run one unit bench in a tree: passed, failed, no build, crash or time-out, and why."""
-    build = tree / "build" / "unit" / test[len("unit-"):]
-    shutil.rmtree(build, ignore_errors=True)
-    code = call(["make", "-s", test, "BUILD=build", "JOBS=2"], tree, tree / f"{test}.log", timeout)
+    target, *plusargs = test.split()
+    build = tree / "build" / "unit" / bench(test)
+    if fresh:
+        shutil.rmtree(build, ignore_errors=True)
+    # Compile each row in one job; the rows themselves run in parallel
+    code = call(["make", "-s", target, "BUILD=build", "JOBS=1", f"PLUSARGS={' '.join(plusargs)}"],
+                tree, tree / f"{target}.log", timeout)
     if code is None:
         return "time-out", ""
     if not (build / "Vtb").exists():
@@ -192,7 +202,7 @@ def run_test(tree, test, timeout):
 
 def prove(source, copy, row, timeout):
     """Prove a surviving row equivalent with eqy on the module of its file."""
-    sim = (source / "dv" / "unit" / row["test"][len("unit-"):] / "sim.f").read_text().split()
+    sim = (source / "dv" / "unit" / bench(row["test"]) / "sim.f").read_text().split()
     files = [name for name in sim if name.startswith("rtl/")]
     top = pathlib.Path(row["file"]).stem
     sides = []
@@ -211,7 +221,7 @@ def prove(source, copy, row, timeout):
 def run(args):
     rows = [row for row in read_table()
             if (not args.only or row["id"] in args.only)
-            and (not args.unit or row["test"][len("unit-"):] in args.unit)]
+            and (not args.unit or bench(row["test"]) in args.unit)]
     if not rows:
         sys.exit("mutants: no rows selected")
     for row in rows:
@@ -228,7 +238,8 @@ def run(args):
                     ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
     lock = threading.Lock()
     done = [0]
-    total = len({row["test"] for row in rows}) + len(rows)
+    tests = sorted({row["test"] for row in rows})
+    total = len(tests) + len(rows)
 
     def report(name, verdict, detail, start):
         with lock:
@@ -236,50 +247,64 @@ def run(args):
             print(f"mutants: [{done[0]}/{total}] {name} {verdict} "
                   f"({time.time() - start:.0f} s) {detail}".rstrip(), flush=True)
 
-    def baseline(test):
-        start = time.time()
-        verdict, detail = run_test(source, test, args.timeout)
-        report(f"baseline {test}", verdict, detail, start)
-        return test, verdict
+    def mutated_lines(row):
+        """Lines of the row's file with its fault applied, and the line's index."""
+        path = source / row["file"]
+        lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+        index = locate(lines, row)
+        if index is not None:
+            indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+            lines[index] = indent + row["new"] + "\n"
+        return lines, index
+
+    def baseline(unit):
+        # Build the unit's bench once and run every test that its rows name
+        verdicts = {}
+        for number, test in enumerate(t for t in tests if bench(t) == unit):
+            start = time.time()
+            verdict, detail = run_test(source, test, args.timeout, fresh=number == 0)
+            report(f"baseline {test}", verdict, detail, start)
+            verdicts[test] = verdict
+        return verdicts
 
     def mutant(row):
         start = time.time()
         copy = work / row["id"]
         shutil.copytree(source, copy, ignore=shutil.ignore_patterns("build"))
-        target = copy / row["file"]
-        lines = target.read_text().splitlines(keepends=True) if target.exists() else []
-        index = locate(lines, row)
-        detail = ""
-        if index is None:
-            verdict = "line gone"
-        else:
-            indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-            lines[index] = indent + row["new"] + "\n"
-            target.write_text("".join(lines))
-            outcome, detail = run_test(copy, row["test"], args.timeout)
-            verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
-            if verdict == "survived" and prove(source, copy, row, args.timeout):
-                verdict = "equivalent"
-        where = f"{row['file']}:{index + 1 if index is not None else row['line']}"
-        report(f"{row['id']} {where} {row['test']}", verdict, detail, start)
+        lines, index = mutated_lines(row)
+        (copy / row["file"]).write_text("".join(lines))
+        outcome, detail = run_test(copy, row["test"], args.timeout)
+        verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
+        if verdict == "survived" and prove(source, copy, row, args.timeout):
+            verdict = "equivalent"
+        report(f"{row['id']} {row['file']}:{index + 1} {row['test']}", verdict, detail, start)
         if verdict in ("killed", "equivalent"):
             shutil.rmtree(copy, ignore_errors=True)
         return row["id"], verdict
 
+    # Report every row whose line has left the RTL before anything is built
     started = time.time()
-    # Start a test's rows as soon as its baseline passes on the real RTL
+    results = {}
+    for row in rows:
+        if mutated_lines(row)[1] is None:
+            results[row["id"]] = "line gone"
+            print(f"mutants: {row['id']} line gone: '{row['old']}' is neither at "
+                  f"{row['file']}:{row['line']} nor once elsewhere in that file", flush=True)
+            done[0] += 1
+
+    # Start a unit's rows as soon as its baseline passes on the real RTL
     bases = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = [pool.submit(baseline, test) for test in sorted({row["test"] for row in rows})]
+        pending = [pool.submit(baseline, unit) for unit in sorted({bench(t) for t in tests})]
         futures = []
         for future in concurrent.futures.as_completed(pending):
-            test, verdict = future.result()
-            bases[test] = verdict
-            if verdict == "passed":
-                futures += [pool.submit(mutant, row) for row in rows if row["test"] == test]
-        results = dict(future.result() for future in futures)
+            verdicts = future.result()
+            bases.update(verdicts)
+            futures += [pool.submit(mutant, row) for row in rows
+                        if verdicts.get(row["test"]) == "passed" and row["id"] not in results]
+        results.update(future.result() for future in futures)
     for row in rows:
-        if bases[row["test"]] != "passed":
+        if row["id"] not in results:
             results[row["id"]] = f"not run, baseline {bases[row['test']]}"
 
     # Summarize; a row neither killed, proved equivalent nor waived fails the run
@@ -308,7 +333,7 @@ def main():
     draw_parser.add_argument("--data", type=int, default=1)
     draw_parser.add_argument("--seed", default="20261220")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("-j", "--jobs", type=int, default=3)
+    run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--only", nargs="*")

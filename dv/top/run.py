@@ -3,10 +3,14 @@
 the top-level tests of each build."""
 
 import argparse
+import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
@@ -84,8 +88,38 @@ KNOWN_FAILING = {
 }
 
 
+PRINT_LOCK = threading.Lock()
+
+
 def say(text):
-    print(text, flush=True)
+    with PRINT_LOCK:
+        print(text, flush=True)
+
+
+class Slots:
+    """Job slots: those of make's jobserver when run under make -j, else a fixed count."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(match.group(1), os.O_RDWR) if match else None
+        # Under make, the slot of this script's own recipe is taken first
+        self.own = threading.Semaphore(jobs if self.fifo is None else 1)
+
+    def call(self, function, *args, **kwargs):
+        token = None
+        if not self.own.acquire(blocking=self.fifo is None):
+            token = os.read(self.fifo, 1)
+        try:
+            return function(*args, **kwargs)
+        finally:
+            if token is None:
+                self.own.release()
+            else:
+                os.write(self.fifo, token)
+
+
+SLOTS = Slots(os.cpu_count() or 1)
 
 
 def run(cmd, log=None, cwd=None, timeout=None):
@@ -119,21 +153,25 @@ def build_programs(out):
             say(f"FAIL: random program seed {seed}: {result.stdout.strip()}")
             return None
         sources[f"random{seed}"] = path
+    def compile_program(name, thread):
+        elf = os.path.join(out, f"{name}_t{thread}.elf")
+        base = THREAD_BASE + thread * THREAD_STRIDE
+        cmd = [CC] + CFLAGS + ["-T", os.path.join(CASES, "link.ld"),
+                               f"-Wl,--defsym,RKS_BASE={base:#x}", f"-I{CASES}",
+                               os.path.join(CASES, "crt0.S"), sources[name], "-o", elf]
+        result = SLOTS.call(run, cmd)
+        if result.returncode != 0:
+            say(f"FAIL: build {name} for thread {thread}:\n{result.stdout}")
+            return None
+        return elf
+
     images = {}
-    for name, source in sorted(sources.items()):
-        images[name] = []
-        for thread in range(4):
-            elf = os.path.join(out, f"{name}_t{thread}.elf")
-            base = THREAD_BASE + thread * THREAD_STRIDE
-            cmd = [CC] + CFLAGS + ["-T", os.path.join(CASES, "link.ld"),
-                                   f"-Wl,--defsym,RKS_BASE={base:#x}", f"-I{CASES}",
-                                   os.path.join(CASES, "crt0.S"), source, "-o", elf]
-            result = run(cmd)
-            if result.returncode != 0:
-                say(f"FAIL: build {name} for thread {thread}:\n{result.stdout}")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=SLOTS.jobs) as pool:
+        for name in sorted(sources):
+            images[name] = list(pool.map(compile_program, [name] * 4, range(4)))
+            if None in images[name]:
                 return None
-            images[name].append(elf)
-        say(f"INFO: built {name} for four thread bases")
+            say(f"INFO: built {name} for four thread bases")
     return images
 
 
@@ -170,25 +208,26 @@ def build_model(out):
 
 
 def spike_checks(images, ref, out, threads):
-    passed = failed = 0
-    for name in sorted(images):
-        for thread in threads:
-            result = run([sys.executable, os.path.join(TOP, "spike_check.py"),
-                          images[name][thread], str(thread), "--ref", ref,
-                          "--out", os.path.join(out, f"{name}_t{thread}")])
-            line = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
-            ok = result.returncode == 0 and line.startswith("PASS")
-            say(f"{'PASS' if ok else 'FAIL'}: spike {name} thread {thread}: {line}")
-            passed += ok
-            failed += not ok
-    return passed, failed
+    def check(name, thread):
+        result = SLOTS.call(run, [sys.executable, os.path.join(TOP, "spike_check.py"),
+                                  images[name][thread], str(thread), "--ref", ref,
+                                  "--out", os.path.join(out, f"{name}_t{thread}")])
+        line = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
+        ok = result.returncode == 0 and line.startswith("PASS")
+        say(f"{'PASS' if ok else 'FAIL'}: spike {name} thread {thread}: {line}")
+        return ok
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=SLOTS.jobs) as pool:
+        results = list(pool.map(check, *zip(*[(name, thread) for name in sorted(images)
+                                                for thread in threads])))
+    return sum(results), len(results) - sum(results)
 
 
 def build_tb(build, library, out, top_source, link, reuse):
     flist = os.path.join(ROOT, "rtl", f"rks_{build}.f")
     mdir = os.path.join(out, f"obj_{build}" + ("_alt" if top_source else ""))
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-j", "2",
+    cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+           "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
            "-CFLAGS", "-O1 -std=c++17", "--Mdir", mdir, "-o", "Vtb_top", "--top-module",
            "tb_top", f"-I{os.path.join(ROOT, 'rtl')}"]
     if top_source:
@@ -206,11 +245,20 @@ def build_tb(build, library, out, top_source, link, reuse):
     if os.path.exists(binary):
         os.remove(binary)
     say(f"INFO: building the {build} testbench")
-    result = run(cmd, log=os.path.join(out, f"build_{build}.log"), cwd=ROOT)
+    start = time.time()
+    result = SLOTS.call(run, cmd, log=os.path.join(out, f"build_{build}.log"), cwd=ROOT)
+
+    # Compile in make's job slots when there are any, so the two builds share the cores
+    if result.returncode == 0:
+        compile_cmd = ["make", "-s", "-C", mdir, "-f", "Vtb_top.mk", "Vtb_top"]
+        if SLOTS.fifo is None:
+            compile_cmd.append(f"-j{max(1, SLOTS.jobs // 2)}")
+        result = SLOTS.call(run, compile_cmd, log=os.path.join(out, f"compile_{build}.log"))
     if result.returncode != 0:
         tail = "\n".join(result.stdout.splitlines()[-15:])
         say(f"FAIL: {build} testbench does not build:\n{tail}")
         return None
+    say(f"INFO: built the {build} testbench in {time.time() - start:.0f} s")
     return binary
 
 
@@ -221,24 +269,29 @@ def run_test(binary, build, name, programs, args, images, seed, out):
         cmd.append(f"+prog{thread}={images[program][thread]}")
     cmd += args
     log = os.path.join(out, f"{name}_{build}.log")
+    start = time.time()
     try:
-        result = run(cmd, log=log, timeout=600)
+        result = SLOTS.call(run, cmd, log=log, timeout=600)
     except subprocess.TimeoutExpired:
         say(f"FAIL: {name}_{build}: wall-clock time-out")
         return False
+
+    # Print the test's lines in one block, because tests run side by side
     lines = result.stdout.splitlines()
+    shown = [f"INFO: {name}_{build} ran {time.time() - start:.0f} s"]
     for line in lines:
         if line.startswith(("INFO: target", "INFO: thread", "INFO: mispredict", "INFO: measure",
                             "INFO: suspension", "INFO: progress", "INFO: coincidence",
                             "ERROR")) or \
                 "Assertion failed" in line:
-            say(f"  {line}")
+            shown.append(f"  {line}")
     verdict = [line for line in lines if line.startswith(("PASS:", "FAIL:"))]
     ok = result.returncode == 0 and len(verdict) == 1 and verdict[0].startswith("PASS")
     if not verdict:
-        say(f"FAIL: {name}_{build}: no verdict (exit code {result.returncode})")
+        shown.append(f"FAIL: {name}_{build}: no verdict (exit code {result.returncode})")
     else:
-        say(verdict[0])
+        shown.append(verdict[0])
+    say("\n".join(shown))
     return ok
 
 
@@ -319,8 +372,12 @@ def main():
     parser.add_argument("--reuse", action="store_true",
                         help="run with the testbench already built, if there is one")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "top"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="tests run at once (make -j sets the job slots instead)")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
+    global SLOTS
+    SLOTS = Slots(max(1, args.jobs))
 
     counts = {"passed": 0, "failed": 0, "known": 0}
     if not check_tools(args.stage == "all"):
@@ -334,19 +391,28 @@ def main():
         return 1
     library, ref, decode_test = models
 
-    result = run([decode_test])
-    say(result.stdout.strip() or "FAIL: decoder check printed nothing")
-    tally(counts, "decoder", result.returncode == 0)
-
-    say("INFO: reference model against Spike")
-    p, f = spike_checks(images, ref, os.path.join(args.out, "prog"), range(4))
-    counts["passed"] += p
-    counts["failed"] += f
-
+    builds = []
     if args.stage == "all":
         builds = ["full", "mgmt"] if args.build == "both" else [args.build]
-        for build in builds:
-            binary = build_tb(build, library, args.out, args.top, args.link, args.reuse)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=SLOTS.jobs + len(builds)) as pool:
+        # Build the testbenches while the model is checked against Spike
+        building = {pool.submit(build_tb, build, library, args.out, args.top, args.link,
+                                args.reuse): build for build in builds}
+
+        result = run([decode_test])
+        say(result.stdout.strip() or "FAIL: decoder check printed nothing")
+        tally(counts, "decoder", result.returncode == 0)
+
+        say("INFO: reference model against Spike")
+        p, f = spike_checks(images, ref, os.path.join(args.out, "prog"), range(4))
+        counts["passed"] += p
+        counts["failed"] += f
+
+        # Queue every test of a build as soon as its testbench is built
+        tests = {}
+        for future in concurrent.futures.as_completed(building):
+            build = building[future]
+            binary = future.result()
             if binary is None:
                 counts["failed"] += 1
                 continue
@@ -354,18 +420,17 @@ def main():
             for name, test_builds, programs, plusargs in TESTS:
                 if build not in test_builds or (args.only and args.only not in name):
                     continue
-                say(f"INFO: running {name}_{build}")
-                ok = run_test(binary, build, name, programs[:threads], plusargs, images,
-                              args.seed, args.out)
-                tally(counts, f"{name}_{build}", ok)
+                tests[pool.submit(run_test, binary, build, name, programs[:threads], plusargs,
+                                  images, args.seed, args.out)] = f"{name}_{build}"
             if build != "full":
                 continue
             for name, programs, thresholds in SUSP_TESTS:
                 if args.only and args.only not in name:
                     continue
-                ok = run_susp_test(binary, name, programs, thresholds, images, args.seed,
-                                   args.out)
-                tally(counts, f"{name}_full", ok)
+                tests[pool.submit(run_susp_test, binary, name, programs, thresholds, images,
+                                  args.seed, args.out)] = f"{name}_full"
+        for future in concurrent.futures.as_completed(tests):
+            tally(counts, tests[future], future.result())
 
     if counts["known"]:
         say(f"INFO: {counts['known']} known failures, not counted below")
