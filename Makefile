@@ -99,5 +99,6 @@ spike:
 top:
 	@python3 dv/top/run.py --jobs $(JOBS)
 
-test: $(addprefix unit-,$(UNITS)) top
+# The top level comes first, because its testbench takes longest to build
+test: top $(addprefix unit-,$(UNITS))
 	@echo "test: $(words $(UNITS)) unit benches and the top-level tests passed"

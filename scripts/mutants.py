@@ -231,6 +231,8 @@ def run(args):
     if work == pathlib.Path.cwd() or work in pathlib.Path.cwd().parents:
         sys.exit(f"mutants: {args.build} would remove the repository")
     shutil.rmtree(work, ignore_errors=True)
+    # Share one compiler cache among the rows, beside the run's folder unless make set one
+    os.environ.setdefault("CCACHE_DIR", str(work.parent / "ccache"))
 
     # Snapshot the sources once, so every row and the baseline see the same RTL
     source = work / "source"

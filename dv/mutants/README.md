@@ -19,7 +19,7 @@ are listed below.
 | `new` | The same text with the fault applied |
 | `operator` | Operator from the fixed list that made the fault |
 | `kind` | `control` or `data`, from the operator's group |
-| `test` | Test that must catch the fault (`unit-<unit>` is that unit's testbench) |
+| `test` | Test that must catch the fault: `unit-<unit>` is that unit's testbench, and any plusargs after it select a shorter part of the bench |
 
 The table is committed before any run of its rows. A row leaves the table only when it does not
 build or its line is gone, and a later draw only appends rows.
@@ -75,14 +75,23 @@ rows.
 ## Running rows
 
 ```
-python3 scripts/mutants.py run -j 3 --build build/mutants
+python3 scripts/mutants.py run --build build/mutants
 ```
 
-The run copies the working tree once, builds and runs each named testbench on that copy to show
-that it passes on the real RTL, and then gives every row its own copy. A row's line is found by
-its number or, when later edits moved it, by its unique old text in the same file. Each row
-builds with two Verilator jobs, so `-j 3` occupies about six cores. `--unit` limits the run to
-the rows of the units listed, `--only` to the rows listed, and `--waive` names the waived rows.
+The run first looks up every row's line in the working tree. A row's line is found by its number
+or, when later edits moved it, by its unique old text in the same file, and a row whose line is
+found in neither way is reported as line gone before anything is built. The run then copies the
+working tree once, builds each named testbench on that copy and runs every test of the table on
+it to show that it passes on the real RTL, and then gives every row its own copy. `--unit` limits
+the run to the rows of the units listed, `--only` to the rows listed, and `--waive` names the
+waived rows.
+
+Rows run side by side, `-j` at a time (the core count by default), and each compiles in one job.
+When ccache is installed, the Makefile passes it to Verilator's build as `OBJCACHE`, and every
+row shares one cache (`build/ccache` for `make mutants`, which `make test` has filled). A row then
+takes the objects of the files that its fault leaves unchanged from the cache and compiles only
+the rest, which is usually one file of the flattened design. Without ccache, every row compiles
+its whole bench.
 
 | Verdict | Meaning | Fails the run |
 | --- | --- | --- |
