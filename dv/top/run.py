@@ -153,6 +153,7 @@ def build_programs(out):
             say(f"FAIL: random program seed {seed}: {result.stdout.strip()}")
             return None
         sources[f"random{seed}"] = path
+
     def compile_program(name, thread):
         elf = os.path.join(out, f"{name}_t{thread}.elf")
         base = THREAD_BASE + thread * THREAD_STRIDE
