@@ -270,16 +270,21 @@ def run_test(binary, build, name, programs, args, images, seed, out):
         cmd.append(f"+prog{thread}={images[program][thread]}")
     cmd += args
     log = os.path.join(out, f"{name}_{build}.log")
-    start = time.time()
+
+    # Time the run from the moment it has a job slot
+    def timed_run():
+        start = time.time()
+        return run(cmd, log=log, timeout=600), time.time() - start
+
     try:
-        result = SLOTS.call(run, cmd, log=log, timeout=600)
+        result, seconds = SLOTS.call(timed_run)
     except subprocess.TimeoutExpired:
         say(f"FAIL: {name}_{build}: wall-clock time-out")
         return False
 
     # Print the test's lines in one block, because tests run side by side
     lines = result.stdout.splitlines()
-    shown = [f"INFO: {name}_{build} ran {time.time() - start:.0f} s"]
+    shown = [f"INFO: {name}_{build} ran {seconds:.0f} s"]
     for line in lines:
         if line.startswith(("INFO: target", "INFO: thread", "INFO: mispredict", "INFO: measure",
                             "INFO: suspension", "INFO: progress", "INFO: coincidence",
