@@ -49,6 +49,19 @@ typedef struct {
   int susp_watch;              // follow suspensions through STATUS reads
   int window;                  // programmed window length
   int window_reset;            // length of the first window after reset
+  int mispredict_threads;      // threads that get injected mispredicts, a bit mask
+  int hold_wrong_path;         // stop fetch after an injected mispredict until the redirect
+  int loss_check;              // count rename cycles lost during recoveries
+  int min_recoveries;          // recoveries the loss check must judge
+  int free_sample;             // FREE reads are sampled for the reserve-limit share
+  int rob_part;                // ROB entries per thread with every thread active
+  int shared_regs;             // integer registers beyond the architectural ones
+  int queue_cap;               // per-thread issue-queue cap after reset
+  int iq_size;
+  int lq_size;
+  int sq_size;
+  int ckpt_per_thread;
+  int num_ckpt;
 } tb_cfg_t;
 
 // Front-end thread
@@ -63,7 +76,10 @@ typedef struct {
   int count;
   uint64_t ras[RAS_DEPTH];
   int ras_top;
+  int injected[FE_QUEUE];
   int starved_until;
+  int held;               // fetch stopped after an injected mispredict
+  uint64_t held_target;   // the redirect that mispredict will bring
 } fe_thread_t;
 
 // Load-queue entry as seen by the LSU
@@ -162,6 +178,11 @@ typedef struct {
   int redirect_pending;
   int presented_on_time;  // correct-path uops presented in the cycle after the redirect
   uint64_t redirect_pc;
+  int ckpt_shown;         // the mispredicting branch was shown to get a checkpoint
+  int held_recovery;      // the recovery had its wrong path held, so it killed nothing
+  int window_lost;        // idle rename cycles of the current recovery window, by class
+  int window_undecided;
+  int window_cycles;
 } chk_thread_t;
 
 static tb_cfg_t cfg;
@@ -218,6 +239,9 @@ static uint64_t credit_starved[MAX_THREADS];
 
 // IPC measurement over a fixed cycle budget
 static uint64_t measure_commits[MAX_THREADS];
+static uint64_t free_samples;
+static uint64_t free_at_limit;
+static uint64_t free_sum;
 
 // Rename progress of threads with buffered uops
 static uint64_t progress_gap[MAX_THREADS];
@@ -300,6 +324,349 @@ static store_rec_t fifo_pop(store_fifo_t *f) {
 }
 
 // ---------------------------------------------------------------------------
+// Uop flow per thread, for the rename-loss check
+// ---------------------------------------------------------------------------
+
+// Presented uops are renamed in order, so the rename trace's counts name them.
+// Counts are cumulative, and a snapshot is kept at the end of every cycle. A
+// squash that kills renamed uops leaves a fence at the first uop presented
+// after its redirect. The killed uops are found at the next commit, which is
+// either the oldest uop not yet committed or the first uop after a fence, and
+// until then the thread's counts are unsure.
+#define FLOW_RING 4096
+#define SNAP_RING 16
+#define FENCES 8
+enum {
+  FLOW_DST = 1, FLOW_LOAD = 2, FLOW_STORE = 4, FLOW_INT_QUEUE = 8, FLOW_CKPT = 16,
+  FLOW_INJECTED = 32, FLOW_INT_DST = 64, FLOW_SERIAL = 128
+};
+typedef struct {
+  int64_t presented;
+  int64_t renamed;
+  int64_t renamed_dst;
+  int64_t renamed_load;
+  int64_t renamed_store;
+  int64_t renamed_int;       // uops of the integer queues
+  int64_t renamed_int_dst;   // of which with a destination
+  int64_t renamed_ckpt;
+  int64_t renamed_serial;
+  int64_t committed;
+  int64_t committed_dst;
+  int64_t committed_load;
+  int64_t committed_store;
+  int64_t committed_int;
+  int64_t committed_int_dst;
+  int64_t committed_ckpt;
+  int64_t committed_serial;
+  int64_t loads_issued;
+  int64_t drained;
+  int64_t unsure;            // a fence is open
+} flow_count_t;
+
+static uint8_t flow_uop[MAX_THREADS][FLOW_RING];
+static uint64_t flow_pc[MAX_THREADS][FLOW_RING];
+static int64_t flow_next[MAX_THREADS];           // oldest uop neither committed nor killed
+static int64_t fence_at[MAX_THREADS][FENCES];
+static int fence_count[MAX_THREADS];
+static int fence_due[MAX_THREADS];
+static flow_count_t flow_now[MAX_THREADS];
+static flow_count_t flow_snap[SNAP_RING][MAX_THREADS];
+static int64_t alu_writes_now;
+static int64_t alu_writes_snap[SNAP_RING];
+static int flow_exact[MAX_THREADS];
+static int flow_flush[MAX_THREADS];
+
+// Loss check results: window cycles are RN1 cycles from resolution to the
+// recovering thread's first correct-path rename
+static uint64_t loss_windows;
+static uint64_t loss_window_cycles;
+static uint64_t loss_lost;
+static uint64_t loss_undecided;
+static uint64_t loss_not_admissible;
+static uint64_t loss_skipped;
+static uint64_t loss_other_idle[3];
+static int loss_printed;
+
+static void flow_reset(void) {
+  memset(flow_now, 0, sizeof(flow_now));
+  memset(flow_snap, 0, sizeof(flow_snap));
+  alu_writes_now = 0;
+  memset(alu_writes_snap, 0, sizeof(alu_writes_snap));
+  for (int t = 0; t < MAX_THREADS; t++) {
+    flow_exact[t] = 1;
+    flow_flush[t] = 0;
+    flow_next[t] = 0;
+    fence_count[t] = 0;
+    fence_due[t] = 0;
+  }
+}
+
+static void flow_present(int t, const rks_uop_t *u, int injected) {
+  int flags = 0;
+  int int_dst = u->dst.valid && u->dst.rclass == RC_INT && u->dst.idx != 0;
+  flags |= int_dst ? FLOW_DST : 0;
+  flags |= u->uclass == UC_LOAD || u->uclass == UC_AMO ? FLOW_LOAD : 0;
+  flags |= u->uclass == UC_STORE ? FLOW_STORE : 0;
+  flags |= (flags & (FLOW_LOAD | FLOW_STORE)) ? 0 : FLOW_INT_QUEUE;
+  flags |= (flags & FLOW_INT_QUEUE) && int_dst ? FLOW_INT_DST : 0;
+  flags |= u->ckpt_req ? FLOW_CKPT : 0;
+  flags |= injected ? FLOW_INJECTED : 0;
+  flags |= u->serialize ? FLOW_SERIAL : 0;
+  flow_uop[t][flow_now[t].presented % FLOW_RING] = (uint8_t)flags;
+  flow_pc[t][flow_now[t].presented % FLOW_RING] = u->pc;
+  flow_now[t].presented++;
+}
+
+static const flow_count_t *flow_at(int64_t at, int t) {
+  return &flow_snap[(at % SNAP_RING + SNAP_RING) % SNAP_RING][t];
+}
+
+// Checkpoints in use can only be fewer than branches renamed and not committed,
+// because a correct resolution releases its checkpoint before the commit
+static int flow_ckpt_free(int t, int64_t before) {
+  int64_t total = 0;
+  int64_t own = 0;
+  for (int u = 0; u < cfg.threads; u++) {
+    int64_t renamed = u == t ? before : flow_now[u].renamed_ckpt;
+    int64_t used = renamed - flow_at((int64_t)cycle - 2, u)->committed_ckpt;
+    total += used;
+    own = u == t ? used : own;
+  }
+  return own < cfg.ckpt_per_thread && total < cfg.num_ckpt;
+}
+
+// Consume the renamed uops of a trace cycle
+static void flow_rename(int t, int count) {
+  for (int i = 0; i < count; i++) {
+    flow_count_t *f = &flow_now[t];
+    if (f->renamed >= f->presented) {
+      flow_exact[t] = 0;
+      return;
+    }
+    int flags = flow_uop[t][f->renamed % FLOW_RING];
+    if (flags & FLOW_INJECTED) {
+      chk[t].ckpt_shown = (flags & FLOW_CKPT) && flow_ckpt_free(t, f->renamed_ckpt);
+    }
+    f->renamed++;
+    f->renamed_dst += (flags & FLOW_DST) != 0;
+    f->renamed_load += (flags & FLOW_LOAD) != 0;
+    f->renamed_store += (flags & FLOW_STORE) != 0;
+    f->renamed_int += (flags & FLOW_INT_QUEUE) != 0;
+    f->renamed_int_dst += (flags & FLOW_INT_DST) != 0;
+    f->renamed_ckpt += (flags & FLOW_CKPT) != 0;
+    f->renamed_serial += (flags & FLOW_SERIAL) != 0;
+  }
+}
+
+// Count one uop as gone from the thread, retired or killed
+static void flow_leave(int t, int64_t seq) {
+  flow_count_t *f = &flow_now[t];
+  int flags = flow_uop[t][seq % FLOW_RING];
+  int load = (flags & FLOW_LOAD) != 0;
+  int store = (flags & FLOW_STORE) != 0;
+  f->committed++;
+  f->committed_dst += (flags & FLOW_DST) != 0;
+  f->committed_load += load;
+  f->committed_store += store;
+  f->committed_int += (flags & FLOW_INT_QUEUE) != 0;
+  f->committed_int_dst += (flags & FLOW_INT_DST) != 0;
+  f->committed_ckpt += (flags & FLOW_CKPT) != 0;
+  f->committed_serial += (flags & FLOW_SERIAL) != 0;
+}
+
+// Find the renamed uop of a commit slot, taking every uop before it as killed
+static void flow_commit(int t, uint64_t pc) {
+  int64_t seq = flow_next[t];
+  if (!flow_exact[t]) {
+    return;
+  }
+  if (seq >= flow_now[t].renamed || flow_pc[t][seq % FLOW_RING] != pc) {
+    int found = -1;
+    for (int i = 0; i < fence_count[t] && found < 0; i++) {
+      int64_t at = fence_at[t][i];
+      if (at >= seq && at < flow_now[t].renamed && flow_pc[t][at % FLOW_RING] == pc) {
+        found = i;
+      }
+    }
+    if (found < 0) {
+      flow_exact[t] = 0;
+      return;
+    }
+    for (int64_t k = seq; k < fence_at[t][found]; k++) {
+      flow_leave(t, k);
+    }
+    seq = fence_at[t][found];
+  }
+  flow_leave(t, seq);
+  flow_next[t] = seq + 1;
+
+  // Drop the fences now behind the oldest uop
+  int kept = 0;
+  for (int i = 0; i < fence_count[t]; i++) {
+    if (fence_at[t][i] > seq) {
+      fence_at[t][kept++] = fence_at[t][i];
+    }
+  }
+  fence_count[t] = kept;
+  flow_now[t].unsure = kept > 0;
+}
+
+static void flow_snapshot(void) {
+  for (int t = 0; t < cfg.threads; t++) {
+    flow_snap[cycle % SNAP_RING][t] = flow_now[t];
+  }
+  alu_writes_snap[cycle % SNAP_RING] = alu_writes_now;
+}
+
+// Admissibility of the head uop of thread u at RN0 cycle p, from what the
+// ports showed. Returns 2 when every condition is shown, 1 when every one
+// but queue room is, 0 otherwise. The conditions follow the admission rules
+// of the specification with every release taken as late as it may be seen:
+// picks up to p - 1 (trace p + 1), commits seen up to p - 2, ALU writes and
+// load issues seen up to p + 1 and p. Not seen at the ports: the free-list
+// pre-pick queue, which is taken to hold a register while many are free.
+static int flow_admissible(int u, int64_t p) {
+  const flow_count_t *picked = flow_at(p + 1, u);
+  const flow_count_t *released = flow_at(p - 2, u);
+  const flow_count_t *presented = flow_at(p - 1, u);
+
+  // Head uop in the rename buffer, with counts that are sure
+  if (!fe[u].used || !flow_exact[u] || presented->presented - picked->renamed < 1) {
+    return 0;
+  }
+  for (int64_t at = p - 2; at <= p + 1; at++) {
+    if (flow_at(at, u)->unsure) {
+      return 0;
+    }
+  }
+  int head = flow_uop[u][picked->renamed % FLOW_RING];
+
+  // Not behind a serializing uop that has not retired
+  if (picked->renamed_serial - released->committed_serial > 0) {
+    return 0;
+  }
+
+  // ROB partition, one entry kept free, and the LQ and SQ without a wrap bit
+  if (picked->renamed - released->committed > cfg.rob_part - 2) {
+    return 0;
+  }
+  if ((head & FLOW_LOAD) && picked->renamed_load - released->committed_load > cfg.lq_size - 2) {
+    return 0;
+  }
+  if ((head & FLOW_STORE) && picked->renamed_store - released->drained > cfg.sq_size - 2) {
+    return 0;
+  }
+
+  // Registers: the group may take k when free - k covers every other thread's reserve
+  if (head & FLOW_DST) {
+    int64_t in_flight = 0;
+    int64_t reserves = 0;
+    for (int v = 0; v < cfg.threads; v++) {
+      in_flight += flow_at(p + 1, v)->renamed_dst - flow_at(p - 2, v)->committed_dst;
+      int64_t low = flow_at(p - 1, v)->renamed_dst - flow_at(p, v)->committed_dst;
+      for (int64_t at = p - 2; at <= p + 1; at++) {
+        low = flow_at(at, v)->unsure || !flow_exact[v] ? 0 : low;
+      }
+      if (v != u && low < 4) {
+        reserves += 4 - low;
+      }
+    }
+    if (cfg.shared_regs - in_flight - 1 < reserves) {
+      return 0;
+    }
+  }
+
+  // Queue room: entries leave the integer queues at select, seen as a write three
+  // cycles later for uops with a destination, and the memory queue at issue
+  int64_t own = 0;
+  int64_t total = 0;
+  if (head & FLOW_INT_QUEUE) {
+    int64_t with_dst = 0;
+    for (int v = 0; v < cfg.threads; v++) {
+      const flow_count_t *a = flow_at(p + 1, v);
+      const flow_count_t *b = flow_at(p - 2, v);
+      int64_t mine = a->renamed_int - b->committed_int;
+      int64_t no_dst = (a->renamed_int - a->renamed_int_dst) -
+                       (b->committed_int - b->committed_int_dst);
+      own = v == u ? mine : own;
+      with_dst += a->renamed_int_dst;
+      total += no_dst > 0 ? no_dst : 0;
+    }
+    with_dst -= alu_writes_snap[((p + 1) % SNAP_RING + SNAP_RING) % SNAP_RING];
+    total += with_dst;
+  } else {
+    for (int v = 0; v < cfg.threads; v++) {
+      const flow_count_t *a = flow_at(p + 1, v);
+      int64_t mine = (a->renamed_load - flow_at(p, v)->loads_issued) +
+                     (a->renamed_store - flow_at(p - 2, v)->committed_store);
+      own = v == u ? mine : own;
+      total += mine;
+    }
+  }
+  own = own < total ? own : total;
+  return own <= cfg.queue_cap - 1 && total <= cfg.iq_size - 1 ? 2 : 1;
+}
+
+// Judge one trace cycle: inside a recovery window of a thread, an idle cycle
+// is lost when another thread was shown admissible at its RN0 cycle
+static void loss_cycle(int valid, int count) {
+  int64_t p = (int64_t)cycle - 2;
+  int idle = !(valid && count > 0);
+  int rec = -1;
+  for (int t = 0; t < cfg.threads; t++) {
+    if (chk[t].redirect_pending && (int64_t)cycle >= chk[t].redirect_cycle) {
+      rec = t;
+    }
+  }
+  if (p < SNAP_RING) {
+    return;
+  }
+  int best = 0;
+  if (idle) {
+    for (int u = 0; u < cfg.threads; u++) {
+      if (u != rec) {
+        int shown = flow_admissible(u, p);
+        best = shown > best ? shown : best;
+      }
+    }
+  }
+  if (rec < 0) {
+    loss_other_idle[best] += idle;
+    return;
+  }
+  chk_thread_t *c = &chk[rec];
+  c->window_cycles++;
+  if (idle && best == 2) {
+    c->window_lost++;
+  } else if (idle && best == 1) {
+    c->window_undecided++;
+  } else if (idle) {
+    loss_not_admissible++;
+  }
+}
+
+// Close a recovery window at the recovering thread's first correct-path rename
+static void loss_close(int t, int judged) {
+  chk_thread_t *c = &chk[t];
+  if (!judged) {
+    loss_skipped++;
+  } else {
+    loss_windows++;
+    loss_window_cycles += (uint64_t)c->window_cycles;
+    loss_lost += (uint64_t)c->window_lost;
+    loss_undecided += (uint64_t)c->window_undecided;
+    if ((c->window_lost || c->window_undecided) && loss_printed++ < 5) {
+      printf("INFO: cycle %" PRIu64 ": recovery of thread %d (redirect at cycle %d) lost %d and "
+             "left %d undecided of %d rename cycles\n", cycle, t, c->redirect_cycle,
+             c->window_lost, c->window_undecided, c->window_cycles);
+    }
+  }
+  c->window_lost = 0;
+  c->window_undecided = 0;
+  c->window_cycles = 0;
+}
+
+// ---------------------------------------------------------------------------
 // Configuration and reset
 // ---------------------------------------------------------------------------
 
@@ -329,6 +696,19 @@ void tb_config(const char *key, long long value) {
     {"susp_watch", &cfg.susp_watch},
     {"window", &cfg.window},
     {"window_reset", &cfg.window_reset},
+    {"mispredict_threads", &cfg.mispredict_threads},
+    {"hold_wrong_path", &cfg.hold_wrong_path},
+    {"loss_check", &cfg.loss_check},
+    {"min_recoveries", &cfg.min_recoveries},
+    {"free_sample", &cfg.free_sample},
+    {"rob_part", &cfg.rob_part},
+    {"shared_regs", &cfg.shared_regs},
+    {"queue_cap", &cfg.queue_cap},
+    {"iq_size", &cfg.iq_size},
+    {"lq_size", &cfg.lq_size},
+    {"sq_size", &cfg.sq_size},
+    {"ckpt_per_thread", &cfg.ckpt_per_thread},
+    {"num_ckpt", &cfg.num_ckpt},
   };
   if (strcmp(key, "seed") == 0) {
     cfg.seed = (uint64_t)value;
@@ -360,6 +740,7 @@ void tb_defaults(void) {
   cfg.fill_gap = 3;
   cfg.window = 8000;
   cfg.window_reset = 8000;
+  cfg.mispredict_threads = 0xf;
   for (int t = 0; t < MAX_THREADS; t++) {
     elf_paths[t][0] = 0;
   }
@@ -422,8 +803,12 @@ int tb_reset(void) {
   viol_valid_out = 0;
   cycle = 0;
   memset(measure_commits, 0, sizeof(measure_commits));
+  free_samples = 0;
+  free_at_limit = 0;
+  free_sum = 0;
   memset(progress_gap, 0, sizeof(progress_gap));
   memset(&sw, 0, sizeof(sw));
+  flow_reset();
   sw.last_window = -1;
   sw.last_tid = -1;
   sw.last_before_max = INT64_MIN;
@@ -496,19 +881,27 @@ static void fe_fill(int t) {
     uint64_t imm = rks_sext(u->imm, 32);
     uint64_t npc = seq;
 
+    // Draw every injection, so that the thread mask leaves the random sequence alone
+    int inject = (cfg.mispredict_threads >> t) & 1;
+    int injected = 0;
+    uint64_t correct = 0;
     switch (u->uclass) {
       case UC_BRANCH: {
         int taken = (int64_t)imm < 0;
-        if (chance_permille(cfg.mispredict_permille)) {
+        if (chance_permille(cfg.mispredict_permille) && inject) {
+          correct = taken ? pc + imm : seq;
           taken = !taken;
+          injected = 1;
         }
         npc = taken ? pc + imm : seq;
         break;
       }
       case UC_JAL:
         npc = pc + imm;
-        if (chance_permille(cfg.jal_mispredict_permille)) {
+        if (chance_permille(cfg.jal_mispredict_permille) && inject) {
+          correct = npc;
           npc = seq;
+          injected = 1;
         }
         if (u->dst.valid && is_link(u->dst.idx)) {
           f->ras[f->ras_top % RAS_DEPTH] = seq;
@@ -521,7 +914,9 @@ static void fe_fill(int t) {
           f->ras_top--;
           npc = f->ras[f->ras_top % RAS_DEPTH];
         }
-        if (chance_permille(cfg.mispredict_permille)) {
+        if (chance_permille(cfg.mispredict_permille) && inject) {
+          injected = npc != seq;
+          correct = npc;
           npc = seq;
         }
         if (u->dst.valid && is_link(u->dst.idx)) {
@@ -534,9 +929,18 @@ static void fe_fill(int t) {
         break;
     }
     u->pred_npc = npc;
+    f->injected[(f->head + f->count) % FE_QUEUE] = injected;
 
     f->count++;
     f->fetch_pc = npc;
+
+    // Hold the wrong path, as a front end would after a miss on the predicted path
+    if (injected && cfg.hold_wrong_path) {
+      f->fetch_stopped = 1;
+      f->held = 1;
+      f->held_target = correct;
+      return;
+    }
     if (u->exc_valid) {
       f->fetch_stopped = 1;
       return;
@@ -585,6 +989,7 @@ static void fe_slots(void) {
     }
     slot_uop[s] = fe[t].queue[fe[t].head];
     slot_valid[s] = 1;
+    flow_present(t, &slot_uop[s], fe[t].injected[fe[t].head]);
     fe[t].head = (fe[t].head + 1) % FE_QUEUE;
     fe[t].count--;
     fe[t].credits--;
@@ -672,9 +1077,26 @@ static void watch_status(int64_t block, uint32_t data) {
   sw.last_tid = valid ? t : -1;
 }
 
+// Free integer registers sampled through FREE in the measurement interval. A
+// sample is at the reserve limit when no more than every thread's reserve is
+// free, so a thread past its own reserve can take almost nothing
+static void free_sample(uint64_t setup, uint32_t count) {
+  uint64_t end = (uint64_t)cfg.measure_from + (uint64_t)cfg.measure_cycles;
+  if (setup < (uint64_t)cfg.measure_from || setup >= end) {
+    return;
+  }
+  free_samples++;
+  free_sum += count;
+  free_at_limit += count <= 4u * (uint32_t)cfg.threads;
+}
+
 // Completed APB reads: the cycle counter calibrates the window count, STATUS
 // shows the suspended thread of the setup cycle
 void tb_apb_read(int addr, int data, long long setup) {
+  if (addr == 0x01C && cfg.free_sample) {
+    free_sample((uint64_t)setup, (uint32_t)data & 0xffff);
+    return;
+  }
   if (!cfg.susp_watch) {
     return;
   }
@@ -750,6 +1172,16 @@ static void watch_report(void) {
       error("the run ended at cycle %" PRIu64 ", before the measurement ended", cycle);
     }
   }
+  if (cfg.free_sample) {
+    if (free_samples == 0) {
+      error("no FREE read completed in the measurement interval");
+    } else {
+      printf("INFO: measure: free list at the reserve limit (at most %d free) in %" PRIu64
+             " of %" PRIu64 " samples, %.1f%%, mean %.1f free\n", 4 * cfg.threads,
+             free_at_limit, free_samples, 100.0 * (double)free_at_limit / (double)free_samples,
+             (double)free_sum / (double)free_samples);
+    }
+  }
   if (cfg.progress_bound > 0) {
     printf("INFO: progress: longest run of cycles with uops buffered and no rename:");
     for (int t = 0; t < cfg.threads; t++) {
@@ -817,11 +1249,41 @@ int tb_suspensions(void) {
 // resolution to the rename is c - redirect cycle.
 void tb_rename(int valid, int tid, int count) {
   watch_rename(valid, tid, count);
+  if (cfg.loss_check) {
+    if (valid && tid < cfg.threads) {
+      flow_rename(tid, count);
+    }
+    for (int t = 0; t < cfg.threads; t++) {
+      if (flow_flush[t]) {
+        flow_now[t].presented = flow_now[t].renamed;
+        flow_flush[t] = 0;
+        if (fence_due[t] && fence_count[t] == FENCES) {
+          flow_exact[t] = 0;
+        } else if (fence_due[t]) {
+          fence_at[t][fence_count[t]++] = flow_now[t].renamed;
+          flow_now[t].unsure = 1;
+        }
+        fence_due[t] = 0;
+      }
+    }
+    int closing = 0;
+    for (int t = 0; t < cfg.threads; t++) {
+      closing |= chk[t].redirect_pending && (int)cycle > chk[t].redirect_cycle && valid &&
+                 tid == t && count > 0;
+    }
+    if (!closing) {
+      loss_cycle(valid, count);
+    }
+  }
   for (int t = 0; t < cfg.threads; t++) {
     chk_thread_t *c = &chk[t];
     if (c->redirect_pending && (int)cycle > c->redirect_cycle) {
       if (valid && tid == t && count > 0) {
         int latency = (int)cycle - c->redirect_cycle;
+        if (cfg.loss_check) {
+          loss_close(t, c->held_recovery && flow_exact[t] && c->presented_on_time &&
+                     c->ckpt_shown);
+        }
         if (c->presented_on_time) {
           latency_hist[latency < 15 ? latency : 15]++;
           if (latency > 4 && latency_hist_over++ < 5) {
@@ -898,6 +1360,12 @@ void tb_redirect(int tid, int valid, long long pc, int cause) {
   }
   redirects_by_cause[cause & 7]++;
   flushed_at[tid] = (int64_t)cycle;
+  flow_flush[tid] = 1;
+  // An older mispredict can redirect while a younger one holds the wrong path
+  int held = cause == RDR_MISPREDICT && fe[tid].held && (uint64_t)pc == fe[tid].held_target;
+  fence_due[tid] = !held;
+  chk[tid].held_recovery = held;
+  fe[tid].held = 0;
   progress_gap[tid] = 0;
   if (cause == RDR_MISPREDICT) {
     sw.mispredicts[tid][sw.mispredict_head[tid]] = (int64_t)cycle;
@@ -1048,6 +1516,7 @@ void tb_load_issue(int valid, int tid, int robid, int lq_idx, int sq_idx, int sq
     error("load issue of idle thread %d", tid);
     return;
   }
+  flow_now[tid].loads_issued++;
   lsu_thread_t *l = &lsu[tid];
   uint64_t addr = (uint64_t)base + rks_sext((uint32_t)imm, 32);
   int bytes = size_bytes(size);
@@ -1304,7 +1773,8 @@ void tb_lsu_squash(int valid, int tid, int lq_tail, int lq_none, int sq_tail, in
 // Commit checker
 // ---------------------------------------------------------------------------
 
-void tb_writeback(int valid, int rclass, int preg, long long data) {
+void tb_writeback(int port, int valid, int rclass, int preg, long long data) {
+  alu_writes_now += valid && port < 3;
   if (valid && preg >= 0 && preg < MAX_PREG) {
     prf[rclass & 1][preg] = (uint64_t)data;
   }
@@ -1353,6 +1823,9 @@ void tb_commit(int valid, int tid, int robid, long long pc, int dst_valid, int r
     }
   }
 
+  if (trap) {
+    flow_commit(tid, (uint64_t)pc);
+  }
   if (trap && (cause & 0x20)) {
     int code = cause & 0x1f;
     int line = code == IRQ_EXTERNAL_M ? 2 : code == IRQ_SOFTWARE_M ? 1 : code == IRQ_TIMER_M ? 0 : -1;
@@ -1388,6 +1861,7 @@ void tb_commit(int valid, int tid, int robid, long long pc, int dst_valid, int r
           (unsigned long long)pc, step.cause);
     return;
   }
+  flow_commit(tid, (uint64_t)pc);
   if (step.rd != 0) {
     if (!dst_valid || rclass != RC_INT || areg != step.rd) {
       error("thread %d pc 0x%llx: destination %s x%d, expected x%d", tid,
@@ -1494,6 +1968,7 @@ void tb_cycle_end(void) {
       memset(e, 0, sizeof(*e));
       l->sq_drain = (l->sq_drain + 1) % SQ_SIZE;
       l->drain_now = 1;
+      flow_now[t].drained++;
     }
 
     // Interrupt lines: bit 2 external, bit 1 software, bit 0 timer
@@ -1506,6 +1981,7 @@ void tb_cycle_end(void) {
   }
 
   fe_slots();
+  flow_snapshot();
   cycle = now + 1;
 }
 
@@ -1684,6 +2160,28 @@ int tb_violations(void) {
 
 int tb_refetches(void) {
   return (int)redirects_by_cause[RDR_REFETCH];
+}
+
+// Rename-loss verdict: judged recovery windows must lose no rename cycle and
+// leave none undecided
+int tb_loss_failed(void) {
+  if (!cfg.loss_check) {
+    return 0;
+  }
+  printf("INFO: target: recovery rename loss: %" PRIu64 " lost and %" PRIu64 " undecided of %"
+         PRIu64 " rename cycles in %" PRIu64 " judged recoveries, target none lost; %" PRIu64
+         " idle cycles without another thread shown admissible, %" PRIu64 " recoveries not"
+         " judged\n", loss_lost, loss_undecided, loss_window_cycles, loss_windows,
+         loss_not_admissible, loss_skipped);
+  printf("INFO: target: idle rename cycles outside recoveries: %" PRIu64 " with a thread shown"
+         " admissible, %" PRIu64 " shown admissible but for queue room, %" PRIu64 " with none\n",
+         loss_other_idle[2], loss_other_idle[1], loss_other_idle[0]);
+  if (loss_windows < (uint64_t)cfg.min_recoveries) {
+    printf("ERROR: %" PRIu64 " recoveries judged, fewer than %d\n", loss_windows,
+           cfg.min_recoveries);
+    return 1;
+  }
+  return loss_lost > 0 || loss_undecided > 0;
 }
 
 int tb_recoveries_over(int limit) {

@@ -15,8 +15,8 @@ module tb_top;
   import "DPI-C" function void tb_credit(input int tid, input int count);
   import "DPI-C" function void tb_redirect(input int tid, input int valid, input longint pc,
                                            input int cause);
-  import "DPI-C" function void tb_writeback(input int valid, input int rclass, input int preg,
-                                            input longint data);
+  import "DPI-C" function void tb_writeback(input int port, input int valid, input int rclass,
+                                            input int preg, input longint data);
   import "DPI-C" function void tb_commit(input int valid, input int tid, input int robid,
                                          input longint pc, input int dst_valid,
                                          input int rclass, input int areg, input int preg,
@@ -66,6 +66,7 @@ module tb_top;
   import "DPI-C" function void tb_report();
   import "DPI-C" function real tb_ipc(input int tid);
   import "DPI-C" function int tb_recoveries_over(input int limit);
+  import "DPI-C" function int tb_loss_failed();
   import "DPI-C" function int tb_violations();
   import "DPI-C" function int tb_refetches();
   import "DPI-C" function longint tb_now();
@@ -188,6 +189,7 @@ module tb_top;
   localparam int REG_TH_O = 'h010;
   localparam int REG_TH_IH = 'h014;
   localparam int REG_STATUS = 'h018;
+  localparam int REG_FREE = 'h01C;
   localparam int REG_CYCLE_LO = 'h030;
   localparam int CTRL_ICOUNT_OFF = 'h0;
   localparam logic [31:0] ID_VALUE = HAS_FP ? 32'h524B_0104 : 32'h524B_0002;
@@ -206,6 +208,7 @@ module tb_top;
   int      apb_phase;
   int      apb_errors;
   bit      watch_quiet;
+  bit      free_quiet;
 
   task automatic drive_idle();
     dec_valid        = '0;
@@ -328,8 +331,8 @@ module tb_top;
     end
     tb_rename(int'(rename_trace.valid), int'(rename_trace.tid), int'(rename_trace.count));
     for (int p = 0; p < NUM_WB_TRACE; p++) begin
-      tb_writeback(int'(wb_trace[p].valid), int'(wb_trace[p].rclass), int'(wb_trace[p].preg),
-                   wb_trace[p].data);
+      tb_writeback(p, int'(wb_trace[p].valid), int'(wb_trace[p].rclass),
+                   int'(wb_trace[p].preg), wb_trace[p].data);
     end
     for (int s = 0; s < COMMIT_WIDTH; s++) begin
       tb_commit(int'(cmt_valid[s]), int'(cmt[s].tid), int'(cmt[s].robid), cmt[s].pc,
@@ -393,7 +396,8 @@ module tb_top;
       if (apb_cur.write) begin
         $display("INFO: cycle %0d: APB write 0x%03h = 0x%08h%s", cycle, apb_cur.addr,
                  apb_cur.data, note);
-      end else if (apb_cur.addr == 12'(REG_STATUS) && watch_quiet) begin
+      end else if ((apb_cur.addr == 12'(REG_STATUS) && watch_quiet) ||
+                   (apb_cur.addr == 12'(REG_FREE) && free_quiet)) begin
         tb_apb_read(int'(apb_cur.addr), int'(prdata), apb_setup);
       end else begin
         $display("INFO: cycle %0d: APB read 0x%03h = 0x%08h%s", cycle, apb_cur.addr, prdata,
@@ -516,6 +520,9 @@ module tb_top;
                                     ld_rsp_valid && ld_rsp.exc_valid);
   c_store_exception: cover property (@(posedge clk) disable iff (!rst_n)
                                      st_rsp_valid && st_rsp.exc_valid);
+  c_status_suspended: cover property (@(posedge clk) disable iff (!rst_n)
+                                      psel && penable && pready && !pwrite &&
+                                      paddr == 12'(REG_STATUS) && prdata[0]);
 
   for (genvar cause = 0; cause < 5; cause++) begin : g_cover_redirect
     logic hit;
@@ -538,6 +545,13 @@ module tb_top;
       end
     end
     c_interrupt: cover property (@(posedge clk) disable iff (!rst_n) interrupt_taken);
+
+    // Another thread renames in each of the four cycles after a mispredict redirect
+    logic other_renamed;
+    assign other_renamed = rename_trace.valid && rename_trace.tid != tid_t'(t);
+    c_recovery_covered: cover property (@(posedge clk) disable iff (!rst_n)
+      (redirect[t].valid && redirect[t].cause == RDR_MISPREDICT && other_renamed) ##1
+      other_renamed ##1 other_renamed ##1 other_renamed);
     c_mispredict_then_rename: cover property (@(posedge clk) disable iff (!rst_n)
       (redirect[t].valid && redirect[t].cause == RDR_MISPREDICT) ##1
       (rename_trace.valid && rename_trace.tid != tid_t'(t)));
@@ -549,7 +563,8 @@ module tb_top;
   string keys[$] = '{"seed", "mispredict", "jal_mispredict", "turnaround", "slot_empty",
                      "starve", "starve_length", "miss", "miss_latency", "release_block",
                      "drain_delay", "mtime_divider", "ext_irq", "x0_valid", "viol", "fill_gap",
-                     "measure_from", "measure_cycles"};
+                     "measure_from", "measure_cycles", "mispredict_threads", "hold_wrong_path",
+                     "loss_check", "min_recoveries"};
 
   initial begin
     string  path;
@@ -578,6 +593,7 @@ module tb_top;
     int     progress_check;
     int     poll_addr;
     int     poll_every;
+    int     free_every;
 
     tb_defaults();
     tb_config("threads", NUM_THREADS);
@@ -614,6 +630,19 @@ module tb_top;
     if (!$value$plusargs("min_coincidences=%d", min_coincidences)) min_coincidences = -1;
     if (!$value$plusargs("poll=%h", poll_addr)) poll_addr = -1;
     if (!$value$plusargs("poll_every=%d", poll_every)) poll_every = 1024;
+    if (!$value$plusargs("free_sample=%d", free_every)) free_every = 0;
+    tb_config("free_sample", free_every > 0);
+    free_quiet = free_every > 0;
+
+    // Sizes the rename-loss check needs, with every thread active
+    tb_config("rob_part", ROB_SIZE / NUM_THREADS);
+    tb_config("shared_regs", NUM_PREG_INT - NUM_THREADS * NUM_AREG_INT);
+    tb_config("queue_cap", QUEUE_CAP_RESET);
+    tb_config("iq_size", IQ_SIZE);
+    tb_config("lq_size", LQ_PER_THREAD);
+    tb_config("sq_size", SQ_PER_THREAD);
+    tb_config("ckpt_per_thread", CKPT_PER_THREAD);
+    tb_config("num_ckpt", NUM_CKPT);
     tb_config("window_reset", WINDOW_RESET);
     tb_config("window", window > 0 ? window : WINDOW_RESET);
     tb_config("susp_watch", susp_watch);
@@ -690,6 +719,9 @@ module tb_top;
       if (poll_addr >= 0 && cycle > 0 && cycle % poll_every == 0) begin
         apb_queue.push_back('{addr: 12'(poll_addr), write: 1'b0, data: '0});
       end
+      if (free_every > 0 && cycle > 0 && cycle % free_every == 0) begin
+        apb_queue.push_back('{addr: 12'(REG_FREE), write: 1'b0, data: '0});
+      end
       if (tb_status_due() != 0) begin
         apb_queue.push_back('{addr: 12'(REG_STATUS), write: 1'b0, data: '0});
       end
@@ -726,6 +758,10 @@ module tb_top;
     if (target_recovery >= 0 && tb_recoveries_over(target_recovery) > 0) begin
       $display("ERROR: %0d mispredict recoveries took more than %0d cycles",
                tb_recoveries_over(target_recovery), target_recovery);
+      failed = 1;
+    end
+    if (tb_loss_failed() != 0) begin
+      $display("ERROR: rename cycles lost or undecided during recoveries");
       failed = 1;
     end
     if (min_coincidences >= 0) begin
