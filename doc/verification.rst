@@ -100,6 +100,22 @@ anything after its ``tohost`` store fails the test.
    * - ``ckpt``
      - Checkpoints
      - Eight branches waiting on a missing load, then an ecall, 24 times
+   * - ``alu_fair``
+     - Independent ALU
+     - The ``alu`` loop until ``mcycle`` reaches 32,768
+   * - ``branchy``
+     - Recovery
+     - 2,000 iterations of twelve ALU uops and four conditional branches, three
+       of them forward and never taken
+   * - ``alumem_steady``
+     - Independent integer work
+     - Twelve ALU uops, four hitting loads and two stores per iteration, 3,000
+       iterations. At four uops a cycle this is 89% of the three ALUs, the load
+       port and the store port
+   * - ``chase_deps``
+     - Pointer chase
+     - 110 dependent steps through 128 nodes in the cold region, each with
+       two missing loads and eleven ALU uops that wait on the loaded value
    * - ``random1`` to ``random3``
      - Random
      - 2,000 random RV64IMAC instructions (compressed forms, multiply and
@@ -269,6 +285,18 @@ Options
    * - ``+target_recovery=N``
      - none
      - Fail if any mispredict recovery takes more than N cycles
+   * - ``+mispredict_threads=M``
+     - 15
+     - Threads (a decimal bit mask) that get injected mispredicts. The draws
+       are made for every thread, so the mask leaves the random sequence alone
+   * - ``+hold_wrong_path=1``
+     - 0
+     - Present nothing of a thread after an injected mispredict until its
+       redirect
+   * - ``+loss_check=1``, ``+min_recoveries=N``
+     - 0, 0
+     - Count the rename cycles lost during recoveries, and fail unless N
+       recoveries are judged
    * - ``+watchdog=N``, ``+max_cycles=N``
      - 20,000, 2,000,000
      - Cycles without a commit, and cycles in all, before the test fails
@@ -337,6 +365,14 @@ Tests
      - full
      - ``alu`` and ``alumem`` twice
      - Recovery target, with ICOUNT on and off
+   * - ``recovery_rename_loss``
+     - full, management
+     - ``branchy``, then ``alumem_steady`` on every other thread
+     - Recovery target with exact counts of lost rename cycles
+   * - ``recovery_rename_loss_wrong_path``
+     - full
+     - as ``recovery_rename_loss``
+     - The same with the wrong path presented
    * - ``violation_refetch``
      - full
      - ``ilp``, ``random1``
@@ -372,7 +408,107 @@ Targets
        For the other threads, the share of cycles without any rename while a
        thread that is not recovering had uops buffered is printed for recovery
        windows and for all other cycles, with the idle cycles of the window
-       counted by rename cycle after resolution
+       counted by rename cycle after resolution. This share is an upper bound.
+       ``recovery_rename_loss`` gives the exact count (see below)
+
+Rename loss in recoveries
+-------------------------
+
+``recovery_rename_loss`` counts, cycle by cycle, the rename cycles that other
+threads lose while a thread recovers from a mispredict. Thread 0 runs
+``branchy`` and is the only thread with injected mispredicts, on 10% of its
+conditional branches. The front end holds its wrong path (``+hold_wrong_path``),
+so no uop of any thread is ever squashed and every count taken at the ports
+below is exact. Every other thread runs ``alumem_steady`` with no misses,
+release ready always high and drains within two cycles, so that each of them
+has a group to rename at all times and the ports take what they rename.
+
+A mispredict resolves in cycle *R* and shows its redirect in *R* + 1. The
+recovery window is the RN1 cycles from *R* up to the cycle before the
+recovering thread's first correct-path rename, which is *R* + 4 when the
+target is met. Because the rename trace of cycle *c* shows RN1 of *c* - 1, the
+window is read from the trace cycles *R* + 1 onwards. Every window cycle must
+show a group. For a cycle without one, the testbench takes its RN0 cycle *P*
+(two cycles before the trace) and works out from the ports whether another
+thread was admissible there. It takes each release at the latest cycle at
+which the specification lets admission see it, so each condition below is a
+sufficient one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Shown at the ports as
+   * - A uop waits in the rename buffer
+     - Uops presented up to *P* - 1 exceed the uops of groups picked up to
+       *P* - 1 (trace cycles up to *P* + 1)
+   * - ROB room
+     - Uops renamed minus commits seen up to *P* - 2 is at most the partition
+       size minus two, because one entry is kept free
+   * - LQ or SQ room for a load or store at the head
+     - Loads renamed minus loads committed, or stores renamed minus drains, is
+       at most 14
+   * - A register for a head uop with a destination
+     - The shared registers minus the destinations in flight of every thread
+       leave one more than the reserves of the other threads. Occupancy is
+       counted high for the free count and low for the reserves
+   * - Queue room
+     - The uops in the head's queue, counted as renamed minus those that left,
+       are at most the cap minus one for the thread and 15 for all threads. An
+       integer-queue uop with a destination leaves at select, which the
+       writeback trace shows on an ALU port three cycles later. A load leaves
+       at issue, and every other uop is taken to leave at commit
+
+The free list's pre-pick queue is not seen at the ports. It is taken to hold a
+register, which the specification guarantees while registers are free.
+Serialization, walks, drains and suspension do not occur in this test.
+
+An idle window cycle is lost when another thread meets every condition, and
+undecided when one meets every condition but queue room. A recovery is judged
+when its redirect is that of the oldest injected mispredict renamed since the
+thread's previous redirect, the front end presented the correct path in
+*R* + 2, and the mispredicting branch was shown to get a checkpoint: at its
+rename, the branches of its thread and of all threads that were renamed and
+not yet committed number fewer than six and sixteen. The test fails on a lost
+or undecided cycle, on a recovery longer than four cycles and when fewer than
+200 recoveries are judged.
+It also prints the idle cycles outside recoveries by the same classes, for
+which the specification allows no idle cycle with an admissible thread either.
+
+``recovery_rename_loss_wrong_path`` runs the same threads with the wrong path
+presented. The recovering thread's own counts then include killed uops until
+its next commit shows where the correct path resumed. Until then they are
+counted high for the free registers and the queues, and its reserve is counted
+in full, so the conditions stay sufficient. Because a pick in the resolution
+cycle *R* can still choose the recovering thread, whose group is discarded at
+RN1 in the squash cycle, this test shows the rename cycles that such picks
+cost. It prints the lost cycles by RN1 cycle after *R*.
+
+Fairness
+--------
+
+The fairness tests run ``alu_fair`` on thread 0 and a pointer chase on
+threads 1 to 3, whose loads all miss with the 300-cycle latency, with
+suspension off. They count thread 0's commits in cycles 4,096 to 28,672 and
+compare them with a run of ``alu_fair`` alone in which threads 1 to 3 are
+enabled and have no program. A test passes when the stream keeps at least
+half its commits a cycle beside the chases. A third run of the mix with
+suspension on (window 1,024, TH_O = 184, TH_IH = 103) is reported beside it
+with no target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Chase
+     - Purpose
+   * - ``fair_alu_chase``
+     - ``ptrchase``
+     - Few uops wait on each miss
+   * - ``fair_alu_deps``
+     - ``chase_deps``
+     - Eleven uops wait on each miss, enough to fill the integer queues up to
+       the per-thread caps
 
 Cover points
 ------------
@@ -407,6 +543,11 @@ Cover points
      - An interrupt taken by each thread
    * - ``g_cover_thread[t].c_mispredict_then_rename``
      - Another thread renames in the cycle after a mispredict redirect
+   * - ``g_cover_thread[t].c_recovery_covered``
+     - Another thread shows a group in each of the four trace cycles from a
+       mispredict redirect
+   * - ``c_status_suspended``
+     - A STATUS read that shows a suspended thread
 
 Limitations
 -----------
@@ -418,8 +559,11 @@ read back STATUS to see when a drain ends, so ``park_unpark`` checks only that
 every thread finishes correctly. The forwarding search of the LSU model
 stops at the oldest undrained SQ entry and does not tell an entry reused by a
 younger store from an older one, which can only happen with 16 younger stores
-in flight. The idle-rename figures are estimates from credits, because the
-ports do not show whether a buffered group was admissible.
+in flight. The idle-rename figures of ``mispredict_latency`` are estimates from
+credits. ``recovery_rename_loss`` judges admissibility from the ports with the
+wrong path held, and ``recovery_rename_loss_wrong_path`` without. Queue room
+and the pre-pick queue are judged by the bounds given in that section, not
+seen.
 
 Formal checks
 -------------
@@ -569,6 +713,12 @@ Suspension programs
    * - ``alu_regs``
      - Independent ALU
      - Fourteen independent ALU chains in one loop
+   * - ``chase_hold``
+     - Pointer chase
+     - 520 dependent steps through 256 nodes in the cold region, one missing
+       load and five uops that do not wait on it a step. The uops execute at
+       once and keep their registers until the load ahead of them commits,
+       and a full ROB partition holds more than 1,024 cycles of steps
 
 Suspension options
 ~~~~~~~~~~~~~~~~~~
@@ -598,6 +748,10 @@ Suspension options
    * - ``+poll=ADDR``, ``+poll_every=N``
      - none, 1,024
      - Read ADDR every N cycles and print the value
+   * - ``+free_sample=N``
+     - 0
+     - Read FREE every N cycles and print the share of samples in the
+       measurement interval at the reserve limit
 
 Suspension tests
 ~~~~~~~~~~~~~~~~
@@ -626,6 +780,40 @@ Suspension tests
      - ``ilp_regs`` three times, ``alu_regs``
      - A 256-cycle window, both thresholds 0, 60% mispredicted branches and
        20% random misses
+   * - ``susp_bound_two``
+     - full
+     - ``chase_hold`` twice, ``alu_regs`` twice
+     - Suspension target with both thresholds binding, three seeds
+   * - ``susp_bound_mixed``
+     - full
+     - ``chase_hold`` twice, ``ilp_regs``, ``alu_regs``
+     - Suspension target with both thresholds binding, three seeds
+   * - ``susp_bound_one``
+     - full
+     - ``chase_hold``, ``alu_regs``, ``ilp_regs``, ``alu_regs``
+     - Suspension target with both thresholds binding, three seeds
+
+Both thresholds binding
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``susp_bound`` tests measure the suspension target with TH_IH = 103 (40%,
+the lowest value tried in section 5.2 of the reference document) and
+TH_O = 184. Each mix runs on seeds 1, 2 and 3, and for each seed
+three times from reset with the measurement of the ``susp_gain`` tests:
+suspension off, suspension on at these thresholds, and suspension on at the
+reset thresholds (TH_O = 184, TH_IH = 154). The thresholds act only while
+CTRL.SUSP_EN is set, so the run with suspension off is the baseline of both. A
+test passes when every run passes the reference-model check and the smallest
+gains over the three seeds at TH_IH = 103 meet the target. The gains at the
+reset thresholds are printed with no target, but their runs must pass the
+reference-model check as well.
+
+A mix is register-bound when the integer free list sits at the reserve limit
+for a large part of the run with suspension off. Every run reads FREE every
+64 cycles (``+free_sample=64``) and prints the share of samples in the
+measurement interval with at most 16 free integer registers, which are the
+reserves of four threads. A test fails when this share is below half in a run
+with suspension off, because the target then does not apply to the mix.
 
 Row for the Targets table:
 
@@ -638,4 +826,6 @@ Row for the Targets table:
        mixes, 1,024-cycle window: summed IPC at least 10% higher and harmonic
        IPC no lower
      - ``susp_gain_chase``, ``susp_gain_three`` and ``susp_gain_mixed``: each
-       thread's commits in cycles 16,384 to 139,264, TH_O = 184, TH_IH = 0
+       thread's commits in cycles 16,384 to 139,264, TH_O = 184, TH_IH = 0.
+       ``susp_bound_two``, ``susp_bound_mixed`` and ``susp_bound_one``: the
+       same with TH_IH = 103, smallest gain over seeds 1 to 3

@@ -23,7 +23,8 @@ THREAD_STRIDE = 0x100000
 THREAD_BASE = 0x80000000
 
 PROGRAMS = ["ptrchase.c", "ilp.c", "alu.S", "alumem.S", "trap.S", "irq.c", "ckpt.S",
-            "chase_regs.c", "ilp_regs.c", "alu_regs.S"]
+            "chase_regs.c", "ilp_regs.c", "alu_regs.S", "alu_fair.S", "branchy.S",
+            "alumem_steady.S", "chase_deps.c", "chase_hold.c"]
 RANDOM_SEEDS = [1, 2, 3]
 MODEL_SOURCES = ["rks_tb.c", "rks_iss.c", "rks_decode.c", "rks_elf.c"]
 
@@ -63,6 +64,19 @@ TESTS = [
     ("susp_corner", ["full"], ["ilp_regs", "ilp_regs", "alu_regs", "ilp_regs"],
      ["+ctrl=3", "+window=256", "+th_o=0", "+th_ih=0", "+susp_watch=1", "+progress_check=1",
       "+mispredict=600", "+miss=20", "+min_coincidences=1"]),
+    # Mispredicts on thread 0 only, its wrong path held in the front end, so that every
+    # count at the ports is exact; the other threads run work the ports take at 4 a cycle
+    ("recovery_rename_loss", ["full", "mgmt"],
+     ["branchy", "alumem_steady", "alumem_steady", "alumem_steady"],
+     ["+mispredict=100", "+mispredict_threads=1", "+hold_wrong_path=1", "+loss_check=1",
+      "+min_recoveries=200", "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0",
+      "+drain_delay=2", "+target_recovery=4"]),
+    # The same with the wrong path presented, so that it can be picked before the squash
+    ("recovery_rename_loss_wrong_path", ["full"],
+     ["branchy", "alumem_steady", "alumem_steady", "alumem_steady"],
+     ["+mispredict=100", "+mispredict_threads=1", "+loss_check=1", "+min_recoveries=200",
+      "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2",
+      "+target_recovery=4"]),
 ]
 
 # Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).
@@ -80,11 +94,46 @@ SUSP_TESTS = [
 ]
 SUSP_SUM_GAIN = 0.10
 
+# Suspension target with both thresholds binding: TH_IH of 103 (40%, the lowest value the
+# reference's section 5.2 tried) and TH_O 184, each mix on three seeds. Beside it, the
+# reset thresholds (TH_IH 154) are reported with no target. The run with suspension off
+# serves both, because the thresholds act only with CTRL.SUSP_EN set. A mix counts as
+# register-bound when at least half the FREE samples with suspension off are at the
+# reserve limit.
+SUSP_BOUND_THRESHOLDS = (184, 103)
+SUSP_RESET_THRESHOLDS = (184, 154)
+SUSP_SEEDS = 3
+SUSP_BOUND_SHARE = 0.5
+SUSP_BOUND_TESTS = [
+    ("susp_bound_two", ["chase_hold", "chase_hold", "alu_regs", "alu_regs"]),
+    ("susp_bound_mixed", ["chase_hold", "chase_hold", "ilp_regs", "alu_regs"]),
+    ("susp_bound_one", ["chase_hold", "alu_regs", "ilp_regs", "alu_regs"]),
+]
+
+# Fairness: an ALU stream beside three missing pointer chases, suspension off, must keep
+# half the commits a cycle it reaches with the other three threads enabled and idle. The
+# same mix with suspension on (window 1,024, TH_O 184, TH_IH 103) is reported beside it.
+FAIR_RUN = ["+miss=0", "+measure_from=4096", "+measure_cycles=24576"]
+FAIR_SHARE = 0.5
+FAIR_TESTS = [
+    ("fair_alu_chase", ["alu_fair", "ptrchase", "ptrchase", "ptrchase"]),
+    ("fair_alu_deps", ["alu_fair", "chase_deps", "chase_deps", "chase_deps"]),
+]
+
 # Failing tests kept in the suite, each listed in the README's known issues.
 # They are reported but do not fail the run; one that starts passing is said so.
 KNOWN_FAILING = {
     "alumem_target_full": "single-thread throughput below the 3.5 commits a cycle target",
     "alumem_target_mgmt": "single-thread throughput below the 3.5 commits a cycle target",
+    "fair_alu_deps_full": "an ALU stream beside three missing pointer chases keeps less than"
+                          " half its commits a cycle, because the chases' dependents fill the"
+                          " issue queues within the per-thread caps",
+    "recovery_rename_loss_wrong_path_full": "a pick in the resolution cycle can take the"
+                                            " recovering thread's wrong path, whose group is"
+                                            " discarded in the squash cycle, so another"
+                                            " thread loses that rename cycle",
+    "susp_bound_one_full": "beside one chase the three other threads already keep the three"
+                           " ALUs busy, so suspending the chase gains nothing",
 }
 
 
@@ -353,6 +402,113 @@ def run_susp_test(binary, name, programs, thresholds, images, seed, out):
     return ok
 
 
+def measured_by_thread(log):
+    """IPC per thread, and the share of FREE samples at the reserve limit, from a log."""
+    ipc = {}
+    share = None
+    with open(log) as handle:
+        for line in handle:
+            words = line.split()
+            if line.startswith("INFO: measure: thread"):
+                ipc[int(words[3].rstrip(":"))] = int(words[4]) / int(words[7])
+            elif line.startswith("INFO: measure: free list"):
+                at_limit = words[words.index("in") + 1]
+                samples = words[words.index("of") + 1]
+                share = int(at_limit) / int(samples)
+    return ipc, share
+
+
+def run_fair_test(binary, name, programs, images, seed, out):
+    """ALU stream beside missing chases against the same stream with the others idle."""
+    runs = [("alone", programs[:1], []),
+            ("off", programs, []),
+            ("on", programs, ["+ctrl=3", "+window=1024", "+th_o=184", "+th_ih=103"])]
+    ipc = {}
+    ok = True
+    for mode, progs, extra in runs:
+        say(f"INFO: running {name}_full, {mode}")
+        ok &= run_test(binary, "full", f"{name}_{mode}", progs, FAIR_RUN + extra, images,
+                       seed, out)
+        figures, _ = measured_by_thread(os.path.join(out, f"{name}_{mode}_full.log"))
+        if 0 not in figures:
+            say(f"FAIL: {name}_full: no measurement of the ALU stream in the {mode} run")
+            return False
+        ipc[mode] = figures[0]
+    met = ipc["off"] >= FAIR_SHARE * ipc["alone"]
+    say(f"INFO: target: {name}: ALU stream {ipc['alone']:.3f} commits a cycle with three idle "
+        f"threads, {ipc['off']:.3f} beside three chases ({100 * ipc['off'] / ipc['alone']:.1f}%, "
+        f"target at least 50%), {ipc['on']:.3f} with suspension on "
+        f"({100 * ipc['on'] / ipc['alone']:.1f}%, reported only)")
+    if not met:
+        say(f"ERROR: {name}_full: fairness target missed")
+    ok &= met
+    say(f"{'PASS' if ok else 'FAIL'}: {name}_full")
+    return ok
+
+
+def ipc_pair(ipc):
+    return sum(ipc), len(ipc) / sum(1.0 / x for x in ipc)
+
+
+def run_susp_bound_test(binary, name, programs, images, seed, out):
+    """Suspension off against on, thresholds binding, on three seeds."""
+    ok = True
+    gains = {"bound": [], "reset": []}
+    for run_seed in range(seed, seed + SUSP_SEEDS):
+        figures = {}
+        for mode, ctrl, thresholds in (("off", 2, SUSP_BOUND_THRESHOLDS),
+                                       ("bound", 3, SUSP_BOUND_THRESHOLDS),
+                                       ("reset", 3, SUSP_RESET_THRESHOLDS)):
+            args = SUSP_RUN + [f"+th_o={thresholds[0]}", f"+th_ih={thresholds[1]}",
+                               f"+ctrl={ctrl}", "+free_sample=64"]
+            test = f"{name}_{mode}_s{run_seed}"
+            say(f"INFO: running {test}_full")
+            run_ok = run_test(binary, "full", test, programs, args, images, run_seed, out)
+            log = os.path.join(out, f"{test}_full.log")
+            ipc, share = measured_by_thread(log)
+            if len(ipc) != len(programs) or min(ipc.values()) <= 0.0:
+                say(f"FAIL: {test}_full: no measurement for every thread")
+                return False
+            if mode == "off":
+                if share is None:
+                    say(f"FAIL: {test}_full: no free-list samples")
+                    return False
+                say(f"INFO: measure: {name} seed {run_seed}, suspension off: free list at the "
+                    f"reserve limit in {100 * share:.1f}% of samples (register-bound from "
+                    f"{100 * SUSP_BOUND_SHARE:.0f}%)")
+                if share < SUSP_BOUND_SHARE:
+                    say(f"ERROR: {test}_full: the mix is not register-bound")
+                    run_ok = False
+                with open(log) as handle:
+                    if any(line.startswith("INFO: suspension:") and "suspensions per thread"
+                           in line and line.split()[-4:] != ["0"] * 4 for line in handle):
+                        say(f"ERROR: {test}_full: a thread was suspended with suspension off")
+                        run_ok = False
+            ok &= run_ok
+            figures[mode] = ipc_pair([ipc[t] for t in range(len(programs))])
+        for mode in ("bound", "reset"):
+            sum_gain = figures[mode][0] / figures["off"][0] - 1.0
+            harm_gain = figures[mode][1] / figures["off"][1] - 1.0
+            gains[mode].append((sum_gain, harm_gain))
+            thresholds = SUSP_BOUND_THRESHOLDS if mode == "bound" else SUSP_RESET_THRESHOLDS
+            say(f"INFO: measure: {name} seed {run_seed}, TH_O {thresholds[0]}, TH_IH "
+                f"{thresholds[1]}: summed IPC {figures['off'][0]:.4f} off, "
+                f"{figures[mode][0]:.4f} on, {100 * sum_gain:+.1f}%; harmonic IPC "
+                f"{figures['off'][1]:.4f} off, {figures[mode][1]:.4f} on, {100 * harm_gain:+.1f}%")
+    for mode in ("bound", "reset"):
+        low_sum = min(g[0] for g in gains[mode])
+        low_harm = min(g[1] for g in gains[mode])
+        label = "target +10% and no lower" if mode == "bound" else "reported only"
+        say(f"INFO: target: {name} with {'TH_IH 103' if mode == 'bound' else 'reset thresholds'}"
+            f": smallest gain over {SUSP_SEEDS} seeds summed {100 * low_sum:+.1f}%, harmonic "
+            f"{100 * low_harm:+.1f}% ({label})")
+        if mode == "bound" and (low_sum < SUSP_SUM_GAIN or low_harm < 0.0):
+            say(f"ERROR: {name}_full: suspension target missed with both thresholds binding")
+            ok = False
+    say(f"{'PASS' if ok else 'FAIL'}: {name}_full")
+    return ok
+
+
 def tally(counts, test, ok):
     """Count one top-level test, setting a listed known failure aside."""
     reason = KNOWN_FAILING.get(test)
@@ -434,6 +590,16 @@ def main():
                 if args.only and args.only not in name:
                     continue
                 tests[pool.submit(run_susp_test, binary, name, programs, thresholds, images,
+                                  args.seed, args.out)] = f"{name}_full"
+            for name, programs in FAIR_TESTS:
+                if args.only and args.only not in name:
+                    continue
+                tests[pool.submit(run_fair_test, binary, name, programs, images, args.seed,
+                                  args.out)] = f"{name}_full"
+            for name, programs in SUSP_BOUND_TESTS:
+                if args.only and args.only not in name:
+                    continue
+                tests[pool.submit(run_susp_bound_test, binary, name, programs, images,
                                   args.seed, args.out)] = f"{name}_full"
         for future in concurrent.futures.as_completed(tests):
             tally(counts, tests[future], future.result())
