@@ -77,6 +77,7 @@ typedef struct {
   uint64_t ras[RAS_DEPTH];
   int ras_top;
   int injected[FE_QUEUE];
+  uint64_t injected_target[FE_QUEUE];
   int starved_until;
   int held;               // fetch stopped after an injected mispredict
   uint64_t held_target;   // the redirect that mispredict will bring
@@ -178,11 +179,14 @@ typedef struct {
   int redirect_pending;
   int presented_on_time;  // correct-path uops presented in the cycle after the redirect
   uint64_t redirect_pc;
-  int ckpt_shown;         // the mispredicting branch was shown to get a checkpoint
-  int held_recovery;      // the recovery had its wrong path held, so it killed nothing
+  int injected_seen;      // an injected mispredict was renamed since the last redirect
+  uint64_t injected_target;
+  int injected_ckpt;      // and it was shown to get a checkpoint
+  int judge;              // the recovery under way is of that mispredict
   int window_lost;        // idle rename cycles of the current recovery window, by class
   int window_undecided;
   int window_cycles;
+  int window_offsets;     // RN1 cycles after resolution with a lost or undecided rename
 } chk_thread_t;
 
 static tb_cfg_t cfg;
@@ -365,6 +369,7 @@ typedef struct {
 
 static uint8_t flow_uop[MAX_THREADS][FLOW_RING];
 static uint64_t flow_pc[MAX_THREADS][FLOW_RING];
+static uint64_t flow_target[MAX_THREADS][FLOW_RING];   // redirect an injected mispredict brings
 static int64_t flow_next[MAX_THREADS];           // oldest uop neither committed nor killed
 static int64_t fence_at[MAX_THREADS][FENCES];
 static int fence_count[MAX_THREADS];
@@ -385,6 +390,7 @@ static uint64_t loss_undecided;
 static uint64_t loss_not_admissible;
 static uint64_t loss_skipped;
 static uint64_t loss_other_idle[3];
+static uint64_t loss_by_offset[8];        // lost or undecided, by RN1 cycle after resolution
 static int loss_printed;
 
 static void flow_reset(void) {
@@ -401,7 +407,7 @@ static void flow_reset(void) {
   }
 }
 
-static void flow_present(int t, const rks_uop_t *u, int injected) {
+static void flow_present(int t, const rks_uop_t *u, int injected, uint64_t target) {
   int flags = 0;
   int int_dst = u->dst.valid && u->dst.rclass == RC_INT && u->dst.idx != 0;
   flags |= int_dst ? FLOW_DST : 0;
@@ -414,6 +420,7 @@ static void flow_present(int t, const rks_uop_t *u, int injected) {
   flags |= u->serialize ? FLOW_SERIAL : 0;
   flow_uop[t][flow_now[t].presented % FLOW_RING] = (uint8_t)flags;
   flow_pc[t][flow_now[t].presented % FLOW_RING] = u->pc;
+  flow_target[t][flow_now[t].presented % FLOW_RING] = target;
   flow_now[t].presented++;
 }
 
@@ -445,7 +452,11 @@ static void flow_rename(int t, int count) {
     }
     int flags = flow_uop[t][f->renamed % FLOW_RING];
     if (flags & FLOW_INJECTED) {
-      chk[t].ckpt_shown = (flags & FLOW_CKPT) && flow_ckpt_free(t, f->renamed_ckpt);
+      if (!chk[t].injected_seen) {
+        chk[t].injected_seen = 1;
+        chk[t].injected_target = flow_target[t][f->renamed % FLOW_RING];
+        chk[t].injected_ckpt = (flags & FLOW_CKPT) && flow_ckpt_free(t, f->renamed_ckpt);
+      }
     }
     f->renamed++;
     f->renamed_dst += (flags & FLOW_DST) != 0;
@@ -635,7 +646,11 @@ static void loss_cycle(int valid, int count) {
     return;
   }
   chk_thread_t *c = &chk[rec];
+  int offset = (int)cycle - c->redirect_cycle;
   c->window_cycles++;
+  if (idle && best > 0) {
+    c->window_offsets |= 1 << (offset < 7 ? offset : 7);
+  }
   if (idle && best == 2) {
     c->window_lost++;
   } else if (idle && best == 1) {
@@ -655,6 +670,9 @@ static void loss_close(int t, int judged) {
     loss_window_cycles += (uint64_t)c->window_cycles;
     loss_lost += (uint64_t)c->window_lost;
     loss_undecided += (uint64_t)c->window_undecided;
+    for (int k = 0; k < 8; k++) {
+      loss_by_offset[k] += (uint64_t)((c->window_offsets >> k) & 1);
+    }
     if ((c->window_lost || c->window_undecided) && loss_printed++ < 5) {
       printf("INFO: cycle %" PRIu64 ": recovery of thread %d (redirect at cycle %d) lost %d and "
              "left %d undecided of %d rename cycles\n", cycle, t, c->redirect_cycle,
@@ -664,6 +682,7 @@ static void loss_close(int t, int judged) {
   c->window_lost = 0;
   c->window_undecided = 0;
   c->window_cycles = 0;
+  c->window_offsets = 0;
 }
 
 // ---------------------------------------------------------------------------
@@ -930,6 +949,7 @@ static void fe_fill(int t) {
     }
     u->pred_npc = npc;
     f->injected[(f->head + f->count) % FE_QUEUE] = injected;
+    f->injected_target[(f->head + f->count) % FE_QUEUE] = correct;
 
     f->count++;
     f->fetch_pc = npc;
@@ -989,7 +1009,7 @@ static void fe_slots(void) {
     }
     slot_uop[s] = fe[t].queue[fe[t].head];
     slot_valid[s] = 1;
-    flow_present(t, &slot_uop[s], fe[t].injected[fe[t].head]);
+    flow_present(t, &slot_uop[s], fe[t].injected[fe[t].head], fe[t].injected_target[fe[t].head]);
     fe[t].head = (fe[t].head + 1) % FE_QUEUE;
     fe[t].count--;
     fe[t].credits--;
@@ -1281,8 +1301,7 @@ void tb_rename(int valid, int tid, int count) {
       if (valid && tid == t && count > 0) {
         int latency = (int)cycle - c->redirect_cycle;
         if (cfg.loss_check) {
-          loss_close(t, c->held_recovery && flow_exact[t] && c->presented_on_time &&
-                     c->ckpt_shown);
+          loss_close(t, c->judge && flow_exact[t] && c->presented_on_time);
         }
         if (c->presented_on_time) {
           latency_hist[latency < 15 ? latency : 15]++;
@@ -1364,7 +1383,13 @@ void tb_redirect(int tid, int valid, long long pc, int cause) {
   // An older mispredict can redirect while a younger one holds the wrong path
   int held = cause == RDR_MISPREDICT && fe[tid].held && (uint64_t)pc == fe[tid].held_target;
   fence_due[tid] = !held;
-  chk[tid].held_recovery = held;
+
+  // Judge the recovery of the oldest injected mispredict renamed since the last
+  // redirect when the redirect is its own and its branch was shown a checkpoint
+  chk_thread_t *c = &chk[tid];
+  c->judge = cause == RDR_MISPREDICT && c->injected_seen && c->injected_ckpt &&
+             (uint64_t)pc == c->injected_target;
+  c->injected_seen = 0;
   fe[tid].held = 0;
   progress_gap[tid] = 0;
   if (cause == RDR_MISPREDICT) {
@@ -2176,6 +2201,15 @@ int tb_loss_failed(void) {
   printf("INFO: target: idle rename cycles outside recoveries: %" PRIu64 " with a thread shown"
          " admissible, %" PRIu64 " shown admissible but for queue room, %" PRIu64 " with none\n",
          loss_other_idle[2], loss_other_idle[1], loss_other_idle[0]);
+  if (loss_lost || loss_undecided) {
+    printf("INFO: target: lost or undecided, by RN1 cycle after the resolution R:");
+    for (int k = 0; k < 8; k++) {
+      if (loss_by_offset[k]) {
+        printf(" R + %d%s x%" PRIu64, k, k == 7 ? " or later" : "", loss_by_offset[k]);
+      }
+    }
+    printf("\n");
+  }
   if (loss_windows < (uint64_t)cfg.min_recoveries) {
     printf("ERROR: %" PRIu64 " recoveries judged, fewer than %d\n", loss_windows,
            cfg.min_recoveries);
