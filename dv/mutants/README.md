@@ -154,6 +154,13 @@ each row is listed.
 | M29 | rks_rob | control | killed | Registers left unfreed after a trap walk |
 | M30 | rks_rob | data | killed | Retired uop order differs from the model |
 
+The whole table was run again by `make mutants` in a clean-copy run of `.ci/run`, with each row
+against the test in its `test` column and the compiler cache in use. Every row gave the verdict
+above (29 killed, M06 equivalent) in 489 s on eight cores beside other builds, with rows taking
+10 to 308 s each. Each unit bench is still the shortest test of its rows, because a bench runs
+in under 20 s and its rebuild, not its run, takes most of a row's time, so no row names a part of
+a bench.
+
 ## Equivalent rows
 
 | Row | Line | Reason |
