@@ -70,10 +70,10 @@ model:
 	@command -v rumur >/dev/null || { echo "model: rumur not found"; exit 1; }
 	@model/run.sh $(BUILD)/model
 
-# Synthesize and time the full-size builds with the OpenROAD flow, outside CI
+# Synthesize the full-size builds unit by unit with the OpenROAD flow and time
+# them linked at the top, outside CI
 synth:
-	@syn/synth.sh full
-	@syn/synth.sh mgmt
+	@syn/build.sh full mgmt
 
 # Units whose mutant rows have joined CI
 MUTANT_UNITS ?= rks_alloc rks_ckpt rks_disp rks_exu rks_free rks_iq rks_prf rks_regs rks_replay rks_rename rks_rob

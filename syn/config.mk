@@ -26,14 +26,14 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
-# Keep the units as the only hierarchy, so that the area report splits by unit.
-# slang names each module after its instance path, so the names carry it too.
-RKS_UNITS = rename free ckpt disp alloc iq replay prf exu rob regs
+# Synthesize one unit flat, or the top with every unit as a black box, so that
+# no single run holds the whole design. make synth links the netlists for timing.
+RKS_UNITS = prf rob iq exu rename disp replay ckpt free regs alloc
 
-export SYNTH_HIERARCHICAL      = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+export SYNTH_HIERARCHICAL = 0
 ifeq ($(RKS_TOP),rks_top)
-export SYNTH_KEEP_MODULES = $(foreach unit,$(RKS_UNITS),rks_$(unit)$$rks_top.u_$(unit))
+export SYNTH_BLACKBOXES       = $(addprefix rks_,$(RKS_UNITS))
+export SYNTH_CANONICALIZE_TCL = $(RKS_SYN_DIR)/blackbox.tcl
 endif
 
 # Yosys infers memories from the ROB payload and from small arrays in

@@ -11,18 +11,25 @@ create_clock -name clk -period $clk_period [get_ports $clk_port]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold  20  [get_clocks clk]
 
-# Data ports: every neighbour launches and captures with flops on clk
+# Data ports
 set data_inputs  [lsearch -inline -all -not -exact [all_inputs] [get_ports $clk_port]]
 set data_inputs  [lsearch -inline -all -not -exact $data_inputs [get_ports $rst_port]]
 set data_outputs [all_outputs]
 
-# Give the neighbour 40% of the cycle for its clock-to-output and the wire
-set_input_delay -max [expr {0.40 * $clk_period}] -clock clk $data_inputs
+# Split the cycle at every port: the block's neighbours get 40% on each side,
+# and two units meeting at a port get half each, so that the unit runs of the
+# two sides of a cross-unit path add up to one period. The linked top-level
+# run times those paths end to end.
+if {[current_design] eq "rks_top"} {
+  set port_budget [expr {0.40 * $clk_period}]
+} else {
+  set port_budget [expr {0.50 * $clk_period}]
+}
+set_input_delay  -max $port_budget -clock clk $data_inputs
+set_output_delay -max $port_budget -clock clk $data_outputs
+
 # Assume a fast-corner clock-to-output of 20 ps and no wire for hold
 set_input_delay -min 20 -clock clk $data_inputs
-
-# Leave the neighbour 40% of the cycle for the wire, its logic and setup
-set_output_delay -max [expr {0.40 * $clk_period}] -clock clk $data_outputs
 # Hold at the neighbour's capturing flop, taken as 10 ps with no wire
 set_output_delay -min -10 -clock clk $data_outputs
 
@@ -37,7 +44,8 @@ set_load 1.0 $data_outputs
 
 # Unit runs: the RN0 pick leaves rks_disp with no flop and ends in the last
 # map-read mux level of rks_rename (and at flops in rks_free and rks_alloc).
-# Split the cycle at 60% so that the two sides of that path add up to one period.
+# Give rks_disp 60% and the receivers 40%, because the pick enters only the
+# last mux level on the rks_rename side. The two sides add up to one period.
 set pick_split [expr {0.60 * $clk_period}]
 set pick_out [get_ports -quiet pick_o*]
 set pick_in  [get_ports -quiet pick_i*]

@@ -2,7 +2,7 @@
 
 set reports $::env(RKS_REPORTS)
 
-# Read both corners and the netlist
+# Read both corners and the netlists
 define_corners wc bc
 foreach lib $::env(RKS_WC_LIBS) {
   read_liberty -corner wc $lib
@@ -10,7 +10,9 @@ foreach lib $::env(RKS_WC_LIBS) {
 foreach lib $::env(RKS_BC_LIBS) {
   read_liberty -corner bc $lib
 }
-read_verilog $::env(RKS_NETLIST)
+foreach netlist $::env(RKS_NETLISTS) {
+  read_verilog $netlist
+}
 link_design $::env(RKS_TOP)
 read_sdc $::env(RKS_SDC)
 

@@ -49,63 +49,34 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
   WORK_HOME="$out" RKS_BUILD="$build" RKS_TOP="$top" RKS_ROOT="$out/src"
   NUM_CORES="${NUM_CORES:-2}" "$@")
 
-# Run the stock flow to the synthesized database
+# Run the stock flow to the netlist. The database step is left out, because it
+# needs a LEF view of every cell and the units are black boxes in the top run.
 echo "synth: running yosys through the flow, log in $out/flow.log"
 start=$(date +%s)
-"${flow[@]}" synth >"$out/flow.log" 2>&1 || {
+"${flow[@]}" "$results/1_2_yosys.v" >"$out/flow.log" 2>&1 || {
   tail -20 "$out/flow.log"
   fail "flow synthesis failed"
 }
 figure synth_minutes "$(( ($(date +%s) - start + 59) / 60 ))"
+figure synth_peak_mb "$(sed -n 's/.*Peak memory: \([0-9]*\)KB.*/\1/p' "$logs/1_2_yosys.log" | awk '{ print int($1 / 1024) }')"
 
-# Area and cell count per unit, from the hierarchy table of the statistics
+# Cell count and area, leaving out the unit black boxes of the top run
 stat=$reports/synth_stat.txt
 [ -s "$stat" ] || fail "missing $stat"
-awk -v top="$top" '
-  /^ +[0-9]+ +[0-9.E+]+ cells$/ && !(top in count) { count[top] = $1 }
-  /^   Chip area for module/ {
-    name = $5; gsub(/[\\\047:]/, "", name); sub(/\$.*/, "", name); area[name] = $6
-  }
-  /^   Chip area for top module/ { area[top] = $7 }
-  /=== design hierarchy ===/ { in_table = 1; next }
-  in_table && /^ +[0-9]+ +[0-9.E+]+ +[^ ]+$/ {
-    name = $3; sub(/\$.*/, "", name); sub(/^\\/, "", name); count[name] = $1
-    if (name != top) order[++rows] = name
-    next
-  }
-  in_table && /^ *$/ && rows > 0 { in_table = 0 }
-  END {
-    printf "%-12s %9d %12.1f\n", top, count[top], area[top]
-    for (i = 1; i <= rows; i++) {
-      printf "%-12s %9d %12.1f\n", order[i], count[order[i]], area[order[i]]
-    }
-  }
-' "$stat" >"$out/area.txt"
-grep -q "^$top  *[1-9][0-9]*  *[0-9]" "$out/area.txt" || fail "no cell count or area for $top in $stat"
-echo "synth: unit, cells, area (um2)"
-sed 's/^/synth:   /' "$out/area.txt"
-total_area=$(awk -v top="$top" '$1 == top { print $3 }' "$out/area.txt")
-figure total_cells "$(awk -v top="$top" '$1 == top { print $2 }' "$out/area.txt")"
-figure total_area_um2 "$total_area"
-
-# Share of rks_alloc against the requirement of at most 3%
-if [ "$top" = rks_top ]; then
-  alloc_area=$(awk '$1 == "rks_alloc" { print $3 }' "$out/area.txt")
-  figure alloc_area_um2 "$alloc_area"
-  figure alloc_share_pct "$(awk -v a="$alloc_area" -v t="$total_area" 'BEGIN { printf "%.2f", 100 * a / t }')"
-  figure alloc_target "$(awk -v a="$alloc_area" -v t="$total_area" 'BEGIN { print (a <= 0.03 * t) ? "met" : "missed" }')"
-fi
-
-# Flops and latches over the whole design
-cell_sum() {
-  awk -v pattern="$1" -v hierarchy="$(grep -c '=== design hierarchy ===' "$stat")" '
-    /=== design hierarchy ===/ { in_top = 1 }
-    (in_top || hierarchy == 0) && $3 ~ pattern { n += $1 }
-    END { print n + 0 }
+[ "$(grep -c '^=== ' "$stat")" = 1 ] || fail "expected one flat module in $stat"
+count() {
+  awk -v pattern="$1" '
+    /^ +[0-9]+ +[0-9.E+]+ cells$/ { cells = $1 }
+    /^ +[0-9]+ +- +rks_[a-z]+$/ { boxes += $1 }
+    $3 ~ pattern { n += $1 }
+    /^   Chip area for module/ { area = $6 }
+    END { print (pattern == "cells") ? (cells == "" ? "" : cells - boxes) : (pattern == "area") ? area : n + 0 }
   ' "$stat"
 }
-figure flops "$(cell_sum '^(DFF|ASYNC_DFF|SDF)')"
-figure latches "$(cell_sum '^(DHL|DLL)')"
+figure total_cells "$(count cells)"
+figure total_area_um2 "$(count area)"
+figure flops "$(count '^(DFF|ASYNC_DFF|SDF)')"
+figure latches "$(count '^(DHL|DLL)')"
 
 # Problems found by the flow
 check=$reports/synth_check.txt
@@ -124,17 +95,26 @@ figure flow_warnings "$(awk '{ n += $1 } END { print n + 0 }' "$out/warnings.txt
 
 # The flow drops initial values silently, so look for them before it does
 args=$(sed -e 's/^+incdir+/-I /' -e 's/^+define+/-D /' "$out/src/rtl/rks_$build.f" | tr '\n' ' ')
+for unit in $("${flow[@]}" -s print-SYNTH_BLACKBOXES | sed -n 's/^SYNTH_BLACKBOXES: //p'); do
+  args="$args --blackboxed-module $unit"
+done
 (cd "$out/src" && yosys -q -l "$out/init.log" -p "
   read_slang -D SYNTHESIS --ignore-assertions $args --top $top;
   tee -o $out/init.txt select -count a:init") >/dev/null || fail "initial value check did not run"
 figure initial_values "$(sed -n 's/^\([0-9]*\) objects\.$/\1/p' "$out/init.txt")"
+
+# Leave the top to link.sh, which times it with the unit netlists
+if [ "$top" = rks_top ]; then
+  figure status complete
+  exit 0
+fi
 
 # Time the netlist at the slow corner for setup and the fast corner for hold
 echo "synth: timing with OpenSTA, log in $out/sta.log"
 libs() {
   "${flow[@]}" -s "print-$1" | sed -n "s/^$1: //p"
 }
-RKS_REPORTS=$out/timing RKS_NETLIST=$results/1_2_yosys.v RKS_TOP=$top \
+RKS_REPORTS=$out/timing RKS_NETLISTS=$results/1_2_yosys.v RKS_TOP=$top \
   RKS_SDC=$root/syn/rks.sdc RKS_WC_LIBS=$(libs WC_LIB_FILES) RKS_BC_LIBS=$(libs BC_LIB_FILES) \
   sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$out/sta.log" 2>&1 || {
   tail -20 "$out/sta.log"
@@ -155,4 +135,4 @@ figure sta_loops "$(grep -c -i 'loop' "$out/timing/check_setup.rpt" || true)"
 [ -s "$out/timing/setup_worst10.rpt" ] || fail "missing setup_worst10.rpt"
 echo "synth: ten worst setup endpoints (slow corner)"
 sed 's/^/synth:   /' "$out/timing/setup_worst10.rpt"
-echo "synth: figures written to $figures"
+figure status complete

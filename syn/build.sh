@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# Synthesize Rakvere-SMT builds unit by unit and time them linked
+set -euo pipefail
+
+# Usage: build.sh [BUILD ...]
+# RKS_SYN_LAUNCH is put in front of every synthesis and timing run, for a
+# machine that shares its memory through a lock or a batch queue.
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+builds=${*:-full mgmt}
+launch=${RKS_SYN_LAUNCH:-}
+job_gb=${RKS_SYN_JOB_GB:-4}
+export NUM_CORES=${NUM_CORES:-2}
+logs=$root/build/syn/logs
+start=$(date +%s)
+
+fail() {
+  echo "synth: FAIL: $*"
+  exit 1
+}
+
+[ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not point at the OpenROAD flow scripts"
+units=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" print-RKS_UNITS |
+  sed -n 's/^RKS_UNITS: //p')
+[ -n "$units" ] || fail "no unit list in the config"
+
+# Size the pool: NUM_CORES cores and RKS_SYN_JOB_GB of available memory per run
+cores=$(nproc)
+memory_gb=$(awk '/^MemAvailable:/ { print int($2 / 1048576) }' /proc/meminfo)
+jobs=$(( cores / NUM_CORES < memory_gb / job_gb ? cores / NUM_CORES : memory_gb / job_gb ))
+(( jobs >= 1 )) || jobs=1
+echo "synth: $jobs runs at a time ($cores cores, $memory_gb GB available, $NUM_CORES cores and $job_gb GB a run)"
+
+# Run one unit or top, reporting its start and end
+run() {
+  local name=${1}_$2 began=$(date +%s)
+  echo "synth: start $1 $2"
+  if $launch "$root/syn/synth.sh" "$1" "$2" >"$logs/$name.log" 2>&1; then
+    echo "synth: done $1 $2 in $(( ($(date +%s) - began + 59) / 60 )) min"
+  else
+    echo "synth: FAIL $1 $2, log in $logs/$name.log"
+    tail -3 "$logs/$name.log"
+    return 1
+  fi
+}
+export -f run
+export root launch logs
+rm -rf "$logs"
+mkdir -p "$logs"
+
+# Synthesize every unit of every build, largest first, then the tops
+failed=0
+for unit in $units; do
+  for build in $builds; do
+    echo "$build rks_$unit"
+  done
+done >"$logs/runs.txt"
+for build in $builds; do
+  echo "$build rks_top"
+done >>"$logs/runs.txt"
+xargs -P "$jobs" -L 1 bash -c 'run "$@"' run <"$logs/runs.txt" || failed=1
+
+# Link and time each build
+summaries=
+for build in $builds; do
+  if $launch "$root/syn/link.sh" "$build"; then
+    summaries+=" $root/build/syn/$build/summary.txt"
+  else
+    failed=1
+  fi
+done
+
+echo "synth: wall time $(( ($(date +%s) - start + 59) / 60 )) min"
+(( failed == 0 )) || fail "see the messages above"
+echo "synth: summaries in$summaries"
