@@ -9,7 +9,6 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 builds=${*:-full mgmt}
 launch=${RKS_SYN_LAUNCH:-}
 job_gb=${RKS_SYN_JOB_GB:-4}
-export NUM_CORES=${NUM_CORES:-2}
 logs=$root/build/syn/logs
 start=$(date +%s)
 
@@ -23,12 +22,13 @@ units=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" pri
   sed -n 's/^RKS_UNITS: //p')
 [ -n "$units" ] || fail "no unit list in the config"
 
-# Size the pool: NUM_CORES cores and RKS_SYN_JOB_GB of available memory per run
+# Size the pool from the cores and the available memory. Yosys and ABC run one
+# thread each, and RKS_SYN_JOB_GB covers the peak of the largest unit.
 cores=$(nproc)
 memory_gb=$(awk '/^MemAvailable:/ { print int($2 / 1048576) }' /proc/meminfo)
-jobs=$(( cores / NUM_CORES < memory_gb / job_gb ? cores / NUM_CORES : memory_gb / job_gb ))
+jobs=$(( cores < memory_gb / job_gb ? cores : memory_gb / job_gb ))
 (( jobs >= 1 )) || jobs=1
-echo "synth: $jobs runs at a time ($cores cores, $memory_gb GB available, $NUM_CORES cores and $job_gb GB a run)"
+echo "synth: $jobs runs at a time ($cores cores, $memory_gb GB available, $job_gb GB a run)"
 
 # Run one unit or top, reporting its start and end
 run() {
