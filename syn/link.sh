@@ -81,6 +81,9 @@ verdict() {
 # Name the start and end unit of the ten worst setup paths
 awk '
   function unit(name) {
+    if (name !~ /\//) {
+      return "port"
+    }
     return (name ~ /^u_[a-z]+\//) ? "rks_" substr(name, 3, index(name, "/") - 3) : "rks_top"
   }
   /^Startpoint|^-+$|^ *$/ { next }
@@ -128,7 +131,7 @@ alloc_share=$(awk -v total="$total_area" '$1 == "rks_alloc" { printf "%.2f", 100
   printf '%-12s %10s %12s %7s\n' unit cells "area (um2)" "area %"
   awk -v total="$total_area" '{ printf "%-12s %10d %12.1f %7.2f\n", $1, $2, $3, 100 * $3 / total }' "$timing/units.txt"
   echo
-  echo "Ten worst setup paths, slow corner: slack (ps), start unit, end unit, path"
+  echo "Ten worst setup paths, slow corner: slack (ps), start and end unit or port, path"
   cat "$timing/paths.txt"
 } >"$summary"
 sed 's/^/link: /' "$summary"

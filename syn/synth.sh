@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesize and time one Rakvere-SMT build
+# Synthesize and time one Rakvere-SMT unit, or the top with its units as black boxes
 set -euo pipefail
 
 # Usage: synth.sh [BUILD [TOP [FLOW_VARIABLE=VALUE ...]]]

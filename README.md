@@ -115,6 +115,40 @@ alone. The packages were already installed, so their 13 s install is left out.
 The run's processes used 130 minutes of CPU in all, summed while it ran, where
 the run before these changes used 186.
 
+## Synthesis
+
+`make synth` synthesizes both builds at full size with the OpenROAD flow
+scripts on ASAP7 and times them at 400 MHz. You point `FLOW_HOME` at the flow
+scripts. Each unit is synthesized alone through the stock flow, and `rks_top`
+is synthesized with the units as black boxes, so no single run holds a whole
+build. OpenSTA then links the twelve netlists of a build and times them as one
+design, setup at the slow corner and hold at the fast corner. Paths between
+units are timed end to end against the block's port constraints.
+
+| Script | What it does |
+| --- | --- |
+| `syn/build.sh [BUILD ...]` | Runs every unit and top of the builds in parallel, then `syn/link.sh` for each build |
+| `syn/synth.sh BUILD TOP` | Synthesizes one unit (or the top) and times it alone against the unit budgets |
+| `syn/link.sh BUILD` | Times one build linked and writes its summary |
+
+All runs share `syn/config.mk` and `syn/rks.sdc`. At the ports of `rks_top` the
+neighbours get 40% of the cycle on each side. In a unit run every port gets
+half the cycle on each side, so the two units on a path add up to one period.
+The RN0 pick is split 60% for `rks_disp` and 40% for its receivers. The unit
+runs are a guide for designers, and the linked run is the check.
+
+The number of runs at a time is the smaller of `nproc` and the available
+memory divided by `RKS_SYN_JOB_GB` (4 GB unless you set it), because Yosys and
+ABC run one thread each. On a shared machine you can set `RKS_SYN_LAUNCH` to a
+command that is put in front of every run, such as a lock wrapper.
+
+Each build gets `build/syn/BUILD/summary.txt` with the worst setup and hold
+slack of the linked design, cells and area per unit and in total, the share of
+`rks_alloc` against its limit of 3% of the full build, and the ten worst setup
+paths with their start and end units. The target fails on a failed run, a
+missing netlist or report, a unit left unlinked or a line it cannot read. A
+missed slack or area limit is marked in the summary and does not fail it.
+
 ## Results
 
 Figures from the full build on seed 1 unless a row says otherwise.
