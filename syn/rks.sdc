@@ -55,3 +55,16 @@ if {[llength $pick_out] > 0} {
 if {[llength $pick_in] > 0} {
   set_input_delay -max $pick_split -clock clk $pick_in
 }
+
+# Unit runs: the rename buffers drive their needs from flops through one count
+# compare, so give rks_rename 15% and rks_disp the rest. Admission and the pick
+# in rks_disp then have 45% of the RN0 cycle, between the needs and the pick split.
+set need_split [expr {0.15 * $clk_period}]
+set need_out [get_ports -quiet rb_need_o*]
+set need_in  [get_ports -quiet rb_need_i*]
+if {[llength $need_out] > 0} {
+  set_output_delay -max [expr {$clk_period - $need_split}] -clock clk $need_out
+}
+if {[llength $need_in] > 0} {
+  set_input_delay -max $need_split -clock clk $need_in
+}

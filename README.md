@@ -134,13 +134,23 @@ units are timed end to end against the block's port constraints.
 All runs share `syn/config.mk` and `syn/rks.sdc`. At the ports of `rks_top` the
 neighbours get 40% of the cycle on each side. In a unit run every port gets
 half the cycle on each side, so the two units on a path add up to one period.
-The RN0 pick is split 60% for `rks_disp` and 40% for its receivers. The unit
-runs are a guide for designers, and the linked run is the check.
+The RN0 pick is split 60% for `rks_disp` and 40% for its receivers, and the
+rename-buffer needs, which leave `rks_rename` from flops, get 15% on the
+`rks_rename` side. A path through a unit with no flop on it gets no time in
+the unit runs. The unit runs are a guide for designers, and the linked run is
+the check.
 
 The number of runs at a time is the smaller of `nproc` and the available
 memory divided by `RKS_SYN_JOB_GB` (4 GB unless you set it), because Yosys and
 ABC run one thread each. On a shared machine you can set `RKS_SYN_LAUNCH` to a
 command that is put in front of every run, such as a lock wrapper.
+
+Yosys peaks between 150 and 300 MB for most units, near 1 GB for `rks_iq` and
+`rks_rob`, and past 2 GB for `rks_prf` of either build. A unit takes 1 to 30
+minutes on a loaded machine, nearly all of it in ABC. OpenSTA needs about
+390 MB for the 45,000 cells of `rks_exu`, so the linked runs of whole builds
+need several GB and run one after the other. The wall time of a whole
+`make synth` has not been measured yet.
 
 Each build gets `build/syn/BUILD/summary.txt` with the worst setup and hold
 slack of the linked design, cells and area per unit and in total, the share of
