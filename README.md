@@ -148,9 +148,9 @@ command that is put in front of every run, such as a lock wrapper.
 Yosys peaks between 150 and 300 MB for most units, near 1 GB for `rks_iq` and
 `rks_rob`, and past 2 GB for `rks_prf` of either build. A unit takes 1 to 30
 minutes on a loaded machine, nearly all of it in ABC. OpenSTA needs about
-390 MB for the 45,000 cells of `rks_exu`, so the linked runs of whole builds
-need several GB and run one after the other. The wall time of a whole
-`make synth` has not been measured yet.
+5 KB a cell (850 MB for 180,000 linked cells), so the linked run of a whole
+build needs several GB and the builds are linked one after the other. The
+wall time of a whole `make synth` has not been measured yet.
 
 Each build gets `build/syn/BUILD/summary.txt` with the worst setup and hold
 slack of the linked design, cells and area per unit and in total, the share of
