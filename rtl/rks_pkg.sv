@@ -70,6 +70,7 @@ package rks_pkg;
   localparam int unsigned PREPICK_DEPTH = 8;
   localparam int unsigned NUM_SHADOW = 8;
   localparam int unsigned QUEUE_CAP_RESET = 10;
+  localparam int unsigned QUEUE_RESERVE = (IQ_SIZE >= 4 * NUM_THREADS) ? 2 : 1;  // per thread and queue
   localparam int unsigned STARVE_LIMIT = 16;
   localparam int unsigned MUL_LATENCY = 3;
   localparam int unsigned FP0_LATENCY = 4;
@@ -523,12 +524,14 @@ package rks_pkg;
   // ---------------------------------------------------------------------------
   // Squash broadcast
   // ---------------------------------------------------------------------------
-  // Kills every uop of tid whose ROB id is at or after first (age taken from
-  // head within the thread's partition), or every uop of tid when all is set.
+  // Kills every uop of tid whose ROB id lies in [first, stop) circularly within
+  // the thread's partition, or every uop of tid when all is set. stop is the
+  // thread's head when the record is formed, and wrap is first > stop, so each
+  // holder of a uop needs two 7-bit compares and a mux.
   typedef enum logic [1:0] {
     SQ_RESTORE = 2'd0,    // mispredict with a checkpoint
     SQ_WALK    = 2'd1,    // mispredict without a checkpoint
-    SQ_TRAP    = 2'd2     // exception, interrupt, mret, fence.i
+    SQ_TRAP    = 2'd2     // exception, interrupt, mret, fence.i, refetch
   } squash_kind_e;
 
   typedef struct packed {
@@ -537,8 +540,8 @@ package rks_pkg;
     tid_t         tid;
     logic         all;
     robid_t       first;
-    robid_t       head;
-    robid_t       mask;   // partition size minus one
+    robid_t       stop;
+    logic         wrap;
   } squash_t;
 
   // ROB partition of each thread
@@ -846,9 +849,28 @@ package rks_pkg;
   // for the kill itself.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic squash_hit(squash_t sq, tid_t tid, robid_t robid);
+    logic above_first;
+    logic below_stop;
+    above_first = robid >= sq.first;
+    below_stop  = robid < sq.stop;
     return sq.valid && (sq.tid == tid) &&
-        (sq.all || (rob_age(robid, sq.head, sq.mask) >= rob_age(sq.first, sq.head, sq.mask)));
+        (sq.all || (sq.wrap ? (above_first || below_stop) : (above_first && below_stop)));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Squash record of a mispredict or trap, formed in the cycle before it is
+  // broadcast
+  function automatic squash_t squash_make(squash_kind_e kind, tid_t tid, logic all,
+                                          robid_t first, robid_t head);
+    squash_t sq;
+    sq.valid = 1'b1;
+    sq.kind  = kind;
+    sq.tid   = tid;
+    sq.all   = all;
+    sq.first = first;
+    sq.stop  = head;
+    sq.wrap  = first > head;
+    return sq;
+  endfunction
 
 endpackage

@@ -20,7 +20,7 @@ module rks_rob
     input  rn_uop_t       [RENAME_WIDTH-1:0]                ds_uop_i,
     input  complete_t     [   NUM_PORTS-1:0]                complete_i,
     input  refetch_t                                        refetch_i,
-    input  br_res_t                                         br_res_i,
+    input  br_res_t                                         br_ex_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output robid_t        [ NUM_THREADS-1:0]                tail_o,
     output robid_t        [ NUM_THREADS-1:0]                head_o,
@@ -53,37 +53,47 @@ module rks_rob
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  tmask_t                                    active_q;
-  logic                                      drain_q;
-  robid_t  [ NUM_THREADS-1:0]                head_q;
-  robid_t  [ NUM_THREADS-1:0]                tail_q;
-  logic    [ NUM_THREADS-1:0][ROB_CNT_W-1:0] count_q;
-  commit_t [COMMIT_WIDTH-1:0]                cmt_q;
-  logic    [ NUM_THREADS-1:0][          2:0] st_rel_q;
-  logic    [ NUM_THREADS-1:0][ROB_CNT_W-1:0] release_q;
-  logic    [ NUM_THREADS-1:0][  OUTST_W-1:0] outst_q;
-  tmask_t                                    tval_valid_q;
-  robid_t  [ NUM_THREADS-1:0]                tval_robid_q;
-  xlen_t   [ NUM_THREADS-1:0]                tval_q;
-  logic    [ NUM_THREADS-1:0][          2:0] irq_q;
-  tid_t                                      rr_q;
+  tmask_t                                            active_q;
+  logic                                              drain_q;
+  robid_t          [ NUM_THREADS-1:0]                head_q;
+  robid_t          [ NUM_THREADS-1:0]                tail_q;
+  logic            [ NUM_THREADS-1:0][ROB_CNT_W-1:0] count_q;
+  commit_t         [COMMIT_WIDTH-1:0]                cmt_q;
+  logic            [ NUM_THREADS-1:0][          2:0] st_rel_q;
+  logic            [ NUM_THREADS-1:0][ROB_CNT_W-1:0] release_q;
+  logic            [ NUM_THREADS-1:0][  OUTST_W-1:0] outst_q;
+  tmask_t                                            tval_valid_q;
+  robid_t          [ NUM_THREADS-1:0]                tval_robid_q;
+  xlen_t           [ NUM_THREADS-1:0]                tval_q;
+  logic            [ NUM_THREADS-1:0][          2:0] irq_q;
+  tid_t                                              rr_q;
+  squash_t                                           squash_q;
+  tmask_t                                            redirect_valid_q;
+  xlen_t                                             redirect_pc_q;
+  redirect_cause_e                                   redirect_cause_q;
+  trap_t                                             trap_q;
 
-  tmask_t                                    active_d;
-  logic                                      drain_d;
-  robid_t  [ NUM_THREADS-1:0]                head_d;
-  robid_t  [ NUM_THREADS-1:0]                tail_d;
-  logic    [ NUM_THREADS-1:0][ROB_CNT_W-1:0] count_d;
-  commit_t [COMMIT_WIDTH-1:0]                cmt_d;
-  logic    [ NUM_THREADS-1:0][          2:0] st_rel_d;
-  logic    [ NUM_THREADS-1:0][ROB_CNT_W-1:0] release_d;
-  logic    [ NUM_THREADS-1:0][  OUTST_W-1:0] outst_d;
-  tmask_t                                    tval_valid_d;
-  robid_t  [ NUM_THREADS-1:0]                tval_robid_d;
-  xlen_t   [ NUM_THREADS-1:0]                tval_d;
+  tmask_t                                            active_d;
+  logic                                              drain_d;
+  robid_t          [ NUM_THREADS-1:0]                head_d;
+  robid_t          [ NUM_THREADS-1:0]                tail_d;
+  logic            [ NUM_THREADS-1:0][ROB_CNT_W-1:0] count_d;
+  commit_t         [COMMIT_WIDTH-1:0]                cmt_d;
+  logic            [ NUM_THREADS-1:0][          2:0] st_rel_d;
+  logic            [ NUM_THREADS-1:0][ROB_CNT_W-1:0] release_d;
+  logic            [ NUM_THREADS-1:0][  OUTST_W-1:0] outst_d;
+  tmask_t                                            tval_valid_d;
+  robid_t          [ NUM_THREADS-1:0]                tval_robid_d;
+  xlen_t           [ NUM_THREADS-1:0]                tval_d;
+  squash_t                                           squash_d;
+  tmask_t                                            redirect_valid_d;
+  xlen_t                                             redirect_pc_d;
+  redirect_cause_e                                   redirect_cause_d;
+  trap_t                                             trap_d;
 
-  part_t   [ NUM_THREADS-1:0]                part;
-  part_t   [ NUM_THREADS-1:0]                part_next;
-  tmask_t                                    target;
+  part_t           [ NUM_THREADS-1:0]                part;
+  part_t           [ NUM_THREADS-1:0]                part_next;
+  tmask_t                                            target;
 
   // ---------------------------------------------------------------------------
   // Partitions
@@ -123,7 +133,8 @@ module rks_rob
   ) u_entries (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .squash_i     (squash_o),
+      .squash_i     (squash_q),
+      .squash_mask_i(part[squash_q.tid].mask),
       .alloc_valid_i(rn1_live),
       .alloc_tail_i (tail_q[rn1_sum_i.tid]),
       .alloc_mask_i (part[rn1_sum_i.tid].mask),
@@ -145,9 +156,6 @@ module rks_rob
   logic       [NUM_THREADS-1:0][2:0] irq_taken;
   tmask_t                            trap_req;
   trap_kind_e [NUM_THREADS-1:0]      trap_kind_of;
-  logic                              mispredict;
-  robid_t                            mp_mask;
-  robid_t                            mp_first;
   logic                              trap_valid;
   tid_t                              trap_tid;
   trap_kind_e                        trap_kind;
@@ -155,13 +163,14 @@ module rks_rob
   logic                              trap_rvc;
   logic       [           31:0]      trap_insn;
   exc_cause_e                        trap_exc;
-  logic                              trap_done;
 
+  // A thread whose trap squash is broadcast this cycle still shows its old
+  // head, so it is left out until the kill lands at the edge
   always_comb begin
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin
       logic present;
       present = active_q[t] && (count_q[t] != '0) && win_status[t][0].written &&
-                !win_status[t][0].killed;
+                !win_status[t][0].killed && !(trap_q.valid && (trap_q.tid == tid_t'(t)));
       trap_req[t] = 1'b0;
       trap_kind_of[t] = TRAP_EXCEPTION;
       if (present && (irq_taken[t] != '0) && !win_info[t][0].serialize) begin
@@ -184,15 +193,12 @@ module rks_rob
     end
   end
 
-  // Let a mispredict win the cycle, else take the lowest thread's trap
+  // Take the lowest thread's trap
   always_comb begin
-    mispredict = br_res_i.valid && br_res_i.mispredict;
-    mp_mask    = part[br_res_i.tid].mask;
-    mp_first   = rob_step(br_res_i.robid, robid_t'(1), mp_mask);
     trap_valid = 1'b0;
     trap_tid   = '0;
     for (int t = NUM_THREADS - 1; t >= 0; t--) begin
-      if (trap_req[t] && !mispredict) begin
+      if (trap_req[t]) begin
         trap_valid = 1'b1;
         trap_tid   = tid_t'(t);
       end
@@ -202,16 +208,16 @@ module rks_rob
     trap_rvc  = win_info[trap_tid][0].rvc;
     trap_insn = win_info[trap_tid][0].insn;
     trap_exc  = win_status[trap_tid][0].cause;
-    trap_done = win_status[trap_tid][0].done;
   end
 
-  // Trap CSR values
-  logic  [4:0] irq_code;
-  logic  [5:0] trap_cause;
-  xlen_t       trap_mcause;
-  xlen_t       trap_tval;
-  logic        trap_entry;
-  logic        trap_retire;
+  // Form the trap's cause, tval and redirect
+  xlen_t           [NUM_THREADS-1:0] mtvec;
+  xlen_t           [NUM_THREADS-1:0] mepc;
+  logic            [            4:0] irq_code;
+  trap_t                             trap_pick;
+  xlen_t                             trap_redirect_pc;
+  redirect_cause_e                   trap_redirect_cause;
+  xlen_t                             trap_mcause;
 
   always_comb begin
     if (irq_taken[trap_tid][2]) begin
@@ -222,78 +228,98 @@ module rks_rob
       irq_code = IRQ_TIMER_M;
     end
 
-    trap_entry  = trap_valid && ((trap_kind == TRAP_EXCEPTION) || (trap_kind == TRAP_INTERRUPT));
-    trap_retire = trap_valid && ((trap_kind == TRAP_MRET) || (trap_kind == TRAP_FENCE_I));
-
+    trap_pick        = '0;
+    trap_pick.valid  = trap_valid;
+    trap_pick.tid    = trap_tid;
+    trap_pick.kind   = trap_kind;
+    trap_pick.entry  = (trap_kind == TRAP_EXCEPTION) || (trap_kind == TRAP_INTERRUPT);
+    trap_pick.retire = (trap_kind == TRAP_MRET) || (trap_kind == TRAP_FENCE_I);
+    trap_pick.pc     = trap_pc;
     if (trap_kind == TRAP_INTERRUPT) begin
-      trap_cause  = {1'b1, irq_code};
-      trap_mcause = {1'b1, (XLEN - 6)'(0), irq_code};
-      trap_tval   = '0;
+      trap_pick.cause = {1'b1, irq_code};
     end else begin
-      trap_cause  = {1'b0, trap_exc};
-      trap_mcause = XLEN'(trap_exc);
+      trap_pick.cause = {1'b0, trap_exc};
       unique case (trap_exc)
-        EXC_ILLEGAL_INSN: trap_tval = XLEN'(trap_insn);
-        EXC_INSN_MISALIGNED, EXC_INSN_ACCESS, EXC_BREAKPOINT: trap_tval = trap_pc;
+        EXC_ILLEGAL_INSN: trap_pick.tval = XLEN'(trap_insn);
+        EXC_INSN_MISALIGNED, EXC_INSN_ACCESS, EXC_BREAKPOINT: trap_pick.tval = trap_pc;
         EXC_LOAD_MISALIGNED, EXC_LOAD_ACCESS, EXC_STORE_MISALIGNED, EXC_STORE_ACCESS:
-        trap_tval = tval_q[trap_tid];
-        default: trap_tval = '0;
+        trap_pick.tval = tval_q[trap_tid];
+        default: trap_pick.tval = '0;
       endcase
     end
+
+    unique case (trap_kind)
+      TRAP_MRET: begin
+        trap_redirect_pc = mepc[trap_tid];
+        trap_redirect_cause = RDR_TRAP_RET;
+      end
+      TRAP_FENCE_I: begin
+        trap_redirect_pc = trap_pc + (trap_rvc ? XLEN'(2) : XLEN'(4));
+        trap_redirect_cause = RDR_FENCE_I;
+      end
+      TRAP_REFETCH: begin
+        trap_redirect_pc = trap_pc;
+        trap_redirect_cause = RDR_REFETCH;
+      end
+      default: begin
+        trap_redirect_pc = mtvec[trap_tid];
+        trap_redirect_cause = RDR_TRAP;
+      end
+    endcase
+
+    trap_mcause = {trap_q.cause[5], (XLEN - 6)'(0), trap_q.cause[4:0]};
   end
 
   // ---------------------------------------------------------------------------
-  // Squash and redirect
+  // Squash and redirect registers
   // ---------------------------------------------------------------------------
-  xlen_t [NUM_THREADS-1:0] mtvec;
-  xlen_t [NUM_THREADS-1:0] mepc;
+  logic    mp_killed;
+  logic    mispredict;
+  robid_t  mp_first;
+  squash_t mp_squash;
+  squash_t trap_squash;
 
-  tmask_t redirect_valid;
-
+  // Every field comes from flops. Only the mispredict bit of ALU0's EX stage
+  // arrives late, and it is the last mux level in front of the registers.
   always_comb begin
-    for (int unsigned t = 0; t < NUM_THREADS; t++) begin
-      redirect_valid[t] = redirect_o[t].valid;
+    mp_killed = squash_hit(squash_q, br_ex_i.tid, br_ex_i.robid);
+    mispredict = br_ex_i.valid && br_ex_i.mispredict && !mp_killed;
+    mp_first = rob_step(br_ex_i.robid, robid_t'(1), part[br_ex_i.tid].mask);
+    mp_squash = squash_make(br_ex_i.ckpt_valid ? SQ_RESTORE : SQ_WALK, br_ex_i.tid, 1'b0, mp_first,
+                            head_q[br_ex_i.tid]);
+    trap_squash = '0;
+    if (trap_valid) begin
+      trap_squash = squash_make(SQ_TRAP, trap_tid, 1'b1, head_q[trap_tid], head_q[trap_tid]);
     end
-  end
 
-  always_comb begin
-    squash_o   = '0;
-    redirect_o = '0;
+    squash_d = mispredict ? mp_squash : trap_squash;
+    trap_d   = trap_pick;
     if (mispredict) begin
-      squash_o.valid = 1'b1;
-      squash_o.kind = br_res_i.ckpt_valid ? SQ_RESTORE : SQ_WALK;
-      squash_o.tid = br_res_i.tid;
-      squash_o.first = mp_first;
-      squash_o.head = head_q[br_res_i.tid];
-      squash_o.mask = mp_mask;
-      redirect_o[br_res_i.tid] = '{valid: 1'b1, pc: br_res_i.target, cause: RDR_MISPREDICT};
-    end else if (trap_valid) begin
-      squash_o.valid = 1'b1;
-      squash_o.kind = SQ_TRAP;
-      squash_o.tid = trap_tid;
-      squash_o.all = 1'b1;
-      squash_o.first = head_q[trap_tid];
-      squash_o.head = head_q[trap_tid];
-      squash_o.mask = part[trap_tid].mask;
-      redirect_o[trap_tid].valid = 1'b1;
-      unique case (trap_kind)
-        TRAP_MRET: begin
-          redirect_o[trap_tid].pc    = mepc[trap_tid];
-          redirect_o[trap_tid].cause = RDR_TRAP_RET;
-        end
-        TRAP_FENCE_I: begin
-          redirect_o[trap_tid].pc    = trap_pc + (trap_rvc ? XLEN'(2) : XLEN'(4));
-          redirect_o[trap_tid].cause = RDR_FENCE_I;
-        end
-        TRAP_REFETCH: begin
-          redirect_o[trap_tid].pc    = trap_pc;
-          redirect_o[trap_tid].cause = RDR_REFETCH;
-        end
-        default: begin
-          redirect_o[trap_tid].pc    = mtvec[trap_tid];
-          redirect_o[trap_tid].cause = RDR_TRAP;
-        end
-      endcase
+      trap_d.valid = 1'b0;
+    end
+
+    // Share one PC register among the threads to keep the late select narrow
+    for (int unsigned t = 0; t < NUM_THREADS; t++) begin
+      redirect_valid_d[t] = mispredict ? (br_ex_i.tid == tid_t'(t)) :
+                                         (trap_valid && (trap_tid == tid_t'(t)));
+    end
+    redirect_pc_d    = mispredict ? br_ex_i.target : trap_redirect_pc;
+    redirect_cause_d = mispredict ? RDR_MISPREDICT : trap_redirect_cause;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squash_q         <= '0;
+      redirect_valid_q <= '0;
+      redirect_pc_q    <= '0;
+      redirect_cause_q <= RDR_MISPREDICT;
+      trap_q           <= '0;
+    end else begin
+      squash_q         <= squash_d;
+      redirect_valid_q <= redirect_valid_d;
+      redirect_pc_q    <= redirect_pc_d;
+      redirect_cause_q <= redirect_cause_d;
+      trap_q           <= trap_d;
     end
   end
 
@@ -317,8 +343,7 @@ module rks_rob
                          !win_status[t][k].refetch && !win_info[t][k].mret &&
                          !win_info[t][k].fence_i &&
                          (!win_info[t][k].store || st_release_ready_i[t]) &&
-                         (!win_info[t][k].fence || ((k == 0) && (outst_q[t] == '0))) &&
-                         !(mispredict && squash_hit(squash_o, tid_t'(t), win_idx[t][k]));
+                         (!win_info[t][k].fence || ((k == 0) && (outst_q[t] == '0)));
       end
       run      = 1'b1;
       offer[t] = '0;
@@ -328,7 +353,10 @@ module rks_rob
           offer[t] = CMT_CNT_W'(k + 1);
         end
       end
-      if (trap_valid && (trap_tid == tid_t'(t))) begin
+
+      // Hold a head with a trap due, because an interrupt must not see its
+      // head retire between the choice and the squash
+      if (trap_req[t] || (trap_q.valid && (trap_q.tid == tid_t'(t)))) begin
         offer[t] = '0;
       end
     end
@@ -338,8 +366,8 @@ module rks_rob
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .offer_i      (offer),
-      .trap_slot_i  (trap_entry || trap_retire),
-      .trap_tid_i   (trap_tid),
+      .trap_slot_i  (trap_q.valid && (trap_q.entry || trap_q.retire)),
+      .trap_tid_i   (trap_q.tid),
       .first_i      (rr_q),
       .slot_valid_o (slot_valid),
       .slot_tid_o   (slot_tid),
@@ -366,9 +394,9 @@ module rks_rob
         cmt_d[s].tid   = t;
         cmt_d[s].robid = win_idx[t][k];
         cmt_d[s].pc    = win_info[t][k].pc;
-        if ((s == 0) && trap_entry) begin
+        if ((s == 0) && trap_q.valid && trap_q.entry) begin
           cmt_d[s].trap  = 1'b1;
-          cmt_d[s].cause = trap_cause;
+          cmt_d[s].cause = trap_q.cause;
         end else begin
           cmt_d[s].dst_valid = win_info[t][k].dst_valid;
           cmt_d[s].rclass    = win_info[t][k].rclass;
@@ -387,7 +415,7 @@ module rks_rob
       end
     end
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin
-      retired[t] = take[t] + CMT_CNT_W'(trap_retire && (trap_tid == tid_t'(t)));
+      retired[t] = take[t] + CMT_CNT_W'(trap_q.valid && trap_q.retire && (trap_q.tid == tid_t'(t)));
     end
   end
 
@@ -401,16 +429,16 @@ module rks_rob
 
   always_comb begin
     walk_req            = '0;
-    walk_req.valid      = mispredict && !br_res_i.ckpt_valid;
-    walk_req.tid        = br_res_i.tid;
-    walk_req.stop       = mp_first;
-    walk_req.empty      = ((tail_q[br_res_i.tid] - mp_first) & mp_mask) == '0;
+    walk_req.valid      = squash_q.valid && (squash_q.kind == SQ_WALK);
+    walk_req.tid        = squash_q.tid;
+    walk_req.stop       = squash_q.first;
+    walk_req.empty      = ((tail_q[squash_q.tid] - squash_q.first) & part[squash_q.tid].mask) == '0;
 
     trap_walk_req       = '0;
-    trap_walk_req.valid = trap_valid;
-    trap_walk_req.tid   = trap_tid;
-    trap_walk_req.stop  = head_d[trap_tid];
-    trap_walk_req.empty = (count_q[trap_tid] == ROB_CNT_W'(retired[trap_tid]));
+    trap_walk_req.valid = trap_q.valid;
+    trap_walk_req.tid   = trap_q.tid;
+    trap_walk_req.stop  = head_d[trap_q.tid];
+    trap_walk_req.empty = (count_q[trap_q.tid] == ROB_CNT_W'(retired[trap_q.tid]));
 
     for (int unsigned k = 0; k < WALK_WIDTH; k++) begin
       walk_info[k] = win_info[WALK_READ][WALK_WIDTH-1-k];
@@ -423,8 +451,8 @@ module rks_rob
       .part_i      (part),
       .tail_i      (tail_q),
       .walk_req_i  (walk_req),
-      .cancel_i    (mispredict && br_res_i.ckpt_valid),
-      .cancel_tid_i(br_res_i.tid),
+      .cancel_i    (squash_q.valid && (squash_q.kind == SQ_RESTORE)),
+      .cancel_tid_i(squash_q.tid),
       .trap_req_i  (trap_walk_req),
       .read_pos_o  (walk_read_pos),
       .read_tid_o  (walk_read_tid),
@@ -441,7 +469,7 @@ module rks_rob
   logic                                  repartition;
 
   always_comb begin
-    rn1_live    = rn1_sum_i.valid && !(squash_o.valid && (squash_o.tid == rn1_sum_i.tid));
+    rn1_live    = rn1_sum_i.valid && !(squash_q.valid && (squash_q.tid == rn1_sum_i.tid));
     repartition = 1'b1;
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin
       repartition = repartition && (count_q[t] == '0);
@@ -460,9 +488,9 @@ module rks_rob
         tail_d[t] = rob_step(tail_q[t], robid_t'(rn1_sum_i.count), part[t].mask);
       end
 
-      if (mispredict && br_res_i.ckpt_valid && (br_res_i.tid == tid_t'(t))) begin
-        tail_d[t]         = mp_first;
-        squash_release[t] = ROB_CNT_W'((tail_q[t] - mp_first) & part[t].mask);
+      if (squash_q.valid && (squash_q.kind == SQ_RESTORE) && (squash_q.tid == tid_t'(t))) begin
+        tail_d[t]         = squash_q.first;
+        squash_release[t] = ROB_CNT_W'((tail_q[t] - squash_q.first) & part[t].mask);
       end
 
       if (walk_done.valid && (walk_done.tid == tid_t'(t))) begin
@@ -499,7 +527,7 @@ module rks_rob
       logic   cand_valid;
       robid_t cand_robid;
       xlen_t  cand_tval;
-      tval_valid_d[t] = tval_valid_q[t] && !squash_hit(squash_o, tid_t'(t), tval_robid_q[t]);
+      tval_valid_d[t] = tval_valid_q[t] && !squash_hit(squash_q, tid_t'(t), tval_robid_q[t]);
       tval_robid_d[t] = tval_robid_q[t];
       tval_d[t]       = tval_q[t];
       cand_valid      = 1'b0;
@@ -508,7 +536,7 @@ module rks_rob
       for (int unsigned p = LOAD_PORT; p <= STORE_PORT; p++) begin
         if (complete_i[p].valid && complete_i[p].exc_valid && (complete_i[p].tid == tid_t'(t)) &&
             !squash_hit(
-                squash_o, complete_i[p].tid, complete_i[p].robid
+                squash_q, complete_i[p].tid, complete_i[p].robid
             ) && (!cand_valid || (rob_age(
                 complete_i[p].robid, head_q[t], part[t].mask
             ) < rob_age(
@@ -604,10 +632,10 @@ module rks_rob
 
   always_comb begin
     map_copy_o         = '0;
-    map_copy_o.valid   = trap_valid;
-    map_copy_o.tid     = trap_tid;
-    map_copy_o.int_map = int_cmap[trap_tid];
-    map_copy_o.fp_map  = fp_cmap[trap_tid];
+    map_copy_o.valid   = trap_q.valid;
+    map_copy_o.tid     = trap_q.tid;
+    map_copy_o.int_map = int_cmap[trap_q.tid];
+    map_copy_o.fp_map  = fp_cmap[trap_q.tid];
   end
 
   // ---------------------------------------------------------------------------
@@ -615,6 +643,11 @@ module rks_rob
   // ---------------------------------------------------------------------------
   xlen_t  [NUM_THREADS-1:0] csr_rdata;
   tmask_t                   csr_illegal;
+  logic                     csr_killed;
+
+  // A CSR uop runs only at its head, so only a trap squash of its thread can
+  // kill it. The write is then dropped at the edge and the read still answers.
+  assign csr_killed = squash_q.valid && squash_q.all && (squash_q.tid == csr_req_i.tid);
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_csr
     rks_rob_csr #(
@@ -623,18 +656,18 @@ module rks_rob
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .irq_i       (irq_q[t]),
-        .access_i    (csr_req_i.valid && (csr_req_i.tid == tid_t'(t))),
+        .access_i    (csr_req_i.valid && (csr_req_i.tid == tid_t'(t)) && !csr_killed),
         .addr_i      (csr_req_i.addr),
         .op_i        (csr_req_i.op),
         .operand_i   (csr_req_i.operand),
         .write_i     (csr_req_i.write),
         .rdata_o     (csr_rdata[t]),
         .illegal_o   (csr_illegal[t]),
-        .trap_i      (trap_entry && (trap_tid == tid_t'(t))),
+        .trap_i      (trap_q.valid && trap_q.entry && (trap_q.tid == tid_t'(t))),
         .trap_cause_i(trap_mcause),
-        .trap_epc_i  (trap_pc),
-        .trap_tval_i (trap_tval),
-        .mret_i      (trap_valid && (trap_kind == TRAP_MRET) && (trap_tid == tid_t'(t))),
+        .trap_epc_i  (trap_q.pc),
+        .trap_tval_i (trap_q.tval),
+        .mret_i      (trap_q.valid && (trap_q.kind == TRAP_MRET) && (trap_q.tid == tid_t'(t))),
         .retire_i    (retired[t]),
         .fflags_i    (fflags_acc[t]),
         .fp_dirty_i  (fp_dirty[t]),
@@ -644,16 +677,26 @@ module rks_rob
     );
   end
 
-  assign csr_rsp_o    = '{illegal: csr_illegal[csr_req_i.tid], rdata: csr_rdata[csr_req_i.tid]};
+  assign csr_rsp_o = '{illegal: csr_illegal[csr_req_i.tid], rdata: csr_rdata[csr_req_i.tid]};
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign tail_o       = tail_q;
-  assign head_o       = head_q;
-  assign part_o       = part;
-  assign active_o     = active_q;
-  assign drain_o      = drain_q;
+  assign tail_o    = tail_q;
+  assign head_o    = head_q;
+  assign part_o    = part;
+  assign active_o  = active_q;
+  assign drain_o   = drain_q;
+  assign squash_o  = squash_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_THREADS; t++) begin
+      redirect_o[t] = '0;
+      if (redirect_valid_q[t]) begin
+        redirect_o[t] = '{valid: 1'b1, pc: redirect_pc_q, cause: redirect_cause_q};
+      end
+    end
+  end
   assign release_o    = release_q;
   assign commit_o     = cmt_q;
   assign st_release_o = st_rel_q;
@@ -701,7 +744,8 @@ module rks_rob
     // Check that only completed, live entries retire and traps sit in slot 0
     `RKS_ASSERT_INV(a_retire_done,
                     !cmt_d[s].valid || cmt_d[s].trap ||
-                                   (((s == 0) && trap_retire) ? trap_done :
+                                   (((s == 0) && trap_q.valid && trap_q.retire) ?
+                                    win_status[trap_q.tid][0].done :
                                     win_status[slot_tid[s]][slot_offset[s]].done))
     `RKS_ASSERT_INV(
         a_retire_live,
@@ -719,18 +763,19 @@ module rks_rob
   end
 
   // Check one squash and one redirect a cycle and the walk's ordering rules
-  `RKS_ASSERT_INV(a_one_redirect, $onehot0(redirect_valid))
-  `RKS_ASSERT_INV(a_trap_waits_for_mispredict, !(trap_valid && mispredict))
+  `RKS_ASSERT_INV(a_one_redirect, $onehot0(redirect_valid_q))
+  `RKS_ASSERT_INV(a_trap_with_squash,
+                  trap_q.valid == (squash_q.valid && (squash_q.kind == SQ_TRAP)))
   // Check that a mispredict always leaves its branch and older uops alive,
   // which needs one unused entry in the partition
-  `RKS_ASSERT_INV(a_mispredict_not_at_head, !mispredict || (mp_first != head_q[br_res_i.tid]))
+  `RKS_ASSERT_INV(a_mispredict_not_at_head, !mispredict || (mp_first != head_q[br_ex_i.tid]))
   `RKS_ASSERT_INV(a_walk_one_thread,
                   !(walk_o[0].valid && walk_o[1].valid) || (walk_o[0].tid == walk_o[1].tid))
   `RKS_ASSERT_INV(
       a_tval_matches_head,
-      !(trap_entry && (trap_kind == TRAP_EXCEPTION) && (trap_exc inside {EXC_LOAD_MISALIGNED, EXC_LOAD_ACCESS, EXC_STORE_MISALIGNED, EXC_STORE_ACCESS})) || (tval_valid_q[trap_tid] && (tval_robid_q[trap_tid] == head_q[trap_tid])))
+      !(trap_valid && (trap_kind == TRAP_EXCEPTION) && (trap_exc inside {EXC_LOAD_MISALIGNED, EXC_LOAD_ACCESS, EXC_STORE_MISALIGNED, EXC_STORE_ACCESS})) || (tval_valid_q[trap_tid] && (tval_robid_q[trap_tid] == head_q[trap_tid])))
   `RKS_ASSERT_INV(
       a_no_resolve_when_flushed,
-      !(br_res_i.valid && (count_q[br_res_i.tid] != '0) && win_status[br_res_i.tid][0].killed))
+      !(br_ex_i.valid && !mp_killed && (count_q[br_ex_i.tid] != '0) && win_status[br_ex_i.tid][0].killed))
 
 endmodule

@@ -15,6 +15,7 @@ module rks_rob_entries
     input  logic                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  squash_t                                  squash_i,
+    input  robid_t                                   squash_mask_i,
     input  logic                                     alloc_valid_i,
     input  robid_t                                   alloc_tail_i,
     input  robid_t                                   alloc_mask_i,
@@ -71,10 +72,8 @@ module rks_rob_entries
   always_comb begin
     robid_t rn1_tail;
     robid_t rn1_mask;
-    robid_t age_first;
-    rn1_tail  = alloc_tail_i;
-    rn1_mask  = alloc_mask_i;
-    age_first = rob_age(squash_i.first, squash_i.head, squash_i.mask);
+    rn1_tail = alloc_tail_i;
+    rn1_mask = alloc_mask_i;
     for (int unsigned i = 0; i < ROB_SIZE; i++) begin
       robid_t idx;
       idx                        = robid_t'(i);
@@ -89,11 +88,10 @@ module rks_rob_entries
         status_d[i] = '0;
       end
 
-      // Mark entries of the squashed range
-      if (squash_i.valid && ((idx & ~squash_i.mask) == (squash_i.head & ~squash_i.mask)) &&
-          (squash_i.all || (rob_age(
-              idx, squash_i.head, squash_i.mask
-          ) >= age_first))) begin
+      // Mark entries of the squashed range inside the thread's partition
+      if (((idx & ~squash_mask_i) == (squash_i.stop & ~squash_mask_i)) && squash_hit(
+              squash_i, squash_i.tid, idx
+          )) begin
         status_d[i].killed = 1'b1;
       end
 

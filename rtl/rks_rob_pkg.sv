@@ -43,6 +43,18 @@ package rks_rob_pkg;
     TRAP_REFETCH   = 3'd4
   } trap_kind_e;
 
+  // Trap chosen at a head, registered with its squash
+  typedef struct packed {
+    logic       valid;
+    tid_t       tid;
+    trap_kind_e kind;
+    logic       entry;   // exception or interrupt, takes a trap slot
+    logic       retire;  // mret or fence.i, retires in slot 0
+    logic [5:0] cause;
+    xlen_t      pc;
+    xlen_t      tval;
+  } trap_t;
+
   // Request to the walk engine
   typedef struct packed {
     logic   valid;

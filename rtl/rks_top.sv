@@ -130,6 +130,7 @@ module rks_top
   complete_t     [    NUM_PORTS-1:0]                                 complete;
   refetch_t                                                          refetch;
   br_res_t                                                           br_res;
+  br_res_t                                                           br_ex;
   csr_req_t                                                          csr_req;
   csr_rsp_t                                                          csr_rsp;
 
@@ -178,6 +179,8 @@ module rks_top
       .int_pop_i  (fl_int_pop),
       .fp_pop_i   (fl_fp_pop),
       .alloc_i    (rn1_alloc),
+      .rn1_tid_i  (rn1_sum.tid),
+      .squash_i   (squash),
       .int_head_o (fl_int_head),
       .fp_head_o  (fl_fp_head),
       .int_limit_o(int_limit),
@@ -198,6 +201,7 @@ module rks_top
       .next_id_o(ckpt_next_id),
       .take_i   (ckpt_take),
       .alloc_i  (rn1_alloc),
+      .br_ex_i  (br_ex),
       .br_res_i (br_res),
       .squash_i (squash),
       .walk_i   (walk),
@@ -331,10 +335,12 @@ module rks_top
       .rst_ni     (rst_ni),
       .squash_i   (squash),
       .ld_cancel_i(ld_cancel),
+      .rr_uop_i   (iss[PORT_ALU0]),
       .ex_uop_i   (ex_uop),
       .ex_opnd_i  (ex_opnd),
       .wb_o       (exu_wb),
       .complete_o (complete[NUM_ALU-1:0]),
+      .br_ex_o    (br_ex),
       .br_res_o   (br_res),
       .csr_req_o  (csr_req),
       .csr_rsp_i  (csr_rsp)
@@ -351,7 +357,7 @@ module rks_top
       .ds_uop_i          (ds_uop),
       .complete_i        (complete),
       .refetch_i         (refetch),
-      .br_res_i          (br_res),
+      .br_ex_i           (br_ex),
       .tail_o            (rob_tail),
       .head_o            (rob_head),
       .part_o            (part),

@@ -108,6 +108,7 @@ module tb_rks_rob;
   rn_uop_t       [RENAME_WIDTH-1:0]                ds_uop;
   complete_t     [   NUM_PORTS-1:0]                complete;
   refetch_t                                        refetch;
+  br_res_t                                         br_ex;
   br_res_t                                         br_res;
   robid_t        [          NT-1:0]                tail;
   robid_t        [          NT-1:0]                head;
@@ -138,7 +139,7 @@ module tb_rks_rob;
       .ds_uop_i          (ds_uop),
       .complete_i        (complete),
       .refetch_i         (refetch),
-      .br_res_i          (br_res),
+      .br_ex_i           (br_ex),
       .tail_o            (tail),
       .head_o            (head),
       .part_o            (part),
@@ -262,6 +263,7 @@ module tb_rks_rob;
   int             cov_commits;
   int             cov_walk_slots;
   int             cov_full_commit;
+  int             cov_ex_killed;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -512,7 +514,10 @@ module tb_rks_rob;
     ds_uop    = '0;
     complete  = '0;
     refetch   = '0;
+    br_ex     = '0;
     br_res    = '0;
+    ex_id     = -1;
+    pend_trap = T_NONE;
     st_ready  = '0;
     st_drain  = '0;
     irq       = '0;
@@ -764,7 +769,10 @@ module tb_rks_rob;
   // Stimulus: branch resolution, completions and CSR accesses
   // ---------------------------------------------------------------------------
   int    br_id;
-  int    br_tid;
+  int    ex_id;
+  int    ex_tid;
+  robid_t ex_head;
+  robid_t br_head;
   bit    br_mp;
   int    cmp_id [NUM_PORTS];
   bit    csr_active;
@@ -778,13 +786,12 @@ module tb_rks_rob;
   task automatic pick_branch(bit trap_due);
     int cand_t[$];
     int cand_i[$];
-    br_id  = -1;
-    br_res = '0;
     for (int t = 0; t < NT; t++) begin
       for (int i = 0; i < rob_q[t].size(); i++) begin
         uop_t u;
         u = rob_q[t][i];
-        if ((u.kind inside {K_BRANCH, K_JALR}) && u.written && !u.done && (u.sched <= cyc)) begin
+        if ((u.kind inside {K_BRANCH, K_JALR}) && u.written && !u.done && (u.sched <= cyc) &&
+            (u.id != br_id)) begin
           cand_t.push_back(t);
           cand_i.push_back(i);
         end
@@ -795,18 +802,19 @@ module tb_rks_rob;
       int   k;
       int   t;
       uop_t u;
-      k                 = $urandom_range(cand_t.size() - 1);
-      t                 = cand_t[k];
-      u                 = rob_q[t][cand_i[k]];
-      br_id             = u.id;
-      br_tid            = t;
-      br_mp             = pct(trap_due ? 70 : p_mispredict);
-      br_res.valid      = 1'b1;
-      br_res.tid        = tid_t'(t);
-      br_res.robid      = u.robid;
-      br_res.mispredict = br_mp;
-      br_res.target     = 64'h9000_0000 + (xlen_t'($urandom_range(4095)) << 2);
-      br_res.ckpt_valid = u.ckpt;
+      k                = $urandom_range(cand_t.size() - 1);
+      t                = cand_t[k];
+      u                = rob_q[t][cand_i[k]];
+      ex_id            = u.id;
+      ex_tid           = t;
+      ex_head          = m_head[t];
+      br_mp            = pct(trap_due ? 70 : p_mispredict);
+      br_ex.valid      = 1'b1;
+      br_ex.tid        = tid_t'(t);
+      br_ex.robid      = u.robid;
+      br_ex.mispredict = br_mp;
+      br_ex.target     = 64'h9000_0000 + (xlen_t'($urandom_range(4095)) << 2);
+      br_ex.ckpt_valid = u.ckpt;
     end
   endtask
 
@@ -933,46 +941,69 @@ module tb_rks_rob;
   // ---------------------------------------------------------------------------
   // Phase C: squash prediction and check
   // ---------------------------------------------------------------------------
-  trap_e       cyc_trap;
-  tid_t        cyc_trap_tid;
-  logic  [5:0] cyc_cause;
-  bit          cyc_mp;
+  // A trap is chosen from the heads one cycle before its squash, and a
+  // mispredict in EX wins that cycle
+  trap_e           cyc_trap;
+  tid_t            cyc_trap_tid;
+  logic      [5:0] cyc_cause;
+  redirect_t       cyc_rd;
+  bit              cyc_mp;
+  trap_e           pend_trap;
+  tid_t            pend_tid;
+  logic      [5:0] pend_cause;
+  redirect_t       pend_rd;
+  robid_t          pend_head;
+  bit              trap_due_at  [NT];
+
+  // Choose the trap registered at the end of this cycle
+  task automatic choose_trap();
+    trap_e       cand;
+    logic  [5:0] cause;
+    pend_trap = T_NONE;
+    for (int t = NT - 1; t >= 0; t--) begin
+      trap_due_at[t] = 1'b0;
+      if ((cyc_trap != T_NONE) && (cyc_trap_tid == tid_t'(t))) continue;
+      cand = trap_of(t, cause);
+      if (cand != T_NONE) begin
+        uop_t u;
+        trap_due_at[t] = 1'b1;
+        u              = rob_q[t][0];
+        pend_trap      = cand;
+        pend_tid       = tid_t'(t);
+        pend_cause     = cause;
+        pend_head      = m_head[t];
+        pend_rd        = '{valid: 1'b1, pc: c_mtvec[t], cause: RDR_TRAP};
+        case (cand)
+          T_MRET:    pend_rd = '{valid: 1'b1, pc: c_mepc[t], cause: RDR_TRAP_RET};
+          T_FENCE_I: pend_rd = '{valid: 1'b1, pc: u.pc + (u.rvc ? 2 : 4), cause: RDR_FENCE_I};
+          T_REFETCH: pend_rd = '{valid: 1'b1, pc: u.pc, cause: RDR_REFETCH};
+          default:   ;
+        endcase
+      end
+    end
+  endtask
 
   task automatic check_squash();
-    squash_t         exp_sq;
-    redirect_t       exp_rd   [NT];
-    trap_e           cand;
-    logic      [5:0] cause;
-    bit              any_cand;
+    squash_t   exp_sq;
+    redirect_t exp_rd [NT];
     exp_sq   = '0;
     cyc_trap = T_NONE;
     cyc_mp   = br_res.valid && br_res.mispredict;
-    any_cand = 1'b0;
     for (int t = 0; t < NT; t++) exp_rd[t] = '0;
-    for (int t = NT - 1; t >= 0; t--) begin
-      cand = trap_of(t, cause);
-      if (cand != T_NONE) begin
-        any_cand     = 1'b1;
-        cyc_trap     = cand;
-        cyc_trap_tid = tid_t'(t);
-        cyc_cause    = cause;
-      end
-    end
     if (cyc_mp) begin
-      robid_t base;
-      robid_t mask;
-      int     t;
+      int t;
       t = int'(br_res.tid);
-      part_spec(m_active, t, base, mask);
-      if (any_cand) cov_mp_and_trap++;
-      cyc_trap     = T_NONE;
-      exp_sq.valid = 1'b1;
-      exp_sq.kind  = br_res.ckpt_valid ? SQ_RESTORE : SQ_WALK;
-      exp_sq.tid   = br_res.tid;
-      exp_sq.first = step(t, br_res.robid, 1);
-      exp_sq.head  = m_head[t];
-      exp_sq.mask  = mask;
-      exp_rd[t]    = '{valid: 1'b1, pc: br_res.target, cause: RDR_MISPREDICT};
+      if (pend_trap != T_NONE) cov_mp_and_trap++;
+      exp_sq = squash_make(
+          br_res.ckpt_valid ? SQ_RESTORE : SQ_WALK,
+          br_res.tid,
+          1'b0,
+          step(
+              t, br_res.robid, 1
+          ),
+          br_head
+      );
+      exp_rd[t] = '{valid: 1'b1, pc: br_res.target, cause: RDR_MISPREDICT};
       if (walk_busy[t]) begin
         if (br_res.ckpt_valid) cov_restore_in_walk++;
         else cov_walk_extend++;
@@ -982,40 +1013,16 @@ module tb_rks_rob;
         dir_hits[br_res.ckpt_valid?0 : 1]++;
       end
       if (adm_valid && (adm_tid == br_res.tid)) cov_sq_rn1[br_res.ckpt_valid?0 : 1]++;
-    end else if (cyc_trap != T_NONE) begin
-      robid_t base;
-      robid_t mask;
-      int     t;
-      uop_t   u;
-      t = int'(cyc_trap_tid);
-      u = rob_q[t][0];
-      part_spec(m_active, t, base, mask);
-      exp_sq.valid = 1'b1;
-      exp_sq.kind = SQ_TRAP;
-      exp_sq.tid = cyc_trap_tid;
-      exp_sq.all = 1'b1;
-      exp_sq.first = m_head[t];
-      exp_sq.head = m_head[t];
-      exp_sq.mask = mask;
-      exp_rd[t].valid = 1'b1;
-      case (cyc_trap)
-        T_MRET: begin
-          exp_rd[t].pc    = c_mepc[t];
-          exp_rd[t].cause = RDR_TRAP_RET;
-        end
-        T_FENCE_I: begin
-          exp_rd[t].pc    = u.pc + (u.rvc ? 2 : 4);
-          exp_rd[t].cause = RDR_FENCE_I;
-        end
-        T_REFETCH: begin
-          exp_rd[t].pc    = u.pc;
-          exp_rd[t].cause = RDR_REFETCH;
-        end
-        default: begin
-          exp_rd[t].pc    = c_mtvec[t];
-          exp_rd[t].cause = RDR_TRAP;
-        end
-      endcase
+    end else if (pend_trap != T_NONE) begin
+      int t;
+      cyc_trap     = pend_trap;
+      cyc_trap_tid = pend_tid;
+      cyc_cause    = pend_cause;
+      cyc_rd       = pend_rd;
+      t            = int'(cyc_trap_tid);
+      exp_sq       = squash_make(SQ_TRAP, cyc_trap_tid, 1'b1, pend_head, pend_head);
+      exp_rd[t]    = pend_rd;
+      if (rob_q[t].size() == 0 || m_head[t] != pend_head) fail("trap head moved before its squash");
       cov_traps[cyc_trap]++;
       foreach (wlist[t][j]) wlist[t][j].map_write = 1'b0;
       if (walk_busy[t]) cov_trap_in_walk++;
@@ -1033,13 +1040,14 @@ module tb_rks_rob;
       if (redirect[t] != exp_rd[t])
         fail($sformatf("thread %0d redirect %p, expected %p", t, redirect[t], exp_rd[t]));
     end
-    if (map_copy.valid != (!cyc_mp && (cyc_trap != T_NONE))) fail("map_copy valid wrong");
+    if (map_copy.valid != (cyc_trap != T_NONE)) fail("map_copy valid wrong");
     if (map_copy.valid) begin
       if ((map_copy.tid != cyc_trap_tid) || (map_copy.int_map != cmt_int[cyc_trap_tid]) ||
           (HAS_FP && (map_copy.fp_map != cmt_fp[cyc_trap_tid]))) begin
         fail("map_copy differs from the committed map");
       end
     end
+    choose_trap();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1188,7 +1196,7 @@ module tb_rks_rob;
   // ---------------------------------------------------------------------------
   task automatic predict_commit();
     pred_trap = T_NONE;
-    if (!cyc_mp && (cyc_trap != T_NONE)) begin
+    if (cyc_trap != T_NONE) begin
       pred_trap  = cyc_trap;
       pred_tid   = cyc_trap_tid;
       pred_head  = rob_q[cyc_trap_tid][0];
@@ -1197,6 +1205,7 @@ module tb_rks_rob;
     for (int t = 0; t < NT; t++) begin
       pred_offer[t] = 0;
       if (pred_trap != T_NONE && (pred_tid == tid_t'(t))) continue;
+      if (trap_due_at[t]) continue;
       for (int k = 0; k < W && k < rob_q[t].size(); k++) begin
         uop_t u;
         bit   ok;
@@ -1276,16 +1285,14 @@ module tb_rks_rob;
           c_mtval[t]  = (cyc_trap == T_INT) ? '0 : tval_of(u);
           c_mpie[t]   = c_mie[t];
           c_mie[t]    = 1'b0;
-          next_pc[t]  = c_mtvec[t];
         end
         T_MRET: begin
-          c_mie[t]   = c_mpie[t];
-          c_mpie[t]  = 1'b1;
-          next_pc[t] = c_mepc[t];
+          c_mie[t]  = c_mpie[t];
+          c_mpie[t] = 1'b1;
         end
-        T_FENCE_I: next_pc[t] = u.pc + (u.rvc ? 2 : 4);
-        default:   next_pc[t] = u.pc;
+        default: ;
       endcase
+      next_pc[t]  = cyc_rd.pc;
       spec_int[t] = cmt_int[t];
       spec_fp[t]  = cmt_fp[t];
     end
@@ -1340,7 +1347,8 @@ module tb_rks_rob;
       int i;
       i = find_uop(csr_tid, csr_id);
       if (i >= 0) rob_q[csr_tid][i].csr_illegal = csr_exp_illegal;
-      if (!csr_exp_illegal && csr_req.write) csr_write(csr_tid, csr_req.addr, csr_wdata);
+      if ((i >= 0) && !csr_exp_illegal && csr_req.write)
+        csr_write(csr_tid, csr_req.addr, csr_wdata);
     end
 
     // Serializing uops issue at their head
@@ -1612,8 +1620,19 @@ module tb_rks_rob;
     logic [5:0] cause;
     trap_due = 1'b0;
     for (int t = 0; t < NT; t++) if (trap_of(t, cause) != T_NONE) trap_due = 1'b1;
+
+    // Resolve last cycle's EX branch unless the squash of that cycle killed it
     br_id  = -1;
     br_res = '0;
+    if ((ex_id >= 0) && (find_uop(ex_tid, ex_id) >= 0)) begin
+      br_id   = ex_id;
+      br_res  = br_ex;
+      br_head = ex_head;
+    end else if ((ex_id >= 0) && br_ex.mispredict) begin
+      cov_ex_killed++;
+    end
+    ex_id = -1;
+    br_ex = '0;
     if (directed || pct(trap_due ? 60 : 50)) pick_branch(trap_due);
     for (int t = 0; t < NT; t++) begin
       st_ready[t] = pct(p_st_ready);
@@ -1651,7 +1670,7 @@ module tb_rks_rob;
     if (cyc < trace_from || cyc > trace_to) return;
     $display(
         "TRACE %0d sq v%0d k%0d t%0d f%0d h%0d br v%0d t%0d r%0d mp%0d ck%0d rn1 v%0d t%0d n%0d busy %b",
-        cyc, squash.valid, squash.kind, squash.tid, squash.first, squash.head, br_res.valid,
+        cyc, squash.valid, squash.kind, squash.tid, squash.first, squash.stop, br_res.valid,
         br_res.tid, br_res.robid, br_res.mispredict, br_res.ckpt_valid, rn1_sum.valid, rn1_sum.tid,
         rn1_sum.count, walk_busy);
     for (int t = 0; t < NT; t++) begin
@@ -1698,6 +1717,7 @@ module tb_rks_rob;
     ds_uop   = '0;
     complete = '0;
     refetch  = '0;
+    br_ex    = '0;
     br_res   = '0;
     st_ready = '0;
     st_drain = '0;
@@ -1765,8 +1785,21 @@ module tb_rks_rob;
     for (int k = 0; k < 24; k++) begin
       int lead;
       p_ckpt = (k % 3 == 0) ? 100 : 0;
-      lead   = (k % 3 == 2) ? FE_EXC : int'(K_BRANCH);
-      script = '{lead, GROUP_END, K_NOP, K_NOP, K_LOAD, GROUP_END, K_ALU, K_NOP, GROUP_END};
+      lead = (k % 3 == 2) ? FE_EXC : int'(K_BRANCH);
+      script = '{
+          lead,
+          GROUP_END,
+          K_NOP,
+          K_NOP,
+          K_LOAD,
+          GROUP_END,
+          K_ALU,
+          K_NOP,
+          GROUP_END,
+          K_ALU,
+          K_NOP,
+          GROUP_END
+      };
       repeat (12) run_cycle();
       quiesce(400);
       script.delete();
@@ -1944,7 +1977,8 @@ module tb_rks_rob;
              cov_traps[T_REFETCH]);
     $display("INFO restore during walk %0d, walk stop moved %0d, trap during walk %0d",
              cov_restore_in_walk, cov_walk_extend, cov_trap_in_walk);
-    $display("INFO mispredict with a trap due %0d", cov_mp_and_trap);
+    $display("INFO mispredict with a trap due %0d, killed mispredict in EX %0d", cov_mp_and_trap,
+             cov_ex_killed);
     $display("INFO squash with a DS group (restore/walk/trap) %0d/%0d/%0d", cov_sq_ds[0],
              cov_sq_ds[1], cov_sq_ds[2]);
     $display("INFO squash with an RN1 group (restore/walk/trap) %0d/%0d/%0d", cov_sq_rn1[0],
@@ -1959,6 +1993,7 @@ module tb_rks_rob;
     if (cov_walk_extend == 0) fail("scenario not reached: older mispredict during a walk");
     if (cov_trap_in_walk == 0) fail("scenario not reached: trap during a walk");
     if (cov_mp_and_trap == 0) fail("scenario not reached: mispredict and trap in one cycle");
+    if (cov_ex_killed == 0) fail("scenario not reached: mispredict in EX killed by the squash");
     for (int k = 0; k < 3; k++) begin
       if (cov_sq_ds[k] == 0)
         fail($sformatf("scenario not reached: squash kind %0d with a DS group", k));
