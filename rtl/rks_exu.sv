@@ -15,11 +15,13 @@ module rks_exu
     input  ldvec_t                  ld_cancel_i,
     // Memory, FP and scheduling fields of the payload are not used here
     /* verilator lint_off UNUSEDSIGNAL */
+    input  issue_t                  rr_uop_i,
     input  issue_t    [NUM_ALU-1:0] ex_uop_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  operands_t [NUM_ALU-1:0] ex_opnd_i,
     output wb_t       [NUM_ALU-1:0] wb_o,
     output complete_t [NUM_ALU-1:0] complete_o,
+    output br_res_t                 br_ex_o,
     output br_res_t                 br_res_o,
     output csr_req_t                csr_req_o,
     input  csr_rsp_t                csr_rsp_i
@@ -31,7 +33,8 @@ module rks_exu
   localparam int unsigned ZIMM_LSB = 12;
   localparam int unsigned ZIMM_W = 5;
 
-  logic      [NUM_ALU-1:0] alive;
+  logic      [NUM_ALU-1:0] live;
+  logic      [NUM_ALU-1:0] killed;
   logic      [NUM_ALU-1:0] alu_valid;
   xlen_t     [NUM_ALU-1:0] operand_b;
   xlen_t     [NUM_ALU-1:0] alu_result;
@@ -52,6 +55,7 @@ module rks_exu
   tid_t                    mul_tid;
   robid_t                  mul_robid;
   pr_t                     mul_pdst;
+  ldvec_t                  mul_ldvec;
   xlen_t                   mul_result;
 
   logic                    div_start;
@@ -63,6 +67,8 @@ module rks_exu
   xlen_t                   div_result;
 
   logic                    alu2_single;
+  logic                    mul_killed;
+  logic                    div_killed;
 
   wb_t       [NUM_ALU-1:0] wb_d;
   wb_t       [NUM_ALU-1:0] wb_q;
@@ -71,13 +77,13 @@ module rks_exu
   br_res_t                 br_res_d;
   br_res_t                 br_res_q;
 
-  // Kill uops in EX by squash or load-shadow cancel
+  // Kill uops in EX by squash or load-shadow cancel. Both only drop the next
+  // state of the WB flops, so no output waits for the squash compare.
   for (genvar k = 0; k < NUM_ALU; k++) begin : g_lane
-    assign alive[k] = ex_uop_i[k].valid && !squash_hit(
-        squash_i, ex_uop_i[k].tid, ex_uop_i[k].robid
-    ) && ((ex_uop_i[k].ldvec & ld_cancel_i) == '0);
+    assign live[k] = ex_uop_i[k].valid && ((ex_uop_i[k].ldvec & ld_cancel_i) == '0);
+    assign killed[k] = squash_hit(squash_i, ex_uop_i[k].tid, ex_uop_i[k].robid);
 
-    assign alu_valid[k] = alive[k] && (ex_uop_i[k].uclass == UC_ALU);
+    assign alu_valid[k] = live[k] && (ex_uop_i[k].uclass == UC_ALU);
     assign operand_b[k] = ex_uop_i[k].imm_valid ? ex_opnd_i[k].c : ex_opnd_i[k].b;
 
     rks_exu_alu u_alu (
@@ -106,27 +112,30 @@ module rks_exu
   assign zimm    = ex_uop_i[ALU0].imm[ZIMM_LSB+:ZIMM_W];
 
   rks_exu_branch u_branch (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (alive[ALU0] && is_cti),
-      .uclass_i    (ex_uop_i[ALU0].uclass),
-      .op_i        (ex_uop_i[ALU0].op),
-      .a_i         (ex_opnd_i[ALU0].a),
-      .b_i         (ex_opnd_i[ALU0].b),
-      .imm_i       (ex_opnd_i[ALU0].c),
-      .pc_i        (ex_uop_i[ALU0].pc),
-      .rvc_i       (ex_uop_i[ALU0].rvc),
-      .pred_npc_i  (ex_uop_i[ALU0].pred_npc),
-      .link_o      (link),
-      .npc_o       (npc),
-      .mispredict_o(mispredict)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rr_pc_i      (rr_uop_i.pc),
+      .rr_imm_i     (rr_uop_i.imm),
+      .rr_rvc_i     (rr_uop_i.rvc),
+      .rr_pred_npc_i(rr_uop_i.pred_npc),
+      .valid_i      (ex_uop_i[ALU0].valid && is_cti),
+      .uclass_i     (ex_uop_i[ALU0].uclass),
+      .op_i         (ex_uop_i[ALU0].op),
+      .a_i          (ex_opnd_i[ALU0].a),
+      .b_i          (ex_opnd_i[ALU0].b),
+      .imm_i        (ex_opnd_i[ALU0].c),
+      .pred_npc_i   (ex_uop_i[ALU0].pred_npc),
+      .link_o       (link),
+      .npc_o        (npc),
+      .mispredict_o (mispredict)
   );
 
   // Access the thread's CSR file in EX. CSRRS and CSRRC with x0 or a zero
-  // zimm do not write.
+  // zimm do not write. rks_rob drops a write that the squash of this cycle
+  // kills.
   always_comb begin
     csr_req_o       = '0;
-    csr_req_o.valid = alive[ALU0] && is_csr;
+    csr_req_o.valid = ex_uop_i[ALU0].valid && is_csr;
     csr_req_o.tid   = ex_uop_i[ALU0].tid;
     csr_req_o.addr  = ex_uop_i[ALU0].imm[11:0];
     csr_req_o.op    = csr_op;
@@ -142,7 +151,7 @@ module rks_exu
   // Complete ALU0
   always_comb begin
     cmp_d[ALU0]       = '0;
-    cmp_d[ALU0].valid = alive[ALU0];
+    cmp_d[ALU0].valid = live[ALU0] && !killed[ALU0];
     cmp_d[ALU0].tid   = ex_uop_i[ALU0].tid;
     cmp_d[ALU0].robid = ex_uop_i[ALU0].robid;
     if (is_csr && csr_rsp_i.illegal) begin
@@ -158,7 +167,7 @@ module rks_exu
     end
 
     wb_d[ALU0]        = '0;
-    wb_d[ALU0].valid  = alive[ALU0] && ex_uop_i[ALU0].pdst.valid && !cmp_d[ALU0].exc_valid;
+    wb_d[ALU0].valid  = cmp_d[ALU0].valid && ex_uop_i[ALU0].pdst.valid && !cmp_d[ALU0].exc_valid;
     wb_d[ALU0].rclass = RC_INT;
     wb_d[ALU0].preg   = ex_uop_i[ALU0].pdst.preg;
     if (is_jump) begin
@@ -170,19 +179,26 @@ module rks_exu
     end
   end
 
-  // Resolve every live branch and jump, correct ones too, so that the
-  // checkpoint is released
+  // Resolve every branch and jump, correct ones too, so that the checkpoint
+  // is released. rks_rob forms the squash from br_ex_o in this cycle and
+  // ignores a branch that its own squash kills.
   always_comb begin
-    br_res_d            = '0;
-    br_res_d.valid      = alive[ALU0] && is_cti;
-    br_res_d.tid        = ex_uop_i[ALU0].tid;
-    br_res_d.robid      = ex_uop_i[ALU0].robid;
-    br_res_d.mispredict = mispredict;
-    br_res_d.target     = npc;
-    br_res_d.ckpt_valid = ex_uop_i[ALU0].ckpt_valid;
-    br_res_d.ckpt_id    = ex_uop_i[ALU0].ckpt_id;
-    br_res_d.lq_tail    = ex_uop_i[ALU0].lq_idx;
-    br_res_d.sq_tail    = ex_uop_i[ALU0].sq_idx;
+    br_ex_o            = '0;
+    br_ex_o.valid      = ex_uop_i[ALU0].valid && is_cti;
+    br_ex_o.tid        = ex_uop_i[ALU0].tid;
+    br_ex_o.robid      = ex_uop_i[ALU0].robid;
+    br_ex_o.mispredict = mispredict;
+    br_ex_o.target     = npc;
+    br_ex_o.ckpt_valid = ex_uop_i[ALU0].ckpt_valid;
+    br_ex_o.ckpt_id    = ex_uop_i[ALU0].ckpt_id;
+    br_ex_o.lq_tail    = ex_uop_i[ALU0].lq_idx;
+    br_ex_o.sq_tail    = ex_uop_i[ALU0].sq_idx;
+  end
+
+  // Register the resolution for the units that act in the squash cycle
+  always_comb begin
+    br_res_d       = br_ex_o;
+    br_res_d.valid = br_ex_o.valid && !killed[ALU0];
   end
 
   // ---------------------------------------------------------------------------
@@ -190,12 +206,12 @@ module rks_exu
   // ---------------------------------------------------------------------------
   always_comb begin
     cmp_d[ALU1]       = '0;
-    cmp_d[ALU1].valid = alive[ALU1];
+    cmp_d[ALU1].valid = live[ALU1] && !killed[ALU1];
     cmp_d[ALU1].tid   = ex_uop_i[ALU1].tid;
     cmp_d[ALU1].robid = ex_uop_i[ALU1].robid;
 
     wb_d[ALU1]        = '0;
-    wb_d[ALU1].valid  = alive[ALU1] && ex_uop_i[ALU1].pdst.valid;
+    wb_d[ALU1].valid  = cmp_d[ALU1].valid && ex_uop_i[ALU1].pdst.valid;
     wb_d[ALU1].rclass = RC_INT;
     wb_d[ALU1].preg   = ex_uop_i[ALU1].pdst.preg;
     wb_d[ALU1].data   = alu_result[ALU1];
@@ -204,9 +220,10 @@ module rks_exu
   // ---------------------------------------------------------------------------
   // ALU2: single-cycle ops, multiplier and divider share one WB flop
   // ---------------------------------------------------------------------------
-  assign mul_start   = alive[ALU2] && (ex_uop_i[ALU2].uclass == UC_MUL);
-  assign div_start   = alive[ALU2] && (ex_uop_i[ALU2].uclass == UC_DIV);
-  assign alu2_single = alive[ALU2] && !(ex_uop_i[ALU2].uclass inside {UC_MUL, UC_DIV});
+  // The multiplier and divider drop a uop killed in EX themselves
+  assign mul_start   = ex_uop_i[ALU2].valid && (ex_uop_i[ALU2].uclass == UC_MUL);
+  assign div_start   = ex_uop_i[ALU2].valid && (ex_uop_i[ALU2].uclass == UC_DIV);
+  assign alu2_single = ex_uop_i[ALU2].valid && !(ex_uop_i[ALU2].uclass inside {UC_MUL, UC_DIV});
 
   rks_exu_mul u_mul (
       .clk_i      (clk_i),
@@ -226,6 +243,7 @@ module rks_exu
       .tid_o      (mul_tid),
       .robid_o    (mul_robid),
       .pdst_o     (mul_pdst),
+      .ldvec_o    (mul_ldvec),
       .result_o   (mul_result)
   );
 
@@ -249,30 +267,35 @@ module rks_exu
       .result_o(div_result)
   );
 
-  // Select the ALU2 result that lands this cycle
+  // Select the ALU2 result that lands this cycle. The scheduler's write slots
+  // make the three sources exclusive, so the select uses their flops only and
+  // each source's kill is found beside it.
+  assign mul_killed = squash_hit(squash_i, mul_tid, mul_robid) || ((mul_ldvec & ld_cancel_i) != '0);
+  assign div_killed = squash_hit(squash_i, div_tid, div_robid);
+
   always_comb begin
     cmp_d[ALU2]       = '0;
     wb_d[ALU2]        = '0;
     wb_d[ALU2].rclass = RC_INT;
     if (mul_valid) begin
-      cmp_d[ALU2].valid = 1'b1;
+      cmp_d[ALU2].valid = !mul_killed;
       cmp_d[ALU2].tid   = mul_tid;
       cmp_d[ALU2].robid = mul_robid;
-      wb_d[ALU2].valid  = mul_pdst.valid;
+      wb_d[ALU2].valid  = !mul_killed && mul_pdst.valid;
       wb_d[ALU2].preg   = mul_pdst.preg;
       wb_d[ALU2].data   = mul_result;
     end else if (div_valid) begin
-      cmp_d[ALU2].valid = 1'b1;
+      cmp_d[ALU2].valid = !div_killed;
       cmp_d[ALU2].tid   = div_tid;
       cmp_d[ALU2].robid = div_robid;
-      wb_d[ALU2].valid  = div_pdst.valid;
+      wb_d[ALU2].valid  = !div_killed && div_pdst.valid;
       wb_d[ALU2].preg   = div_pdst.preg;
       wb_d[ALU2].data   = div_result;
     end else begin
-      cmp_d[ALU2].valid = alu2_single;
+      cmp_d[ALU2].valid = alu2_single && live[ALU2] && !killed[ALU2];
       cmp_d[ALU2].tid   = ex_uop_i[ALU2].tid;
       cmp_d[ALU2].robid = ex_uop_i[ALU2].robid;
-      wb_d[ALU2].valid  = alu2_single && ex_uop_i[ALU2].pdst.valid;
+      wb_d[ALU2].valid  = cmp_d[ALU2].valid && ex_uop_i[ALU2].pdst.valid;
       wb_d[ALU2].preg   = ex_uop_i[ALU2].pdst.preg;
       wb_d[ALU2].data   = alu_result[ALU2];
     end
@@ -293,21 +316,11 @@ module rks_exu
     end
   end
 
-  // Drop results of uops squashed in their WB cycle. br_res_o is not gated,
-  // because the squash of its cycle is formed from it.
-  for (genvar k = 0; k < NUM_ALU; k++) begin : g_out
-    logic wb_killed;
-    assign wb_killed = squash_hit(squash_i, cmp_q[k].tid, cmp_q[k].robid);
-
-    always_comb begin
-      wb_o[k]             = wb_q[k];
-      wb_o[k].valid       = wb_q[k].valid && !wb_killed;
-      complete_o[k]       = cmp_q[k];
-      complete_o[k].valid = cmp_q[k].valid && !wb_killed;
-    end
-  end
-
-  assign br_res_o = br_res_q;
+  // A uop in WB in the squash cycle still writes. Its register stays its own
+  // until the end of that cycle.
+  assign wb_o       = wb_q;
+  assign complete_o = cmp_q;
+  assign br_res_o   = br_res_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -45,6 +45,7 @@ module rks_exu_div
 
   logic                  active_q;
   logic                  alive_q;
+  logic                  first_q;
   logic    [COUNT_W-1:0] count_q;
   logic                  last;
   tid_t                  tid_q;
@@ -54,10 +55,13 @@ module rks_exu_div
   logic                  word_q;
   logic                  quot_neg_q;
   logic                  rem_neg_q;
+  logic                  dividend_neg_q;
+  logic                  divisor_neg_q;
   xlen_t                 quot_q;
   xlen_t                 rem_q;
   xlen_t                 divisor_q;
 
+  xlen_t                 quot_in;
   logic    [     XLEN:0] trial;
   xlen_t                 magnitude;
   logic                  negate;
@@ -81,8 +85,14 @@ module rks_exu_div
   assign divisor_neg   = is_signed && divisor[XLEN-1];
   assign divisor_zero  = divisor == '0;
 
-  // Shift one quotient bit in per cycle
-  assign trial         = {rem_q, quot_q[XLEN-1]} - {1'b0, divisor_q};
+  // Take the dividend's magnitude in the first iteration, so that no carry
+  // chain follows the operand bypass in EX
+  assign quot_in       = (first_q && dividend_neg_q) ? (~quot_q + XLEN'(1)) : quot_q;
+
+  // Shift one quotient bit in per cycle. divisor_q holds the divisor when it is
+  // negative and its complement otherwise, so adding it with the carry-in
+  // subtracts the magnitude.
+  assign trial         = {rem_q, quot_in[XLEN-1]} + {1'b1, divisor_q} + (XLEN + 1)'(!divisor_neg_q);
 
   assign last          = active_q && (count_q == COUNT_W'(LAST_COUNT));
   assign busy_o        = active_q && !last;
@@ -95,7 +105,8 @@ module rks_exu_div
   assign signed_result = negate ? (~magnitude + XLEN'(1)) : magnitude;
   assign result_o      = word_q ? {{32{signed_result[31]}}, signed_result[31:0]} : signed_result;
 
-  assign valid_o       = last && alive_q && !squash_hit(squash_i, tid_q, robid_q);
+  // rks_exu applies the squash of the last cycle to the WB flop
+  assign valid_o       = last && alive_q;
   assign tid_o         = tid_q;
   assign robid_o       = robid_q;
   assign pdst_o        = pdst_q;
@@ -105,14 +116,17 @@ module rks_exu_div
     if (!rst_ni) begin
       active_q <= 1'b0;
       alive_q  <= 1'b0;
+      first_q  <= 1'b0;
       count_q  <= '0;
     end else if (start_i) begin
       active_q <= 1'b1;
-      alive_q  <= 1'b1;
+      alive_q  <= !squash_hit(squash_i, tid_i, robid_i);
+      first_q  <= 1'b1;
       count_q  <= '0;
     end else if (active_q) begin
       active_q <= !last;
       alive_q  <= alive_q && !last && !squash_hit(squash_i, tid_q, robid_q);
+      first_q  <= 1'b0;
       count_q  <= count_q + COUNT_W'(1);
     end
   end
@@ -120,23 +134,25 @@ module rks_exu_div
   // Operands and iteration
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      tid_q      <= tid_i;
-      robid_q    <= robid_i;
-      pdst_q     <= pdst_i;
-      want_rem_q <= want_rem;
-      word_q     <= word_i;
-      quot_neg_q <= (dividend_neg ^ divisor_neg) && !divisor_zero;
-      rem_neg_q  <= dividend_neg;
-      quot_q     <= dividend_neg ? (~dividend + XLEN'(1)) : dividend;
-      divisor_q  <= divisor_neg ? (~divisor + XLEN'(1)) : divisor;
-      rem_q      <= '0;
+      tid_q          <= tid_i;
+      robid_q        <= robid_i;
+      pdst_q         <= pdst_i;
+      want_rem_q     <= want_rem;
+      word_q         <= word_i;
+      quot_neg_q     <= (dividend_neg ^ divisor_neg) && !divisor_zero;
+      rem_neg_q      <= dividend_neg;
+      dividend_neg_q <= dividend_neg;
+      divisor_neg_q  <= divisor_neg;
+      quot_q         <= dividend;
+      divisor_q      <= divisor_neg ? divisor : ~divisor;
+      rem_q          <= '0;
     end else if (active_q && (count_q < COUNT_W'(ITERATIONS))) begin
       if (trial[XLEN]) begin
-        rem_q  <= {rem_q[XLEN-2:0], quot_q[XLEN-1]};
-        quot_q <= {quot_q[XLEN-2:0], 1'b0};
+        rem_q  <= {rem_q[XLEN-2:0], quot_in[XLEN-1]};
+        quot_q <= {quot_in[XLEN-2:0], 1'b0};
       end else begin
         rem_q  <= trial[XLEN-1:0];
-        quot_q <= {quot_q[XLEN-2:0], 1'b1};
+        quot_q <= {quot_in[XLEN-2:0], 1'b1};
       end
     end
   end

@@ -23,6 +23,7 @@ module rks_exu_mul
     output tid_t          tid_o,
     output robid_t        robid_o,
     output pr_t           pdst_o,
+    output ldvec_t        ldvec_o,
     output xlen_t         result_o
 );
 
@@ -31,15 +32,24 @@ module rks_exu_mul
   localparam int unsigned PROD_W = 2 * XLEN;
   localparam int unsigned EVEN_ROWS = 3;
   localparam int unsigned ODD_ROWS = 4;
-  localparam int unsigned ROWS = EVEN_ROWS + ODD_ROWS + 3;
+  localparam int unsigned PAIR_ROWS = EVEN_ROWS + ODD_ROWS;
+  localparam int unsigned ROWS = 2 * PAIR_ROWS + 3;
 
   typedef logic [2*DIGIT_W-1:0] digit_prod_t;
   typedef logic [PROD_W-1:0] prod_row_t;
+  typedef prod_row_t tree_rows_t[ROWS];
 
   typedef struct packed {
     prod_row_t sums;
     prod_row_t carries;
   } csa_t;
+
+  // Digit product in carry-save form. Both halves fit the product width,
+  // because they are not negative and add up to the product exactly.
+  typedef struct packed {
+    digit_prod_t sums;
+    digit_prod_t carries;
+  } digit_pair_t;
 
   typedef struct packed {
     logic   valid;
@@ -61,6 +71,64 @@ module rks_exu_mul
     return r;
   endfunction
 
+  // Reduce count rows to two with levels of 3:2 compressors
+  function automatic csa_t reduce(tree_rows_t rows_in, int unsigned count_in);
+    tree_rows_t  rows;
+    tree_rows_t  next;
+    int unsigned count;
+    int unsigned groups;
+    csa_t        c;
+    rows  = rows_in;
+    count = count_in;
+    for (int unsigned level = 0; level < ROWS; level++) begin
+      if (count > 2) begin
+        groups = 0;
+        for (int unsigned g = 1; g <= ROWS; g++) begin
+          if (3 * g <= count) begin
+            groups = g;
+          end
+        end
+        for (int unsigned r = 0; r < ROWS; r++) begin
+          next[r] = '0;
+        end
+        for (int unsigned g = 0; 3 * g + 2 < ROWS; g++) begin
+          if (g < groups) begin
+            c           = csa(rows[3*g], rows[3*g+1], rows[3*g+2]);
+            next[2*g]   = c.sums;
+            next[2*g+1] = c.carries;
+          end
+        end
+        for (int unsigned r = 0; r < ROWS; r++) begin
+          if (r >= 3 * groups && r < count) begin
+            next[r-groups] = rows[r];
+          end
+        end
+        rows  = next;
+        count = count - groups;
+      end
+    end
+    c.sums    = rows[0];
+    c.carries = rows[1];
+    return c;
+  endfunction
+
+  // 16 x 16 digit product without its final add
+  function automatic digit_pair_t digit_product(logic [DIGIT_W-1:0] x, logic [DIGIT_W-1:0] y);
+    tree_rows_t  rows;
+    csa_t        c;
+    digit_pair_t r;
+    for (int unsigned i = 0; i < ROWS; i++) begin
+      rows[i] = '0;
+    end
+    for (int unsigned i = 0; i < DIGIT_W; i++) begin
+      rows[i] = {{(PROD_W - DIGIT_W) {1'b0}}, y[i] ? x : '0} << i;
+    end
+    c         = reduce(rows, DIGIT_W);
+    r.sums    = c.sums[2*DIGIT_W-1:0];
+    r.carries = c.carries[2*DIGIT_W-1:0];
+    return r;
+  endfunction
+
   function automatic logic killed(tid_t tid, robid_t robid, ldvec_t ldvec, squash_t sq,
                                   ldvec_t cancel);
     return squash_hit(sq, tid, robid) || ((ldvec & cancel) != '0);
@@ -74,8 +142,8 @@ module rks_exu_mul
   stage_ctrl_t                          ctrl2_d;
   stage_ctrl_t                          ctrl2_q;
 
-  digit_prod_t [DIGITS-1:0][DIGITS-1:0] prod_d;
-  digit_prod_t [DIGITS-1:0][DIGITS-1:0] prod_q;
+  digit_pair_t [DIGITS-1:0][DIGITS-1:0] prod_d;
+  digit_pair_t [DIGITS-1:0][DIGITS-1:0] prod_q;
   xlen_t                                corr_a_d;
   xlen_t                                corr_a_q;
   xlen_t                                corr_b_d;
@@ -83,11 +151,7 @@ module rks_exu_mul
   logic                                 high1_q;
   logic                                 word1_q;
 
-  prod_row_t                            rows         [ROWS];
-  prod_row_t                            level1       [   7];
-  prod_row_t                            level2       [   5];
-  prod_row_t                            level3       [   4];
-  prod_row_t                            level4       [   3];
+  tree_rows_t                           rows;
   csa_t                                 tree_out;
   logic        [    XLEN:0]             low_sum;
   xlen_t                                low_q;
@@ -102,12 +166,12 @@ module rks_exu_mul
   assign a_signed = (op == MUL_MULH) || (op == MUL_MULHSU);
   assign b_signed = op == MUL_MULH;
 
-  // Stage 1: sixteen 16 x 16 digit products
-  always_comb begin
-    for (int unsigned i = 0; i < DIGITS; i++) begin
-      for (int unsigned j = 0; j < DIGITS; j++) begin
-        prod_d[i][j] = a_i[i*DIGIT_W+:DIGIT_W] * b_i[j*DIGIT_W+:DIGIT_W];
-      end
+  // Stage 1: sixteen 16 x 16 digit products, each kept as two rows so that no
+  // carry chain follows the operand bypass. One assignment per product keeps
+  // each tree within the front end's loop-unroll limit.
+  for (genvar i = 0; i < DIGITS; i++) begin : g_digit_a
+    for (genvar j = 0; j < DIGITS; j++) begin : g_digit_b
+      assign prod_d[i][j] = digit_product(a_i[i*DIGIT_W+:DIGIT_W], b_i[j*DIGIT_W+:DIGIT_W]);
     end
   end
 
@@ -116,7 +180,11 @@ module rks_exu_mul
   assign corr_a_d = (a_signed && a_i[XLEN-1]) ? b_i : '0;
   assign corr_b_d = (b_signed && b_i[XLEN-1]) ? a_i : '0;
 
-  assign ctrl1_d  = '{valid: valid_i, tid: tid_i, robid: robid_i, pdst: pdst_i, ldvec: ldvec_i};
+  // Drop killed uops from each stage's next state only
+  always_comb begin
+    ctrl1_d       = '{valid: valid_i, tid: tid_i, robid: robid_i, pdst: pdst_i, ldvec: ldvec_i};
+    ctrl1_d.valid = valid_i && !killed(tid_i, robid_i, ldvec_i, squash_i, ld_cancel_i);
+  end
 
   // Stage 2: carry-save tree and the low half add
   always_comb begin
@@ -129,51 +197,17 @@ module rks_exu_mul
         int unsigned idx;
         k   = i + j;
         idx = (k >= DIGITS) ? i - (k - DIGITS + 1) : i;
-        if (k % 2 == 0) begin
-          rows[idx][k*DIGIT_W+:2*DIGIT_W] = prod_q[i][j];
-        end else begin
-          rows[EVEN_ROWS+idx][k*DIGIT_W+:2*DIGIT_W] = prod_q[i][j];
+        if (k % 2 != 0) begin
+          idx = EVEN_ROWS + idx;
         end
+        rows[idx][k*DIGIT_W+:2*DIGIT_W]           = prod_q[i][j].sums;
+        rows[PAIR_ROWS+idx][k*DIGIT_W+:2*DIGIT_W] = prod_q[i][j].carries;
       end
     end
     rows[ROWS-3] = {~corr_a_q, {XLEN{1'b0}}};
     rows[ROWS-2] = {~corr_b_q, {XLEN{1'b0}}};
     rows[ROWS-1] = prod_row_t'(2) << XLEN;
-  end
-
-  always_comb begin
-    csa_t c;
-    c         = csa(rows[0], rows[1], rows[2]);
-    level1[0] = c.sums;
-    level1[1] = c.carries;
-    c         = csa(rows[3], rows[4], rows[5]);
-    level1[2] = c.sums;
-    level1[3] = c.carries;
-    c         = csa(rows[6], rows[7], rows[8]);
-    level1[4] = c.sums;
-    level1[5] = c.carries;
-    level1[6] = rows[9];
-
-    c         = csa(level1[0], level1[1], level1[2]);
-    level2[0] = c.sums;
-    level2[1] = c.carries;
-    c         = csa(level1[3], level1[4], level1[5]);
-    level2[2] = c.sums;
-    level2[3] = c.carries;
-    level2[4] = level1[6];
-
-    c         = csa(level2[0], level2[1], level2[2]);
-    level3[0] = c.sums;
-    level3[1] = c.carries;
-    level3[2] = level2[3];
-    level3[3] = level2[4];
-
-    c         = csa(level3[0], level3[1], level3[2]);
-    level4[0] = c.sums;
-    level4[1] = c.carries;
-    level4[2] = level3[3];
-
-    tree_out  = csa(level4[0], level4[1], level4[2]);
+    tree_out     = reduce(rows, ROWS);
   end
 
   assign low_sum = {1'b0, tree_out.sums[XLEN-1:0]} + {1'b0, tree_out.carries[XLEN-1:0]};
@@ -197,12 +231,12 @@ module rks_exu_mul
     end
   end
 
-  assign valid_o = ctrl2_q.valid && !killed(
-      ctrl2_q.tid, ctrl2_q.robid, ctrl2_q.ldvec, squash_i, ld_cancel_i
-  );
-  assign tid_o = ctrl2_q.tid;
+  // rks_exu applies the last stage's kill to the WB flop
+  assign valid_o = ctrl2_q.valid;
+  assign ldvec_o = ctrl2_q.ldvec;
+  assign tid_o   = ctrl2_q.tid;
   assign robid_o = ctrl2_q.robid;
-  assign pdst_o = ctrl2_q.pdst;
+  assign pdst_o  = ctrl2_q.pdst;
 
   // Stage valids
   always_ff @(posedge clk_i or negedge rst_ni) begin

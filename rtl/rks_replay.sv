@@ -37,36 +37,55 @@ module rks_replay
   logic                          res_miss_q;
   logic                          res_miss_d;
 
+  // Slots of squashed loads, cleared in the cycle after the squash
+  ldvec_t                        kill_q;
+  ldvec_t                        kill_d;
+
   shadow_free_t                  offer_q;
   shadow_free_t                  offer_d;
 
-  ldvec_t                        squash_kill;
+  ldvec_t                        squash_hits;
   ldvec_t                        rsp_match;
   logic                          rsp_resolves;
 
   // Slots whose load the squash of this cycle kills
   always_comb begin
     for (int s = 0; s < NUM_SHADOW; s++) begin
-      squash_kill[s] = busy_q[s] && squash_hit(squash_i, tid_q[s], robid_q[s]);
+      squash_hits[s] = busy_q[s] && squash_hit(squash_i, tid_q[s], robid_q[s]);
     end
   end
 
-  // Match a hit or miss to its slot; a slot cleared by this cycle's squash
-  // can be offered again next cycle, so it must not be named a cycle later
+  // Match a hit or miss to its slot. A slot of a squashed load is left out
+  // from its squash cycle on, because it is offered again after its clear and
+  // a late response would resolve the next load in it.
   always_comb begin
     rsp_resolves = ld_rsp_valid_i && (ld_rsp_i.kind != LD_FILL);
     for (int s = 0; s < NUM_SHADOW; s++) begin
-      rsp_match[s] = rsp_resolves && busy_q[s] && !squash_kill[s] &&
+      rsp_match[s] = rsp_resolves && busy_q[s] && !kill_q[s] &&
                      (tid_q[s] == ld_rsp_i.tid) && (lq_idx_q[s] == ld_rsp_i.lq_idx);
     end
-    res_match_d = rsp_match;
+    res_match_d = rsp_match & ~squash_hits;
     res_miss_d  = ld_rsp_i.kind == LD_MISS;
   end
 
-  // Resolution masks; a squash clears its slots and overrides a miss
+  // Resolution masks, driven from flops only. A miss resolved in the squash
+  // cycle of its load still cancels, which touches only the load's own
+  // dependency tree.
   always_comb begin
-    ld_clear_o  = squash_kill | (res_miss_q ? '0 : res_match_q);
-    ld_cancel_o = res_miss_q ? (res_match_q & ~squash_kill) : '0;
+    ld_clear_o  = kill_q | (res_miss_q ? '0 : res_match_q);
+    ld_cancel_o = res_miss_q ? res_match_q : '0;
+  end
+
+  // Clear squashed slots one cycle later, unless they resolve now. rks_iq
+  // still allocates a slot to a load that the squash of the cycle kills, and
+  // no response will come for it.
+  always_comb begin
+    kill_d = squash_hits & ~kill_q & ~res_match_q;
+    if (shadow_alloc_i.valid && squash_hit(
+            squash_i, shadow_alloc_i.tid, shadow_alloc_i.robid
+        )) begin
+      kill_d[shadow_alloc_i.slot] = 1'b1;
+    end
   end
 
   // Slot state and the offer of the next cycle
@@ -88,11 +107,13 @@ module rks_replay
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q      <= '0;
+      kill_q      <= '0;
       res_match_q <= '0;
       res_miss_q  <= 1'b0;
       offer_q     <= '{valid: 1'b1, slot: '0};
     end else begin
       busy_q      <= busy_d;
+      kill_q      <= kill_d;
       res_match_q <= res_match_d;
       res_miss_q  <= res_miss_d;
       offer_q     <= offer_d;
@@ -122,6 +143,7 @@ module rks_replay
   `RKS_ASSERT_INV(a_rsp_after_wakeup, !alloc_matches_rsp)
   `RKS_ASSERT_INV(a_rsp_one_slot, $onehot0(rsp_match))
   `RKS_ASSERT_INV(a_resolve_busy_slot, (res_match_q & ~busy_q) == '0)
+  `RKS_ASSERT_INV(a_kill_busy_slot, (kill_q & ~busy_q) == '0)
   `RKS_ASSERT_INV(a_masks_disjoint, (ld_clear_o & ld_cancel_o) == '0)
 `endif
 

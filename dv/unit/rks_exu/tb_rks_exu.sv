@@ -9,7 +9,8 @@ module tb_rks_exu;
   localparam int unsigned ALU0 = 0;
   localparam int unsigned ALU1 = 1;
   localparam int unsigned ALU2 = 2;
-  localparam int unsigned PART_MASK = ROB_SIZE / NUM_THREADS - 1;
+  localparam int unsigned PART_SIZE = ROB_SIZE / NUM_THREADS;
+  localparam int unsigned PART_MASK = PART_SIZE - 1;
   localparam longint WATCHDOG_CYCLES = 400000;
 
   // Result expected on a lane in its WB cycle
@@ -52,10 +53,12 @@ module tb_rks_exu;
   logic                    rst_next;
   squash_t                 squash;
   ldvec_t                  ld_cancel;
+  issue_t                  rr_uop;
   issue_t    [NUM_ALU-1:0] ex_uop;
   operands_t [NUM_ALU-1:0] ex_opnd;
   wb_t       [NUM_ALU-1:0] wb;
   complete_t [NUM_ALU-1:0] complete;
+  br_res_t                 br_ex;
   br_res_t                 br_res;
   csr_req_t                csr_req;
   csr_rsp_t                csr_rsp;
@@ -65,14 +68,19 @@ module tb_rks_exu;
       .rst_ni     (rst_n),
       .squash_i   (squash),
       .ld_cancel_i(ld_cancel),
+      .rr_uop_i   (rr_uop),
       .ex_uop_i   (ex_uop),
       .ex_opnd_i  (ex_opnd),
       .wb_o       (wb),
       .complete_o (complete),
+      .br_ex_o    (br_ex),
       .br_res_o   (br_res),
       .csr_req_o  (csr_req),
       .csr_rsp_i  (csr_rsp)
   );
+
+  // Present ALU0's next EX uop as its RR stage
+  assign rr_uop = uop_next[ALU0];
 
   // Answer CSR accesses from the testbench's CSR file
   always_comb csr_rsp = csr_model(csr_req.tid, csr_req.addr);
@@ -86,6 +94,7 @@ module tb_rks_exu;
   int unsigned               checked_branches;
   int unsigned               checked_csr;
   int unsigned               killed_results;
+  int unsigned               killed_branches;
 
   expect_t                   pending          [$];
   br_expect_t                br_pending       [$];
@@ -109,6 +118,10 @@ module tb_rks_exu;
   int unsigned               spec_pct;
   int unsigned               mul_pct;
   int unsigned               div_pct;
+
+  function automatic bit squash_now(tid_t tid, robid_t robid);
+    return squash_kills(squash, tid, robid, PART_SIZE);
+  endfunction
 
   function automatic void fail(string msg);
     errors++;
@@ -373,11 +386,13 @@ module tb_rks_exu;
   // ---------------------------------------------------------------------------
   // Cycle step: drive, update the model, check
   // ---------------------------------------------------------------------------
+  // A squash kills a result up to the cycle before its WB cycle, and a result
+  // already in WB is still written
   function automatic void apply_kills();
     foreach (pending[i]) begin
-      if (cycle >= pending[i].ex && cycle <= pending[i].land && pending[i].alive) begin
-        if (squash_kills(
-                squash, pending[i].tid, pending[i].robid
+      if (cycle >= pending[i].ex && cycle < pending[i].land && pending[i].alive) begin
+        if (squash_now(
+                pending[i].tid, pending[i].robid
             ) || (cycle <= pending[i].cancel_last && (pending[i].ldvec & ld_cancel) != '0)) begin
           pending[i].alive = 1'b0;
           killed_results++;
@@ -385,10 +400,11 @@ module tb_rks_exu;
       end
     end
     foreach (br_pending[i]) begin
-      if (br_pending[i].ex == cycle && squash_kills(
-              squash, br_pending[i].res.tid, br_pending[i].res.robid
+      if (br_pending[i].ex == cycle && squash_now(
+              br_pending[i].res.tid, br_pending[i].res.robid
           )) begin
         br_pending[i].alive = 1'b0;
+        killed_branches++;
       end
     end
   endfunction
@@ -397,7 +413,7 @@ module tb_rks_exu;
     issue_t u;
     bit     expect_valid;
     u = ex_uop[ALU0];
-    expect_valid = u.valid && (u.uclass == UC_CSR) && !squash_kills(squash, u.tid, u.robid);
+    expect_valid = u.valid && (u.uclass == UC_CSR);
     if (csr_req.valid !== expect_valid) begin
       fail($sformatf("csr_req valid %b expected %b", csr_req.valid, expect_valid));
     end else if (expect_valid) begin
@@ -489,6 +505,25 @@ module tb_rks_exu;
       end
     end
 
+    // Resolution in EX, also of a branch that the squash of the cycle kills
+    begin
+      int found;
+      found = -1;
+      foreach (br_pending[i]) begin
+        if (br_pending[i].ex == cycle) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        if (br_ex.valid !== 1'b0) begin
+          fail("unexpected branch resolution in EX");
+        end
+      end else if (br_ex !== br_pending[found].res) begin
+        fail($sformatf("br_ex %h, expected %h", br_ex, br_pending[found].res));
+      end
+    end
+
+    // Registered resolution
     begin
       int found;
       found = -1;
@@ -557,6 +592,9 @@ module tb_rks_exu;
       if (br_res.valid !== 1'b0) begin
         fail("branch resolution valid in reset");
       end
+      if (br_ex.valid !== 1'b0 || csr_req.valid !== 1'b0) begin
+        fail("EX request valid in reset");
+      end
     end
     uop_next    = '0;
     opnd_next   = '0;
@@ -587,13 +625,17 @@ module tb_rks_exu;
   // ---------------------------------------------------------------------------
   function automatic void random_squash();
     if ($urandom_range(0, 99) < squash_pct) begin
+      robid_t first;
+      robid_t stop;
+      first = robid_t'($urandom_range(0, PART_MASK));
+      stop = robid_t'($urandom_range(0, PART_MASK));
       squash_next.valid = 1'b1;
-      squash_next.kind  = squash_kind_e'($urandom_range(0, 2));
-      squash_next.tid   = tid_t'($urandom_range(0, NUM_THREADS - 1));
-      squash_next.all   = $urandom_range(0, 3) == 0;
-      squash_next.head  = robid_t'($urandom_range(0, PART_MASK));
-      squash_next.first = robid_t'($urandom_range(0, PART_MASK));
-      squash_next.mask  = robid_t'(PART_MASK);
+      squash_next.kind = squash_kind_e'($urandom_range(0, 2));
+      squash_next.tid = tid_t'($urandom_range(0, NUM_THREADS - 1));
+      squash_next.all = $urandom_range(0, 3) == 0;
+      squash_next.first = first;
+      squash_next.stop = stop;
+      squash_next.wrap = first > stop;
     end
     if ($urandom_range(0, 99) < cancel_pct) begin
       cancel_next = ldvec_t'(1) << $urandom_range(0, NUM_SHADOW - 1);
@@ -729,7 +771,6 @@ module tb_rks_exu;
           squash_next.kind  = SQ_TRAP;
           squash_next.tid   = u.tid;
           squash_next.all   = 1'b1;
-          squash_next.mask  = robid_t'(PART_MASK);
         end
       end
       step();
@@ -747,25 +788,26 @@ module tb_rks_exu;
     void'($urandom(seed));
     $display("INFO seed %0d", seed);
 
-    cycle       = 0;
-    errors      = 0;
-    rst_n       = 1'b0;
-    ex_uop      = '0;
-    ex_opnd     = '0;
-    squash      = '0;
-    ld_cancel   = '0;
-    uop_next    = '0;
-    opnd_next   = '0;
-    squash_next = '0;
-    cancel_next = '0;
-    div_free_at = 0;
-    squash_pct  = 0;
-    cancel_pct  = 0;
-    spec_pct    = 0;
-    mul_pct     = 50;
-    div_pct     = 50;
-    rst_next    = 1'b0;
-    started     = 1'b1;
+    cycle           = 0;
+    errors          = 0;
+    killed_branches = 0;
+    rst_n           = 1'b0;
+    ex_uop          = '0;
+    ex_opnd         = '0;
+    squash          = '0;
+    ld_cancel       = '0;
+    uop_next        = '0;
+    opnd_next       = '0;
+    squash_next     = '0;
+    cancel_next     = '0;
+    div_free_at     = 0;
+    squash_pct      = 0;
+    cancel_pct      = 0;
+    spec_pct        = 0;
+    mul_pct         = 50;
+    div_pct         = 50;
+    rst_next        = 1'b0;
+    started         = 1'b1;
     repeat (3) step();
     rst_next = 1'b1;
 
@@ -820,7 +862,9 @@ module tb_rks_exu;
 
     $display("INFO %0d results, %0d killed, %0d branches, %0d CSR accesses checked in %0d cycles",
              checked_results, killed_results, checked_branches, checked_csr, cycle);
-    if (checked_results < 10000 || killed_results < 100 || checked_branches < 1000) begin
+    $display("INFO %0d branches killed in EX", killed_branches);
+    if (checked_results < 10000 || killed_results < 100 || checked_branches < 1000 ||
+        killed_branches < 20) begin
       fail("too few checks");
     end
     if (errors == 0) begin

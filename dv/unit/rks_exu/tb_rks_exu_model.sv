@@ -138,18 +138,20 @@ package tb_rks_exu_model;
 
   // Squash rule of the specification: same thread, and all or not older
   // than first counted from the head
-  function automatic bit squash_kills(squash_t sq, tid_t tid, robid_t robid);
-    int unsigned age;
-    int unsigned first_age;
+  // The whole thread, or ROB ids from first up to stop, circularly within a
+  // partition of part_size entries based at zero
+  function automatic bit squash_kills(squash_t sq, tid_t tid, robid_t robid, int part_size);
+    int unsigned offset;
+    int unsigned length;
     if (!sq.valid || sq.tid != tid) begin
       return 1'b0;
     end
     if (sq.all) begin
       return 1'b1;
     end
-    age       = int'((robid - sq.head) & sq.mask);
-    first_age = int'((sq.first - sq.head) & sq.mask);
-    return age >= first_age;
+    offset = (int'(robid) - int'(sq.first) + part_size) % part_size;
+    length = (int'(sq.stop) - int'(sq.first) + part_size) % part_size;
+    return offset < length;
   endfunction
 
 endpackage

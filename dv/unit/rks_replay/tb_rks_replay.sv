@@ -63,6 +63,7 @@ module tb_rks_replay;
   int            n_hit;
   int            n_miss;
   int            n_squash_clear;
+  int            n_squash_alloc;
   int            n_stale_ignored;
   int            n_reuse_next;
   longint        last_clear      [ NUM_SHADOW];
@@ -85,9 +86,9 @@ module tb_rks_replay;
     sq.tid   = l.tid;
     sq.all   = all;
     sq.first = l.robid;
-    sq.mask  = robid_t'(PART - 1);
-    // Head well behind every load in flight of the thread
-    sq.head  = robid_t'((int'(next_robid[l.tid]) - PART / 2) & (PART - 1)) | part_base(l.tid);
+    // Stop at a head well behind every load in flight of the thread
+    sq.stop  = robid_t'((int'(next_robid[l.tid]) - PART / 2) & (PART - 1)) | part_base(l.tid);
+    sq.wrap  = sq.first > sq.stop;
     return sq;
   endfunction
 
@@ -150,13 +151,13 @@ module tb_rks_replay;
     if (sq.valid) sq.kind = squash_kind_e'($urandom_range(0, 2));
     squash = sq;
 
-    // Speculative wakeup: the scheduler takes the offered slot
+    // Speculative wakeup: the scheduler takes the offered slot, also for a
+    // load that the squash of this cycle kills
     shadow_alloc = '0;
     foreach (inflight[i]) begin
       l = inflight[i];
-      if (cycle - l.issue_cycle == SPEC_WAKE && l.killed_cycle < 0 && l.has_dest && !squash_hit(
-              sq, l.tid, l.robid
-          )) begin
+      if (cycle - l.issue_cycle == SPEC_WAKE && l.killed_cycle < 0 && l.has_dest) begin
+        if (model.kills(sq, l)) n_squash_alloc++;
         if (!shadow_free.valid) begin
           fail("no shadow slot offered at a speculative wakeup");
         end else begin
@@ -206,7 +207,7 @@ module tb_rks_replay;
 
     // Compare the masks of this cycle
     #1;
-    model.expect_masks(sq, exp_clear, exp_cancel);
+    model.expect_masks(exp_clear, exp_cancel);
     checks++;
     if (ld_clear !== exp_clear || ld_cancel !== exp_cancel) begin
       fail($sformatf(
@@ -217,20 +218,20 @@ module tb_rks_replay;
            exp_cancel
            ));
     end
-    n_squash_clear += $countones(model.squash_mask(sq));
-    n_hit += $countones(exp_clear & ~model.squash_mask(sq));
+    n_squash_clear += $countones(model.kill_pending);
+    n_hit += $countones(exp_clear & ~model.kill_pending);
     n_miss += $countones(exp_cancel);
-    if (rsp_id >= 0 && (model.loads[rsp_id].slot < 0 ||
-                        model.owner[model.loads[rsp_id].slot] != rsp_id)) begin
-      n_stale_ignored++;
-    end
     foreach (exp_clear[s]) begin
       if (exp_clear[s] || exp_cancel[s]) last_clear[s] = cycle;
     end
     if (alloc_slot >= 0 && last_clear[alloc_slot] == cycle - 1) n_reuse_next++;
 
     @(posedge clk);
-    model.advance(cycle, sq, exp_clear, exp_cancel, alloc_id, alloc_slot, rsp_id, rsp_kind);
+    if (!model.advance(
+            cycle, sq, exp_clear, exp_cancel, alloc_id, alloc_slot, rsp_id, rsp_kind
+        ) && rsp_id >= 0) begin
+      n_stale_ignored++;
+    end
 
     // Issue of a new load, one a cycle
     if (plan_issue || (!plan_squash && $urandom_range(0, 99) < p_issue)) begin
@@ -387,7 +388,7 @@ module tb_rks_replay;
   // ---------------------------------------------------------------------------
   initial begin
     void'($urandom(32'h5eed_0001));
-    model       = new();
+    model       = new(PART);
     errors      = 0;
     checks      = 0;
     cycle       = 0;
@@ -433,10 +434,11 @@ module tb_rks_replay;
 
     $display("INFO: %0d cycles, %0d checks, %0d hits, %0d misses, %0d squash clears", cycle,
              checks, n_hit, n_miss, n_squash_clear);
+    $display("INFO: %0d slots allocated to a load in its squash cycle", n_squash_alloc);
     $display("INFO: %0d stale responses ignored, %0d slots reused in the cycle after a clear",
              n_stale_ignored, n_reuse_next);
     if (n_hit == 0 || n_miss == 0 || n_squash_clear == 0 || n_stale_ignored == 0 ||
-        n_reuse_next == 0) begin
+        n_reuse_next == 0 || n_squash_alloc == 0) begin
       fail("a case class was never reached");
     end
     if (errors == 0) $display("PASS");

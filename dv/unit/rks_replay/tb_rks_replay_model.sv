@@ -23,21 +23,37 @@ package tb_rks_replay_model;
     bit        responded;
   endclass
 
+  // Squash test written from the squash record's rule: the whole thread, or
+  // ROB ids from first up to stop, circularly within the partition
+  function automatic bit squash_kills(squash_t sq, tid_t tid, robid_t robid, int part);
+    int unsigned offset;
+    int unsigned length;
+    if (!sq.valid || sq.tid != tid) return 1'b0;
+    if (sq.all) return 1'b1;
+    offset = (int'(robid) - int'(sq.first) + part) % part;
+    length = (int'(sq.stop) - int'(sq.first) + part) % part;
+    return offset < length;
+  endfunction
+
   // Slot table and expected masks, written from the load-hit speculation rules
   class replay_model_c;
     int owner[NUM_SHADOW];  // load id, -1 when free
     load_c loads[int];
+    int part;
     int pending_id = -1;  // load whose hit or miss came last cycle
     int pending_kind;
+    ldvec_t kill_pending;  // slots of loads squashed last cycle
 
-    function new();
+    function new(int part_size);
+      part = part_size;
       reset();
     endfunction
 
     function void reset();
       foreach (owner[s]) owner[s] = -1;
       loads.delete();
-      pending_id = -1;
+      pending_id   = -1;
+      kill_pending = '0;
     endfunction
 
     function bit slot_free(int s);
@@ -49,37 +65,53 @@ package tb_rks_replay_model;
       return 1'b0;
     endfunction
 
-    // Slots whose load this squash kills
-    function ldvec_t squash_mask(squash_t sq);
-      ldvec_t m = '0;
-      foreach (owner[s]) begin
-        if (owner[s] >= 0) begin
-          load_c l = loads[owner[s]];
-          if (squash_hit(sq, l.tid, l.robid)) m[s] = 1'b1;
-        end
-      end
-      return m;
+    function bit kills(squash_t sq, load_c l);
+      return squash_kills(sq, l.tid, l.robid, part);
     endfunction
 
-    // Expected masks of this cycle
-    function void expect_masks(squash_t sq, output ldvec_t clear, output ldvec_t cancel);
-      ldvec_t killed = squash_mask(sq);
-      clear  = killed;
+    // Expected masks of this cycle. A squash clears its slots one cycle
+    // later, and a response resolved in the squash cycle still counts.
+    function void expect_masks(output ldvec_t clear, output ldvec_t cancel);
+      clear  = kill_pending;
       cancel = '0;
       if (pending_id >= 0) begin
         load_c l = loads[pending_id];
-        if (l.slot >= 0 && owner[l.slot] == l.id && !killed[l.slot]) begin
-          if (pending_kind == RSP_HIT) clear[l.slot] = 1'b1;
-          else cancel[l.slot] = 1'b1;
-        end
+        if (pending_kind == RSP_HIT) clear[l.slot] = 1'b1;
+        else cancel[l.slot] = 1'b1;
       end
     endfunction
 
-    // End of cycle: apply masks, allocation and the response of this cycle
-    function void advance(longint cycle, squash_t sq, ldvec_t clear, ldvec_t cancel, int alloc_id,
-                          int alloc_slot, int rsp_id, int rsp_kind);
+    // End of cycle: apply masks, allocation and the response of this cycle.
+    // Returns whether the response was matched to a slot.
+    function bit advance(longint cycle, squash_t sq, ldvec_t clear, ldvec_t cancel, int alloc_id,
+                         int alloc_slot, int rsp_id, int rsp_kind);
+      ldvec_t next_kill;
+      bit     matched;
+
+      // A response matches a slot still held by its live load
+      pending_id = -1;
+      matched    = 1'b0;
+      if (rsp_id >= 0) begin
+        load_c l = loads[rsp_id];
+        if (l.slot >= 0 && owner[l.slot] == l.id && l.killed_cycle < 0 && !kills(sq, l)) begin
+          pending_id   = rsp_id;
+          pending_kind = rsp_kind;
+          matched      = 1'b1;
+        end
+      end
+
+      // Slots whose load this squash kills, unless freed in this cycle
+      next_kill = '0;
+      foreach (owner[s]) begin
+        if (owner[s] >= 0 && !clear[s] && !cancel[s] && kills(sq, loads[owner[s]])) begin
+          next_kill[s] = 1'b1;
+        end
+      end
+      if (alloc_id >= 0 && kills(sq, loads[alloc_id])) next_kill[alloc_slot] = 1'b1;
+      kill_pending = next_kill;
+
       foreach (loads[i]) begin
-        if (loads[i].killed_cycle < 0 && squash_hit(sq, loads[i].tid, loads[i].robid)) begin
+        if (loads[i].killed_cycle < 0 && kills(sq, loads[i])) begin
           loads[i].killed_cycle = cycle;
         end
       end
@@ -90,14 +122,7 @@ package tb_rks_replay_model;
         owner[alloc_slot] = alloc_id;
         loads[alloc_id].slot = alloc_slot;
       end
-      pending_id = -1;
-      if (rsp_id >= 0) begin
-        load_c l = loads[rsp_id];
-        if (l.slot >= 0 && owner[l.slot] == l.id) begin
-          pending_id   = rsp_id;
-          pending_kind = rsp_kind;
-        end
-      end
+      return matched;
     endfunction
   endclass
 
