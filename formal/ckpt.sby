@@ -19,7 +19,7 @@ read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I . rks_pkg.sv rks_ckpt_
 prep -top rks_ckpt_formal
 flatten
 # Assume the unit's input checks, which state what its neighbors guarantee
-chformal -assert2assume */*.a_alloc_not_squashed */*.a_take_available */*.a_take_free_id */*.a_take_not_squashed
+chformal -assert2assume */*.a_take_available */*.a_take_free_id
 chformal -assert2assume */*.a_alloc_one_thread */*.a_walk_one_thread */*.a_resolve_live */*.a_restore_squash */*.a_no_walk_on_restore
 chformal -assert2assume */*.a_walk_frees_held */*.a_restore_held_by_older */*.a_alloc_not_held
 

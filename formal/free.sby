@@ -24,7 +24,7 @@ prep -top rks_free_formal
 flatten
 # Assume the unit's input checks, which state what its neighbors guarantee
 chformal -assert2assume */*.a_pop_promised */*.a_alloc_count */*.a_alloc_order */*.a_no_double_free */*.a_restore_count */*.a_occ_underflow
-chformal -assert2assume */*.a_alloc_one_thread */*.a_no_fp_*
+chformal -assert2assume */*.a_alloc_rn1_thread */*.a_no_fp_*
 # Check the free count in a task of its own at a smaller depth, because the
 # solver stalls on its counting argument at depth 5
 bmc: chformal -remove */*.a_free_count

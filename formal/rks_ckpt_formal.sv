@@ -9,7 +9,8 @@ module rks_ckpt_formal
     input logic                           rst_ni,
     input ckpt_take_t                     take_i,
     input preg_alloc_t [RENAME_WIDTH-1:0] alloc_i,
-    input br_res_t                        br_res_i,
+    input br_res_t                        br_ex_i,
+    input logic                           br_drop_i,
     input squash_t                        squash_i,
     input walk_t       [  WALK_WIDTH-1:0] walk_i
 );
@@ -18,6 +19,14 @@ module rks_ckpt_formal
   ckpt_id_t next_id;
   restore_t restore;
 
+  // Register the resolution as ALU0 does, dropping it when a squash kills the
+  // branch
+  br_res_t  br_res_q = '0;
+
+  always_ff @(posedge clk_i) begin
+    br_res_q <= br_drop_i ? '0 : br_ex_i;
+  end
+
   rks_ckpt u_ckpt (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -25,7 +34,8 @@ module rks_ckpt_formal
       .next_id_o(next_id),
       .take_i   (take_i),
       .alloc_i  (alloc_i),
-      .br_res_i (br_res_i),
+      .br_ex_i  (br_ex_i),
+      .br_res_i (br_res_q),
       .squash_i (squash_i),
       .walk_i   (walk_i),
       .restore_o(restore)
@@ -69,6 +79,7 @@ module rks_ckpt_formal
     if (started_q) begin
       cover (restore.valid && (restore.int_count != '0));
       cover (walk_i[0].valid && (next_id != '0));
+      cover (take_i.valid && squash_i.valid && (squash_i.tid == take_i.tid) && (next_id != '0));
     end
   end
 

@@ -11,6 +11,8 @@ module rks_free_formal
     input pick_t                          pick_i,
     input logic        [   GRP_CNT_W-1:0] int_pop_i,
     input preg_alloc_t [RENAME_WIDTH-1:0] alloc_i,
+    input tid_t                           rn1_tid_i,
+    input squash_t                        squash_i,
     input commit_t     [COMMIT_WIDTH-1:0] commit_i,
     input walk_t       [  WALK_WIDTH-1:0] walk_i,
     input restore_t                       restore_i
@@ -33,6 +35,8 @@ module rks_free_formal
       .int_pop_i  (int_pop_i),
       .fp_pop_i   ('0),
       .alloc_i    (alloc_i),
+      .rn1_tid_i  (rn1_tid_i),
+      .squash_i   (squash_i),
       .int_head_o (int_head),
       .fp_head_o  (fp_head),
       .int_limit_o(int_limit),
@@ -61,6 +65,7 @@ module rks_free_formal
   always_comb begin
     assume (rst_ni == started_q);
     assume (active_i != '0);
+    assume (rn1_tid_i == pick_tid_q);
     if (pick_i.valid) begin
       assume (active_i[pick_i.tid]);
       assume (pick_i.int_regs <= int_limit[pick_i.tid]);
@@ -81,6 +86,7 @@ module rks_free_formal
       cover (commit_i[0].valid && commit_i[0].dst_valid && !commit_i[0].trap);
       cover (walk_i[0].valid);
       cover (int_pop_i == GRP_CNT_W'(RENAME_WIDTH));
+      cover ((int_pop_i != '0) && squash_i.valid && (squash_i.tid == rn1_tid_i));
     end
   end
 

@@ -18,6 +18,7 @@ module rks_ckpt
     /* verilator lint_off UNUSEDSIGNAL */
     input  ckpt_take_t                     take_i,
     input  preg_alloc_t [RENAME_WIDTH-1:0] alloc_i,
+    input  br_res_t                        br_ex_i,
     input  br_res_t                        br_res_i,
     input  squash_t                        squash_i,
     input  walk_t       [  WALK_WIDTH-1:0] walk_i,
@@ -44,31 +45,31 @@ module rks_ckpt
   logic     [NUM_CKPT-1:0] release_ckpt;
   logic     [NUM_CKPT-1:0] take_at;
   logic                    restore_valid;
+  logic                    read_valid;
   ckpt_id_t                restore_id;
-  robid_t                  branch_age;
+  logic                    take_live;
+
+  // Drop the take of an RN1 group whose thread is squashed in this cycle
+  assign take_live = take_i.valid && !(squash_i.valid && (squash_i.tid == take_i.tid));
 
   // Decode the take
   always_comb begin
     for (int i = 0; i < NUM_CKPT; i++) begin
-      take_at[i] = take_i.valid && (next_id_q == ckpt_id_t'(i));
+      take_at[i] = take_live && (next_id_q == ckpt_id_t'(i));
     end
   end
 
-  // Find released checkpoints: resolved branches, and branches killed by the
-  // squash or younger than a restored branch
+  // Find released checkpoints: resolved branches and branches the squash
+  // kills. A restore's squash starts after its branch, so it kills every
+  // younger checkpoint of the owner.
   assign restore_valid = br_res_i.valid && br_res_i.mispredict && br_res_i.ckpt_valid;
   assign restore_id    = br_res_i.ckpt_id;
-  assign branch_age    = rob_age(br_res_i.robid, squash_i.head, squash_i.mask);
+  assign read_valid    = br_ex_i.valid && br_ex_i.ckpt_valid;
 
   always_comb begin
     for (int i = 0; i < NUM_CKPT; i++) begin
       release_ckpt[i] = squash_hit(squash_i, owner_q[i], robid_q[i]);
       if (br_res_i.valid && br_res_i.ckpt_valid && (br_res_i.ckpt_id == ckpt_id_t'(i))) begin
-        release_ckpt[i] = 1'b1;
-      end
-      if (restore_valid && (owner_q[i] == br_res_i.tid) && (rob_age(
-              robid_q[i], squash_i.head, squash_i.mask
-          ) > branch_age)) begin
         release_ckpt[i] = 1'b1;
       end
       release_ckpt[i] = release_ckpt[i] && valid_q[i];
@@ -85,20 +86,24 @@ module rks_ckpt
 
   // Register availability and the next id from the next state
   always_comb begin
-    logic [NUM_THREADS-1:0][HELD_W-1:0] held;
-    logic [   NUM_CKPT-1:0]             mine;
-    logic [     HELD_W-1:0]             pair;
-    // Sum the owned flags in pairs first to keep the adder tree shallow
+    logic [NUM_CKPT-1:0][HELD_W-1:0] sum;
+    int                              width;
+    // Count the owned checkpoints in a balanced tree
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int i = 0; i < NUM_CKPT; i++) begin
-        mine[i] = valid_d[i] && (owner_d[i] == tid_t'(t));
+        sum[i] = HELD_W'(valid_d[i] && (owner_d[i] == tid_t'(t)));
       end
-      held[t] = '0;
-      for (int i = 0; i < NUM_CKPT; i += 2) begin
-        pair    = HELD_W'(mine[i]) + HELD_W'(mine[i+1]);
-        held[t] = held[t] + pair;
+      width = NUM_CKPT;
+      while (width > 1) begin
+        for (int i = 0; i < width / 2; i++) begin
+          sum[i] = sum[2*i] + sum[2*i+1];
+        end
+        if (width % 2 != 0) begin
+          sum[width/2] = sum[width-1];
+        end
+        width = (width + 1) / 2;
       end
-      avail_d[t] = !(&valid_d) && (held[t] < HELD_W'(CKPT_PER_THREAD));
+      avail_d[t] = !(&valid_d) && (sum[0] < HELD_W'(CKPT_PER_THREAD));
     end
     next_id_d = '0;
     for (int i = NUM_CKPT - 1; i >= 0; i--) begin
@@ -151,12 +156,16 @@ module rks_ckpt
   tid_t                     walk_tid;
   preg_t [  WALK_WIDTH-1:0] walk_preg;
 
+  // Allocations of a squashed RN1 group are left out as well
+  logic  [RENAME_WIDTH-1:0] alloc_live;
+
   always_comb begin
     alloc_tid = alloc_i[0].tid;
     for (int k = RENAME_WIDTH - 1; k >= 0; k--) begin
-      int_alloc_valid[k] = alloc_i[k].valid && (alloc_i[k].rclass == RC_INT);
-      fp_alloc_valid[k]  = alloc_i[k].valid && (alloc_i[k].rclass == RC_FP);
-      alloc_preg[k]      = alloc_i[k].preg;
+      alloc_live[k] = alloc_i[k].valid && !(squash_i.valid && (squash_i.tid == alloc_i[k].tid));
+      int_alloc_valid[k] = alloc_live[k] && (alloc_i[k].rclass == RC_INT);
+      fp_alloc_valid[k] = alloc_live[k] && (alloc_i[k].rclass == RC_FP);
+      alloc_preg[k] = alloc_i[k].preg;
       if (alloc_i[k].valid) begin
         alloc_tid = alloc_i[k].tid;
       end
@@ -187,7 +196,7 @@ module rks_ckpt
       .live_i         (valid_q),
       .owner_i        (owner_q),
       .keep_i         (keep),
-      .take_valid_i   (take_i.valid),
+      .take_valid_i   (take_live),
       .take_id_i      (next_id_q),
       .take_slot_i    (take_i.slot),
       .alloc_valid_i  (int_alloc_valid),
@@ -196,6 +205,8 @@ module rks_ckpt
       .walk_valid_i   (int_walk_valid),
       .walk_tid_i     (walk_tid),
       .walk_preg_i    (walk_preg),
+      .read_valid_i   (read_valid),
+      .read_id_i      (br_ex_i.ckpt_id),
       .restore_valid_i(restore_valid),
       .restore_tid_i  (br_res_i.tid),
       .restore_id_i   (restore_id),
@@ -203,22 +214,42 @@ module rks_ckpt
       .restore_count_o(int_restore_count)
   );
 
-  fp_map_t                                  fp_restore_map;
-  logic    [(HAS_FP ? NUM_PREG_FP : 1)-1:0] fp_restore_vec;
-  logic    [                PREG_CNT_W-1:0] fp_restore_count;
+  fp_map_t                                   fp_restore_map;
+  logic     [(HAS_FP ? NUM_PREG_FP : 1)-1:0] fp_restore_vec;
+  logic     [                PREG_CNT_W-1:0] fp_restore_count;
 
-  // Restore output, combinational from the stored checkpoint
+  // Copy the checkpoint of the branch in EX, so that a restore in the next
+  // cycle drives its payload from flops. The maps and tails of a live
+  // checkpoint do not change. The copy is read only under a restore, so it is
+  // not reset.
+  tid_t                                      restore_tid_q;
+  int_map_t                                  restore_int_map_q;
+  robid_t                                    restore_rob_tail_q;
+  lq_idx_t                                   restore_lq_tail_q;
+  sq_idx_t                                   restore_sq_tail_q;
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid) begin
+      restore_tid_q      <= owner_q[br_ex_i.ckpt_id];
+      restore_int_map_q  <= int_map_q[br_ex_i.ckpt_id];
+      restore_rob_tail_q <= rob_tail_q[br_ex_i.ckpt_id];
+      restore_lq_tail_q  <= lq_tail_q[br_ex_i.ckpt_id];
+      restore_sq_tail_q  <= sq_tail_q[br_ex_i.ckpt_id];
+    end
+  end
+
+  // Restore output. Only the valid flag is combinational, from br_res_i.
   always_comb begin
     restore_o           = '0;
     restore_o.valid     = restore_valid;
-    restore_o.tid       = owner_q[restore_id];
+    restore_o.tid       = restore_tid_q;
     restore_o.id        = restore_id;
-    restore_o.int_map   = int_map_q[restore_id];
+    restore_o.int_map   = restore_int_map_q;
     restore_o.int_free  = int_restore_vec;
     restore_o.int_count = int_restore_count;
-    restore_o.rob_tail  = rob_tail_q[restore_id];
-    restore_o.lq_tail   = lq_tail_q[restore_id];
-    restore_o.sq_tail   = sq_tail_q[restore_id];
+    restore_o.rob_tail  = restore_rob_tail_q;
+    restore_o.lq_tail   = restore_lq_tail_q;
+    restore_o.sq_tail   = restore_sq_tail_q;
     restore_o.fp_map    = fp_restore_map;
     restore_o.fp_free   = fp_restore_vec;
     restore_o.fp_count  = fp_restore_count;
@@ -227,12 +258,16 @@ module rks_ckpt
   // FP map and vectors
   if (HAS_FP) begin : g_fp
     fp_map_t [NUM_CKPT-1:0] fp_map_q;
+    fp_map_t                restore_fp_map_q;
 
     always_ff @(posedge clk_i) begin
       for (int i = 0; i < NUM_CKPT; i++) begin
         if (take_at[i]) begin
           fp_map_q[i] <= take_i.fp_map;
         end
+      end
+      if (read_valid) begin
+        restore_fp_map_q <= fp_map_q[br_ex_i.ckpt_id];
       end
     end
 
@@ -244,7 +279,7 @@ module rks_ckpt
         .live_i         (valid_q),
         .owner_i        (owner_q),
         .keep_i         (keep),
-        .take_valid_i   (take_i.valid),
+        .take_valid_i   (take_live),
         .take_id_i      (next_id_q),
         .take_slot_i    (take_i.slot),
         .alloc_valid_i  (fp_alloc_valid),
@@ -253,6 +288,8 @@ module rks_ckpt
         .walk_valid_i   (fp_walk_valid),
         .walk_tid_i     (walk_tid),
         .walk_preg_i    (walk_preg),
+        .read_valid_i   (read_valid),
+        .read_id_i      (br_ex_i.ckpt_id),
         .restore_valid_i(restore_valid),
         .restore_tid_i  (br_res_i.tid),
         .restore_id_i   (restore_id),
@@ -260,7 +297,7 @@ module rks_ckpt
         .restore_count_o(fp_restore_count)
     );
 
-    assign fp_restore_map = fp_map_q[restore_id];
+    assign fp_restore_map = restore_fp_map_q;
   end else begin : g_no_fp
     assign fp_restore_map   = '0;
     assign fp_restore_vec   = '0;
@@ -298,7 +335,7 @@ module rks_ckpt
         walk_mixed = 1'b1;
       end
       for (int k = 0; k < RENAME_WIDTH; k++) begin
-        if (walk_i[w].valid && alloc_i[k].valid && (walk_i[w].tid == alloc_i[k].tid)) begin
+        if (walk_i[w].valid && alloc_live[k] && (walk_i[w].tid == alloc_i[k].tid)) begin
           walk_mixed = 1'b1;
         end
       end
@@ -314,15 +351,8 @@ module rks_ckpt
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_chk
     `RKS_ASSERT_INV(a_per_thread_limit, held_q[t] <= HELD_W'(CKPT_PER_THREAD))
   end
-  for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_alloc_chk
-    `RKS_ASSERT_INV(a_alloc_not_squashed,
-                    !(alloc_i[k].valid && squash_i.valid && (alloc_i[k].tid == squash_i.tid)))
-  end
-
   `RKS_ASSERT_INV(a_take_available, !take_i.valid || avail_q[take_i.tid])
   `RKS_ASSERT_INV(a_take_free_id, !take_i.valid || !valid_q[next_id_q])
-  `RKS_ASSERT_INV(a_take_not_squashed,
-                  !(take_i.valid && squash_i.valid && (take_i.tid == squash_i.tid)))
   `RKS_ASSERT_INV(a_alloc_one_thread, !alloc_mixed)
   `RKS_ASSERT_INV(a_walk_one_thread, !walk_mixed)
   `RKS_ASSERT_INV(

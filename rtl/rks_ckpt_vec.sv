@@ -25,9 +25,14 @@ module rks_ckpt_vec
     input  logic     [          WALK_WIDTH-1:0] walk_valid_i,
     input  tid_t                                walk_tid_i,
     input  preg_t    [          WALK_WIDTH-1:0] walk_preg_i,
+    input  logic                                read_valid_i,
+    input  ckpt_id_t                            read_id_i,
     input  logic                                restore_valid_i,
     input  tid_t                                restore_tid_i,
+    // Only checked against the checkpoint read in the previous cycle
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ckpt_id_t                            restore_id_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic     [            NUM_REGS-1:0] restore_vec_o,
     output logic     [          PREG_CNT_W-1:0] restore_count_o
 );
@@ -95,9 +100,24 @@ module rks_ckpt_vec
     end
   end
 
-  // Read the restored checkpoint
-  assign restore_vec_o   = vec_q[restore_id_i];
-  assign restore_count_o = count_q[restore_id_i];
+  // Read the checkpoint of the branch in EX one cycle ahead of its restore.
+  // The next state is read, so that this cycle's allocations, walk frees and
+  // restores are included. The copy is used only under a restore, which
+  // always follows a read, so it is not reset.
+  vec_t     restore_vec_q;
+  cnt_t     restore_count_q;
+  ckpt_id_t read_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_i) begin
+      restore_vec_q   <= vec_d[read_id_i];
+      restore_count_q <= count_d[read_id_i];
+      read_id_q       <= read_id_i;
+    end
+  end
+
+  assign restore_vec_o   = restore_vec_q;
+  assign restore_count_o = restore_count_q;
 
   // Update every checkpoint. A walk free of the owner clears a bit that is
   // set in each of its live checkpoints, because the walk only frees
@@ -159,6 +179,7 @@ module rks_ckpt_vec
     `RKS_ASSERT_INV(a_count_is_population, !live_i[i] || ($countones(vec_q[i]) == int'(count_q[i])))
   end
 
+  `RKS_ASSERT_INV(a_restore_read, !restore_valid_i || (read_id_q == restore_id_i))
   `RKS_ASSERT_INV(a_walk_frees_held, walk_miss == '0)
   `RKS_ASSERT_INV(a_restore_held_by_older, restore_not_held == '0)
   `RKS_ASSERT_INV(a_alloc_not_held, alloc_held == '0)

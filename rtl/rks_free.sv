@@ -19,6 +19,11 @@ module rks_free
     input  logic        [   GRP_CNT_W-1:0]                 fp_pop_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  preg_alloc_t [RENAME_WIDTH-1:0]                 alloc_i,
+    input  tid_t                                           rn1_tid_i,
+    // Only the valid flag and thread of the squash are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  squash_t                                        squash_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output preg_t       [RENAME_WIDTH-1:0]                 int_head_o,
     output preg_t       [RENAME_WIDTH-1:0]                 fp_head_o,
     output logic        [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] int_limit_o,
@@ -45,12 +50,19 @@ module rks_free
   tid_t  [    NUM_PUSH-1:0] push_tid;
   preg_t [    NUM_PUSH-1:0] push_preg;
   logic  [   GRP_CNT_W-1:0] int_promise;
+  logic                     rn1_drop;
+  logic  [   GRP_CNT_W-1:0] int_pop;
+
+  // Ignore the RN1 group of a thread squashed in this cycle, so that its
+  // registers stay at the queue head
+  assign rn1_drop = squash_i.valid && (squash_i.tid == rn1_tid_i);
+  assign int_pop  = rn1_drop ? '0 : int_pop_i;
 
   // Split allocations by class
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      int_alloc_valid[k] = alloc_i[k].valid && (alloc_i[k].rclass == RC_INT);
-      fp_alloc_valid[k]  = alloc_i[k].valid && (alloc_i[k].rclass == RC_FP);
+      int_alloc_valid[k] = alloc_i[k].valid && !rn1_drop && (alloc_i[k].rclass == RC_INT);
+      fp_alloc_valid[k]  = alloc_i[k].valid && !rn1_drop && (alloc_i[k].rclass == RC_FP);
       alloc_tid[k]       = alloc_i[k].tid;
       alloc_preg[k]      = alloc_i[k].preg;
     end
@@ -88,7 +100,8 @@ module rks_free
       .rst_ni         (rst_ni),
       .active_i       (active_i),
       .promise_i      (int_promise),
-      .pop_i          (int_pop_i),
+      .pop_i          (int_pop),
+      .pop_tid_i      (rn1_tid_i),
       .alloc_valid_i  (int_alloc_valid),
       .alloc_tid_i    (alloc_tid),
       .alloc_preg_i   (alloc_preg),
@@ -108,8 +121,10 @@ module rks_free
   // FP list
   if (HAS_FP) begin : g_fp
     logic [GRP_CNT_W-1:0] fp_promise;
+    logic [GRP_CNT_W-1:0] fp_pop;
 
     assign fp_promise = pick_i.valid ? pick_i.fp_regs : '0;
+    assign fp_pop     = rn1_drop ? '0 : fp_pop_i;
 
     rks_free_list #(
         .NUM_REGS (NUM_PREG_FP),
@@ -120,7 +135,8 @@ module rks_free
         .rst_ni         (rst_ni),
         .active_i       (active_i),
         .promise_i      (fp_promise),
-        .pop_i          (fp_pop_i),
+        .pop_i          (fp_pop),
+        .pop_tid_i      (rn1_tid_i),
         .alloc_valid_i  (fp_alloc_valid),
         .alloc_tid_i    (alloc_tid),
         .alloc_preg_i   (alloc_preg),
@@ -152,9 +168,8 @@ module rks_free
     `RKS_ASSERT_INV(a_no_fp_free, fp_push_valid == '0)
   end
 
-  for (genvar k = 1; k < RENAME_WIDTH; k++) begin : g_alloc_chk
-    `RKS_ASSERT_INV(a_alloc_one_thread,
-                    !(alloc_i[k].valid && alloc_i[0].valid) || (alloc_i[k].tid == alloc_i[0].tid))
+  for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_alloc_chk
+    `RKS_ASSERT_INV(a_alloc_rn1_thread, !alloc_i[k].valid || (alloc_i[k].tid == rn1_tid_i))
   end
 
 endmodule

@@ -18,6 +18,7 @@ module rks_free_list
     input  tmask_t                                    active_i,
     input  logic   [   GRP_CNT_W-1:0]                 promise_i,
     input  logic   [   GRP_CNT_W-1:0]                 pop_i,
+    input  tid_t                                      pop_tid_i,
     input  logic   [RENAME_WIDTH-1:0]                 alloc_valid_i,
     input  tid_t   [RENAME_WIDTH-1:0]                 alloc_tid_i,
     input  preg_t  [RENAME_WIDTH-1:0]                 alloc_preg_i,
@@ -139,7 +140,22 @@ module rks_free_list
     end
   end
 
-  assign count_d = base + accept_count;
+  // Count the queue as min(depth, count - pops + picks), which equals base plus
+  // the accepted picks but keeps the bank chain off the limit path
+  localparam int unsigned FILL_W = QUEUE_CNT_W + 1;
+
+  logic [FILL_W-1:0] pick_count;
+  logic [FILL_W-1:0] fill;
+
+  always_comb begin
+    pick_count = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      pick_count = pick_count + FILL_W'(pick_valid[b]);
+    end
+  end
+
+  assign fill = FILL_W'(count_q) + pick_count - FILL_W'(pop_i);
+  assign count_d = (fill > FILL_W'(PREPICK_DEPTH)) ? queue_cnt_t'(PREPICK_DEPTH) : queue_cnt_t'(fill);
 
   // Update the bitmap
   always_comb begin
@@ -200,25 +216,44 @@ module rks_free_list
 
   // Compute next cycle's limits for every possible promise, then select by
   // the pick. The pick arrives late, so it only drives the last mux level.
-  spare_t   [          NUM_THREADS-1:0]                  spare;
-  logic     [          NUM_THREADS-1:0][  GRP_CNT_W-1:0] reserve_need;
-  logic     [GRP_CNT_W+NUM_THREADS-1:0]                  reserve_sum;
-  grp_cnt_t [           RENAME_WIDTH:0][NUM_THREADS-1:0] limit_by_promise;
+  // Registers freed in this cycle are counted from the next cycle on, which
+  // only lowers a limit, so that commit, walk and restore stay off this path.
+  // The reserve still owed by each thread is taken from the flops, and the
+  // pops of this cycle are applied to it afterwards: they lower the spare
+  // count of their own thread in full, and of every other thread only by the
+  // pops beyond the reserve their thread still needed.
+  localparam int unsigned NEED_SUM_W = GRP_CNT_W + $clog2(NUM_THREADS);
+
+  spare_t   [NUM_THREADS-1:0]                  spare_base;
+  spare_t   [NUM_THREADS-1:0]                  spare;
+  grp_cnt_t [NUM_THREADS-1:0]                  need;
+  logic     [ NEED_SUM_W-1:0]                  need_sum;
+  grp_cnt_t                                    excess;
+  grp_cnt_t [ RENAME_WIDTH:0][NUM_THREADS-1:0] limit_by_promise;
 
   always_comb begin
-    reserve_sum = '0;
+    need_sum = '0;
     for (int u = 0; u < NUM_THREADS; u++) begin
-      reserve_need[u] = '0;
-      if (active_i[u] && (occ_d[u] < cnt_t'(RESERVE_REGS))) begin
-        reserve_need[u] = grp_cnt_t'(cnt_t'(RESERVE_REGS) - occ_d[u]);
+      need[u] = '0;
+      if (active_i[u] && (occ_q[u] < cnt_t'(RESERVE_REGS))) begin
+        need[u] = grp_cnt_t'(cnt_t'(RESERVE_REGS) - occ_q[u]);
       end
-      reserve_sum = reserve_sum + (GRP_CNT_W + NUM_THREADS)'(reserve_need[u]);
+      need_sum = need_sum + NEED_SUM_W'(need[u]);
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      spare_base[t] = spare_t'({2'b00, free_q}) - spare_t'(need_sum) + spare_t'(need[t]);
     end
   end
 
+  assign excess = (pop_i > need[pop_tid_i]) ? (pop_i - need[pop_tid_i]) : '0;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      spare[t] = spare_t'({2'b00, free_d}) - spare_t'(reserve_sum) + spare_t'(reserve_need[t]);
+      if (pop_tid_i == tid_t'(t)) begin
+        spare[t] = spare_base[t] - spare_t'(pop_i);
+      end else begin
+        spare[t] = spare_base[t] - spare_t'(excess);
+      end
       if (spare[t] > spare_t'({1'b0, count_d})) begin
         spare[t] = spare_t'({1'b0, count_d});
       end
@@ -394,6 +429,7 @@ module rks_free_list
   `RKS_ASSERT_INV(a_free_count, int'(free_q) == $countones(bitmap_q) + int'(count_q))
   `RKS_ASSERT_INV(a_occ_underflow, !occ_underflow)
   `RKS_ASSERT_INV(a_queue_bound, count_q <= queue_cnt_t'(PREPICK_DEPTH))
+  `RKS_ASSERT_INV(a_queue_count, count_d == base + accept_count)
   `RKS_ASSERT(a_refill,
               (bitmap_q != '0) && (count_q < queue_cnt_t'(PREPICK_DEPTH)) |=> (count_q > $past
               (count_q) - queue_cnt_t'($past(pop_i))))

@@ -134,8 +134,8 @@ module rks_rename
         .credit_o    (dec_credit_o[t])
     );
 
-    // The RN0 bypass view ignores the squash to keep it off the pick path. A
-    // squash of the RN1 thread discards that thread's pick as well.
+    // The RN0 bypass view ignores the squash to keep it off the pick path.
+    // rks_disp makes no pick of a thread in its squash cycle.
     rks_rename_map #(
         .THREAD(t)
     ) u_map (
@@ -302,7 +302,9 @@ module rks_rename
     end
   end
 
-  // Kill a group whose thread is squashed this cycle
+  // Drop a group whose thread is squashed in this cycle from DS and the map
+  // at the edge. Its pops, allocations, take and summary are still driven,
+  // and their owners ignore them at the same edge.
   assign rn1_kill = squash_i.valid && (squash_i.tid == rn1_tid_q);
   assign rn1_live = rn1_valid_q && !rn1_kill;
 
@@ -335,8 +337,8 @@ module rks_rename
     end
   end
 
-  assign fl_int_pop_o = rn1_live ? int_pos[RENAME_WIDTH] : '0;
-  assign fl_fp_pop_o = (rn1_live && HAS_FP) ? fp_pos[RENAME_WIDTH] : '0;
+  assign fl_int_pop_o = rn1_valid_q ? int_pos[RENAME_WIDTH] : '0;
+  assign fl_fp_pop_o = (rn1_valid_q && HAS_FP) ? fp_pos[RENAME_WIDTH] : '0;
 
   // Assign ROB ids and queue indices
   assign part = part_i[rn1_tid_q];
@@ -431,7 +433,7 @@ module rks_rename
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       alloc_o[k] = '{
-          valid: rn1_live && (rn1_int_alloc[k] || rn1_fp_alloc[k]),
+          valid: rn1_valid_q && (rn1_int_alloc[k] || rn1_fp_alloc[k]),
           tid: rn1_tid_q,
           rclass: rn1_fp_alloc[k] ? RC_FP : RC_INT,
           preg: rn1_new_preg[k]
@@ -440,7 +442,7 @@ module rks_rename
   end
 
   assign rn1_sum_o = '{
-          valid: rn1_live,
+          valid: rn1_valid_q,
           tid: rn1_tid_q,
           count: GRP_CNT_W'($countones(rn1_uv_q)),
           loads: load_pos[RENAME_WIDTH],
@@ -472,7 +474,7 @@ module rks_rename
 
   always_comb begin
     ckpt_take_o          = '0;
-    ckpt_take_o.valid    = rn1_live && (rn1_ckpt != '0) && ckpt_avail;
+    ckpt_take_o.valid    = rn1_valid_q && (rn1_ckpt != '0) && ckpt_avail;
     ckpt_take_o.tid      = rn1_tid_q;
     ckpt_take_o.int_map  = ckpt_int_map;
     ckpt_take_o.fp_map   = ckpt_fp_map;

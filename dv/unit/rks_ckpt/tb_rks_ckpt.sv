@@ -21,6 +21,7 @@ module tb_rks_ckpt;
     bit branch;
     int ckpt;
     bit resolved;
+    longint renamed;
   } uop_t;
 
   logic                           clk;
@@ -29,6 +30,7 @@ module tb_rks_ckpt;
   ckpt_id_t                       next_id;
   ckpt_take_t                     take;
   preg_alloc_t [RENAME_WIDTH-1:0] alloc;
+  br_res_t                        br_ex;
   br_res_t                        br_res;
   squash_t                        squash;
   walk_t       [  WALK_WIDTH-1:0] walk;
@@ -41,6 +43,7 @@ module tb_rks_ckpt;
       .next_id_o(next_id),
       .take_i   (take),
       .alloc_i  (alloc),
+      .br_ex_i  (br_ex),
       .br_res_i (br_res),
       .squash_i (squash),
       .walk_i   (walk),
@@ -74,6 +77,7 @@ module tb_rks_ckpt;
   int        p_mispredict;
   int        p_trap;
   int        p_commit;
+  int        p_ghost;
 
   // Directed requests for the next cycle
   int        force_grp_tid;
@@ -83,6 +87,9 @@ module tb_rks_ckpt;
   int        force_res_index;
   bit        force_res_misp;
   int        force_trap_tid;
+  int        next_res_tid;
+  int        next_res_index;
+  bit        next_res_misp;
 
   int        n_take;
   int        n_restore;
@@ -95,6 +102,8 @@ module tb_rks_ckpt;
   int        n_no_ckpt;
   int        n_full;
   int        n_six;
+  int        n_ghost;
+  int        n_ghost_take;
 
   function automatic void fail(string msg);
     errors++;
@@ -136,6 +145,7 @@ module tb_rks_ckpt;
     force_grp_tid = -1;
     force_res_tid = -1;
     force_trap_tid = -1;
+    next_res_tid = -1;
     model.reset();
   endfunction
 
@@ -194,6 +204,100 @@ module tb_rks_ckpt;
     end
   endfunction
 
+  // Drive an RN1 group of a thread squashed in this cycle. Its take and
+  // allocations reach the ports but change nothing, so the model and the
+  // testbench's pool are left alone.
+  function automatic void drive_ghost(int t, int dst[$], bit br[$]);
+    bit taken = 1'b0;
+    int used[2] = '{0, 0};
+    foreach (dst[k]) begin
+      if (br[k] && !taken && avail[t]) begin
+        taken         = 1'b1;
+        take.valid    = 1'b1;
+        take.tid      = tid_t'(t);
+        take.robid    = robid_t'(robid_of(t, tail_seq[t] + k));
+        take.rob_tail = robid_t'(robid_of(t, tail_seq[t] + k + 1));
+        take.slot     = 2'(k);
+        n_ghost_take++;
+      end
+      if (dst[k] >= 0 && used[dst[k]] < pool[dst[k]].size()) begin
+        alloc[k].valid  = 1'b1;
+        alloc[k].tid    = tid_t'(t);
+        alloc[k].rclass = (dst[k] == FP) ? RC_FP : RC_INT;
+        alloc[k].preg   = preg_t'(pool[dst[k]][used[dst[k]]]);
+        used[dst[k]]++;
+      end
+    end
+    n_ghost++;
+  endfunction
+
+  // Choose the branch in EX, which resolves in the next cycle, and drive its
+  // resolution on br_ex. Without one, a wrong-path branch may be shown. A
+  // branch renamed in this cycle cannot be in EX yet.
+  function automatic void choose_resolution();
+    next_res_tid = -1;
+    if (force_res_tid >= 0) begin
+      next_res_tid = force_res_tid;
+      next_res_index = force_res_index;
+      next_res_misp = force_res_misp;
+      force_res_tid = -1;
+    end else if (draining) begin
+      for (int t = 0; t < NUM_THREADS && next_res_tid < 0; t++) begin
+        foreach (uops[t][j]) begin
+          if (uops[t][j].branch && !uops[t][j].resolved && !thread_busy(t) &&
+              uops[t][j].renamed != cycle) begin
+            next_res_tid   = t;
+            next_res_index = j;
+            next_res_misp  = 1'b0;
+            break;
+          end
+        end
+      end
+    end else if (random_on) begin
+      int t = -1;
+      int limit;
+      int cand[$];
+      // Often resolve an older branch of a walking thread
+      for (int w = 0; w < NUM_THREADS; w++) begin
+        if (thread_busy(w) && !walk_is_trap[w] && rand_range(0, 99) < 60) t = w;
+      end
+      if (t < 0 && rand_range(0, 99) < p_resolve) t = rand_range(0, NUM_THREADS - 1);
+      limit = (t < 0) ? 0 : (thread_busy(t) ? walk_stop[t] : uops[t].size());
+      // A walk-pending thread's trap walk kills every branch
+      if (t >= 0 && !(thread_busy(t) && walk_is_trap[t])) begin
+        for (int j = 0; j < limit; j++) begin
+          if (uops[t][j].branch && !uops[t][j].resolved && uops[t][j].renamed != cycle) begin
+            cand.push_back(j);
+          end
+        end
+      end
+      if (cand.size() > 0) begin
+        next_res_tid   = t;
+        next_res_index = cand[rand_range(0, cand.size()-1)];
+        next_res_misp  = rand_range(0, 99) < p_mispredict;
+        // Favour cancelling a running walk with an older restore
+        if (thread_busy(t)) next_res_misp = 1'b1;
+      end
+    end
+
+    br_ex = '0;
+    if (next_res_tid >= 0) begin
+      uop_t b = uops[next_res_tid][next_res_index];
+      br_ex.valid      = 1'b1;
+      br_ex.tid        = tid_t'(next_res_tid);
+      br_ex.robid      = robid_t'(b.robid);
+      br_ex.mispredict = next_res_misp;
+      br_ex.ckpt_valid = (b.ckpt >= 0);
+      br_ex.ckpt_id    = ckpt_id_t'((b.ckpt >= 0) ? b.ckpt : 0);
+    end else if (random_on && rand_range(0, 99) < 20) begin
+      br_ex.valid      = 1'b1;
+      br_ex.tid        = tid_t'(rand_range(0, NUM_THREADS - 1));
+      br_ex.mispredict = 1'b1;
+      br_ex.ckpt_valid = 1'b1;
+      br_ex.ckpt_id    = ckpt_id_t'(rand_range(0, NUM_CKPT - 1));
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // One cycle of traffic
   // ---------------------------------------------------------------------------
@@ -211,6 +315,7 @@ module tb_rks_ckpt;
     bit took;
     int new_id;
     bit busy_at_start[NUM_THREADS];
+    bit ghost;
 
     @(negedge clk);
     cycle++;
@@ -227,43 +332,13 @@ module tb_rks_ckpt;
     squash_tid = -1;
     restore_id = -1;
     restore_index = -1;
+    ghost = 1'b0;
 
-    // Choose a branch to resolve
-    res_tid = -1;
-    if (force_res_tid >= 0) begin
-      res_tid = force_res_tid;
-      res_index = force_res_index;
-      res_misp = force_res_misp;
-      force_res_tid = -1;
-    end else if (draining) begin
-      for (int t = 0; t < NUM_THREADS && res_tid < 0; t++) begin
-        foreach (uops[t][j]) begin
-          if (uops[t][j].branch && !uops[t][j].resolved && !thread_busy(t)) begin
-            res_tid   = t;
-            res_index = j;
-            res_misp  = 1'b0;
-            break;
-          end
-        end
-      end
-    end else if (random_on && rand_range(0, 99) < p_resolve) begin
-      int t = rand_range(0, NUM_THREADS - 1);
-      int limit = thread_busy(t) ? walk_stop[t] : uops[t].size();
-      int cand[$];
-      // A walk-pending thread's trap walk kills every branch
-      if (!(thread_busy(t) && walk_is_trap[t])) begin
-        for (int j = 0; j < limit; j++) begin
-          if (uops[t][j].branch && !uops[t][j].resolved) cand.push_back(j);
-        end
-      end
-      if (cand.size() > 0) begin
-        res_tid   = t;
-        res_index = cand[rand_range(0, cand.size()-1)];
-        res_misp  = rand_range(0, 99) < p_mispredict;
-        // Favour cancelling a running walk with an older restore
-        if (walk_thread == t) res_misp = 1'b1;
-      end
-    end
+    // Resolve the branch that was in EX in the previous cycle
+    res_tid   = next_res_tid;
+    res_index = next_res_index;
+    res_misp  = next_res_misp;
+    next_res_tid = -1;
 
     if (res_tid >= 0) begin
       uop_t b = uops[res_tid][res_index];
@@ -276,13 +351,10 @@ module tb_rks_ckpt;
       br_res.ckpt_id                    = ckpt_id_t'((b.ckpt >= 0) ? b.ckpt : 0);
       uops[res_tid][res_index].resolved = 1'b1;
       if (res_misp) begin
-        squash_tid   = res_tid;
-        squash.valid = 1'b1;
-        squash.kind  = (b.ckpt >= 0) ? SQ_RESTORE : SQ_WALK;
-        squash.tid   = tid_t'(res_tid);
-        squash.first = robid_t'(robid_of(res_tid, b.robid + 1));
-        squash.head  = robid_t'(head_robid(res_tid));
-        squash.mask  = robid_t'(PART_MASK);
+        squash_tid = res_tid;
+        squash = squash_make((b.ckpt >= 0) ? SQ_RESTORE : SQ_WALK, tid_t'(res_tid), 1'b0,
+                             robid_t'(robid_of(res_tid, b.robid + 1)),
+                             robid_t'(head_robid(res_tid)));
         if (b.ckpt >= 0) begin
           restore_id = b.ckpt;
           restore_index = res_index;
@@ -303,13 +375,8 @@ module tb_rks_ckpt;
       if (trap_tid == res_tid) trap_tid = -1;
     end
     if (trap_tid >= 0 && squash_tid < 0) begin
-      squash_tid   = trap_tid;
-      squash.valid = 1'b1;
-      squash.kind  = SQ_TRAP;
-      squash.tid   = tid_t'(trap_tid);
-      squash.all   = 1'b1;
-      squash.head  = robid_t'(head_robid(trap_tid));
-      squash.mask  = robid_t'(PART_MASK);
+      squash_tid = trap_tid;
+      squash = squash_make(SQ_TRAP, tid_t'(trap_tid), 1'b1, '0, robid_t'(head_robid(trap_tid)));
     end
 
     // Walk four uops a cycle from the tail; a restore of the thread cancels it
@@ -352,7 +419,7 @@ module tb_rks_ckpt;
       end
     end else if (squash.valid && squash.kind == SQ_WALK) begin
       int t = res_tid;
-      model.squash(t, 1'b0, int'(squash.first), int'(squash.head), PART_MASK);
+      model.squash(t, 1'b0, int'(squash.first), int'(squash.stop), PART_MASK);
       if (!thread_busy(t)) walk_pending[t] = 1'b1;
       walk_stop[t] = res_index + 1;
       walk_is_trap[t] = 1'b0;
@@ -377,12 +444,20 @@ module tb_rks_ckpt;
       int t = rand_range(0, NUM_THREADS - 1);
       int n = rand_range(1, RENAME_WIDTH);
       bit has_branch = 1'b0;
+      // A group of the thread squashed in this cycle is driven as well, and
+      // the checkpoints must ignore it
+      if (t == squash_tid && !busy_at_start[t] && rand_range(0, 99) < p_ghost) begin
+        grp_tid = t;
+        ghost   = 1'b1;
+      end
       // Keep one partition entry empty: in a full partition the entry after
       // the youngest branch is the head, and the squash would kill the thread
       if (t != squash_tid && !busy_at_start[t] && !thread_busy(
               t
           ) && uops[t].size() + RENAME_WIDTH < PART_SIZE) begin
         grp_tid = t;
+      end
+      if (grp_tid >= 0) begin
         for (int k = 0; k < n; k++) begin
           int roll = rand_range(0, 99);
           bit br = !has_branch && rand_range(0, 99) < p_branch;
@@ -396,6 +471,10 @@ module tb_rks_ckpt;
     end
     took   = 1'b0;
     new_id = -1;
+    if (ghost) begin
+      drive_ghost(grp_tid, grp_dst, grp_branch);
+      grp_tid = -1;
+    end
     if (grp_tid >= 0) begin
       int t = grp_tid;
       int slot = -1;
@@ -415,6 +494,7 @@ module tb_rks_ckpt;
         u.branch   = grp_branch[k];
         u.ckpt     = (took && k == slot) ? new_id : -1;
         u.resolved = 1'b0;
+        u.renamed  = cycle;
         tail_seq[t]++;
         if (took && k == slot) begin
           take.valid = 1'b1;
@@ -459,7 +539,7 @@ module tb_rks_ckpt;
     #1;
     if (restore_id >= 0) begin
       check_restore(restore_id, res_tid, restore_index);
-      model.restore(restore_id, int'(squash.head), PART_MASK);
+      model.restore(restore_id, int'(squash.stop), PART_MASK);
       while (uops[res_tid].size() > restore_index + 1) begin
         recycle(uops[res_tid].pop_back());
         tail_seq[res_tid]--;
@@ -468,6 +548,7 @@ module tb_rks_ckpt;
     end else if (restore.valid) begin
       fail("restore driven without a mispredict");
     end
+    choose_resolution();
     @(posedge clk);
     #1;
   endtask
@@ -499,6 +580,7 @@ module tb_rks_ckpt;
     rst_n  = 1'b0;
     take   = '0;
     alloc  = '0;
+    br_ex  = '0;
     br_res = '0;
     squash = '0;
     walk   = '0;
@@ -535,7 +617,7 @@ module tb_rks_ckpt;
     force_res_tid   = t;
     force_res_index = index;
     force_res_misp  = misp;
-    run(1);
+    run(2);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -550,6 +632,7 @@ module tb_rks_ckpt;
     p_mispredict = 30;
     p_trap       = 2;
     p_commit     = 40;
+    p_ghost      = 50;
     $display("INFO %s: seed %0d, %0d cycles", name, seed, cycles);
     run(cycles);
     random_on = 1'b0;
@@ -560,8 +643,10 @@ module tb_rks_ckpt;
     $display(
         "INFO totals after %s: traps %0d walks cancelled %0d restores beside a take %0d branches without checkpoint %0d cycles full %0d thread-at-six cycles %0d",
         name, n_trap, n_cancel, n_restore_with_take, n_no_ckpt, n_full, n_six);
+    $display("INFO totals after %s: squashed RN1 groups %0d with a take %0d", name, n_ghost,
+             n_ghost_take);
     if (n_restore == 0 || n_walk_squash == 0 || n_trap == 0 || n_cancel == 0 ||
-        n_restore_with_take == 0 || n_no_ckpt == 0) begin
+        n_restore_with_take == 0 || n_no_ckpt == 0 || n_ghost == 0 || n_ghost_take == 0) begin
       fail($sformatf("%s: an event class was never exercised", name));
     end
   endtask

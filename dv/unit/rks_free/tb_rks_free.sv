@@ -27,6 +27,8 @@ module tb_rks_free;
   logic        [   GRP_CNT_W-1:0]                 int_pop;
   logic        [   GRP_CNT_W-1:0]                 fp_pop;
   preg_alloc_t [RENAME_WIDTH-1:0]                 alloc;
+  tid_t                                           rn1_tid_port;
+  squash_t                                        squash;
   preg_t       [RENAME_WIDTH-1:0]                 int_head;
   preg_t       [RENAME_WIDTH-1:0]                 fp_head;
   logic        [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] int_limit;
@@ -47,6 +49,8 @@ module tb_rks_free;
       .int_pop_i  (int_pop),
       .fp_pop_i   (fp_pop),
       .alloc_i    (alloc),
+      .rn1_tid_i  (rn1_tid_port),
+      .squash_i   (squash),
       .int_head_o (int_head),
       .fp_head_o  (fp_head),
       .int_limit_o(int_limit),
@@ -118,6 +122,7 @@ module tb_rks_free;
   int n_restore_with_pop_and_commit;
   int n_limit_short;
   int n_discard;
+  int n_rn1_dropped;
 
   function automatic void fail(string msg);
     errors++;
@@ -273,6 +278,8 @@ module tb_rks_free;
     commit  = '0;
     walk    = '0;
     restore = '0;
+    squash  = '0;
+    rn1_tid_port = tid_t'(rn1_valid ? rn1_tid : int'(cycle % NUM_THREADS));
     for (int c = 0; c < 2; c++) begin
       pop[c] = 0;
       promise[c] = 0;
@@ -314,7 +321,27 @@ module tb_rks_free;
       end
     end
 
-    // RN1: pop the heads promised to last cycle's pick
+    // RN1: pop the heads promised to last cycle's pick. The group of a thread
+    // squashed in this cycle still drives its pop, and the list ignores it.
+    if (squash_tid >= 0) begin
+      squash = squash_make(squash_kind_e'(squash_kind), tid_t'(squash_tid), squash_kind == 2, '0,
+                           '0);
+    end
+    if (rn1_valid && !rn1_discard && rn1_tid == squash_tid) begin
+      int j[2] = '{0, 0};
+      foreach (rn1_cls[k]) begin
+        int c = rn1_cls[k];
+        if (c < 0) continue;
+        alloc[k].valid  = 1'b1;
+        alloc[k].tid    = tid_t'(rn1_tid);
+        alloc[k].rclass = (c == FP) ? RC_FP : RC_INT;
+        alloc[k].preg   = preg_t'(model[c].queue[j[c]]);
+        j[c]++;
+      end
+      int_pop = GRP_CNT_W'(j[INT]);
+      fp_pop  = GRP_CNT_W'(j[FP]);
+      if (j[INT] + j[FP] > 0) n_rn1_dropped++;
+    end
     if (rn1_valid && !rn1_discard && rn1_tid != squash_tid) begin
       int j[2] = '{0, 0};
       foreach (rn1_cls[k]) begin
@@ -594,6 +621,8 @@ module tb_rks_free;
     commit  = '0;
     walk    = '0;
     restore = '0;
+    squash  = '0;
+    rn1_tid_port = '0;
     active  = '1;
     active_next = '1;
     reset_system();
@@ -626,8 +655,9 @@ module tb_rks_free;
     $display(
         "INFO %s: traps %0d walks %0d walks cancelled by a restore %0d discarded picks %0d groups cut by a limit %0d",
         name, n_trap, n_walk_start, n_restore_walk_cancel, n_discard, n_limit_short - short_before);
+    $display("INFO %s: squashed RN1 groups ignored %0d", name, n_rn1_dropped);
     if (n_restore == 0 || n_walk_start == 0 || n_trap == 0 || n_limit_short == short_before ||
-        n_discard == 0 || n_restore_walk_cancel == 0) begin
+        n_discard == 0 || n_restore_walk_cancel == 0 || n_rn1_dropped == 0) begin
       fail($sformatf("%s: an event class was never exercised", name));
     end
   endtask

@@ -17,6 +17,9 @@ package tb_rks_free_model;
     int    occ[NUM_THREADS];
     int    promise;
     int    errors;
+    // Frees of the previous cycle, which the limits count one cycle late
+    int    freed_last;
+    int    occ_freed_last[NUM_THREADS];
 
     function new(string name, int num_regs, int num_fixed);
       this.name      = name;
@@ -39,6 +42,8 @@ package tb_rks_free_model;
       end
       foreach (occ[t]) occ[t] = 0;
       promise = 0;
+      freed_last = 0;
+      foreach (occ_freed_last[t]) occ_freed_last[t] = 0;
     endfunction
 
     function void fail(string msg);
@@ -59,14 +64,16 @@ package tb_rks_free_model;
       return n;
     endfunction
 
-    // Registers a group of thread t may take this cycle
+    // Registers a group of thread t may take this cycle. The frees of the
+    // previous cycle are not counted yet.
     function int limit(int t, bit active[NUM_THREADS]);
       int unpromised = queue.size() - promise;
-      int spare = free_count() - promise;
+      int spare = free_count() - freed_last - promise;
       int k;
       for (int u = 0; u < NUM_THREADS; u++) begin
-        if (u != t && active[u] && occ[u] < int'(RESERVE_REGS))
-          spare -= int'(RESERVE_REGS) - occ[u];
+        int held = occ[u] + occ_freed_last[u];
+        if (u != t && active[u] && held < int'(RESERVE_REGS))
+          spare -= int'(RESERVE_REGS) - held;
       end
       k = spare;
       if (k > unpromised) k = unpromised;
@@ -93,6 +100,13 @@ package tb_rks_free_model;
       int room;
 
       foreach (start_free[i]) start_free[i] = in_bitmap[i];
+      freed_last = free_preg.size();
+      foreach (occ_freed_last[t]) occ_freed_last[t] = 0;
+      foreach (free_tid[j]) occ_freed_last[free_tid[j]]++;
+      if (restore_valid) begin
+        freed_last += restore_preg.size();
+        occ_freed_last[restore_tid] += restore_preg.size();
+      end
       foreach (queue[i]) start_free[queue[i]] = 1'b1;
 
       // Pop the promised heads

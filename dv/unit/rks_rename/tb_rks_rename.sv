@@ -333,14 +333,14 @@ module tb_rks_rename;
         report($sformatf("alloc %0d is %p, expected %p", k, alloc_o[k], r.alloc[k]));
       end
     end
-    if (rn1_sum_o.valid !== r.live ||
-        (r.live && (rn1_sum_o.tid !== r.tid || rn1_sum_o.count !== GRP_CNT_W'(r.count) ||
+    if (rn1_sum_o.valid !== r.valid ||
+        (r.valid && (rn1_sum_o.tid !== r.tid || rn1_sum_o.count !== GRP_CNT_W'(r.count) ||
                     rn1_sum_o.loads !== GRP_CNT_W'(r.loads) ||
                     rn1_sum_o.stores !== GRP_CNT_W'(r.stores)))) begin
       report($sformatf(
-             "rn1_sum %p, expected live %0b tid %0d count %0d loads %0d stores %0d",
+             "rn1_sum %p, expected valid %0b tid %0d count %0d loads %0d stores %0d",
              rn1_sum_o,
-             r.live,
+             r.valid,
              r.tid,
              r.count,
              r.loads,
@@ -418,12 +418,7 @@ module tb_rks_rename;
       if (walk_active && chance(50)) t = walk_tid;
       kind = rnd(4);
       if (walk_active && t != walk_tid) kind = 0;
-      squash_s.valid = 1'b1;
-      squash_s.tid   = t;
-      squash_s.all   = chance(50);
-      squash_s.first = robid_t'($urandom);
-      squash_s.head  = robid_t'($urandom);
-      squash_s.mask  = robid_t'($urandom);
+      squash_s = squash_make(SQ_RESTORE, t, chance(50), robid_t'($urandom), robid_t'($urandom));
       if (kind <= 1) begin
         squash_s.kind = SQ_RESTORE;
         restore_s.valid = 1'b1;
@@ -602,7 +597,7 @@ module tb_rks_rename;
       if (r.take.valid) n_take++;
       for (int k = 0; k < int'(r.count); k++) if (r.uop[k].ckpt_none) n_ckpt_none++;
     end
-    for (int k = 0; k < RENAME_WIDTH; k++) exp_ds[k] = r.uop[k];
+    for (int k = 0; k < RENAME_WIDTH; k++) exp_ds[k] = r.live ? r.uop[k] : '0;
 
     // Count slots written over the entries of the group now in RN1
     if (r.live) begin

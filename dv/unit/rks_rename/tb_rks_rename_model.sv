@@ -7,6 +7,7 @@ package tb_rks_rename_model_pkg;
 
   // Expected results of one RN1 cycle
   class rn1_result;
+    logic                           valid;
     logic                           live;
     tid_t                           tid;
     int unsigned                    count;
@@ -98,6 +99,9 @@ package tb_rks_rename_model_pkg;
       preg_t     work_fp    [32];
       logic      written_int[32];
       logic      written_fp [32];
+      // A group whose thread is squashed in this cycle still drives its pops,
+      // allocations, take and summary, but enters neither DS nor the map
+      r.valid = rn1_valid;
       r.live = rn1_valid && !(squash.valid && squash.tid == rn1_tid);
       r.tid = rn1_tid;
       r.count = rn1_count;
@@ -109,7 +113,7 @@ package tb_rks_rename_model_pkg;
       r.alloc = '0;
       r.take = '0;
       r.in_group_srcs = 0;
-      if (!r.live) return r;
+      if (!r.valid) return r;
       for (int i = 0; i < 32; i++) begin
         work_int[i] = int_map[rn1_tid][i];
         work_fp[i] = fp_map[rn1_tid][i];
