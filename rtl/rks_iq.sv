@@ -62,28 +62,40 @@ module rks_iq
   // ---------------------------------------------------------------------------
   // Nets
   // ---------------------------------------------------------------------------
-  wakeup_t    [   NumWakeIn-1:0]                                 wake_all;
-  src_rdy_t   [RENAME_WIDTH-1:0][             2:0]               wr_rdy;
-  logic       [      NUM_IQ-1:0][RENAME_WIDTH-1:0]               wr_valid;
-  logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] freed;
-  logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] ds_drop;
-  logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] release_q;
-  logic       [   NUM_PORTS-1:0]                                 sel_valid;
-  issue_t     [   NUM_PORTS-1:0]                                 sel_uop;
-  issue_t     [   NUM_PORTS-1:0]                                 iss_q;
+  wakeup_t    [   NumWakeIn-1:0]                                    wake_all;
+  src_rdy_t   [RENAME_WIDTH-1:0][             2:0]                  wr_rdy;
+  logic       [      NUM_IQ-1:0][RENAME_WIDTH-1:0]                  wr_valid;
+  logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] freed;
+  logic       [      NUM_IQ-1:0][             1:0][NUM_THREADS-1:0] rr_leave;
+  logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] ds_drop;
+  logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] release_q;
+  logic       [   NUM_PORTS-1:0]                                    sel_valid;
+  logic       [   NUM_PORTS-1:0]                                    sel_kill;
+  issue_t     [   NUM_PORTS-1:0]                                    sel_uop;
+  issue_t     [   NUM_PORTS-1:0]                                    iss_q;
 
-  logic       [             2:0]                                 alu2_free;
-  logic       [             1:0]                                 fp1_free;
-  logic       [   Alu2SlotDiv:0]                                 alu2_res_q;
-  logic       [   Alu2SlotDiv:0]                                 alu2_res_d;
-  logic       [     DivCntW-1:0]                                 div_cnt_q;
-  logic       [     DivCntW-1:0]                                 div_cnt_d;
-  wake_pipe_t                                                    div_q;
-  wake_pipe_t                                                    div_d;
-  wake_pipe_t [     MulStages:1]                                 mul_q;
-  wake_pipe_t [     MulStages:1]                                 mul_d;
-  load_pipe_t [    LoadStages:1]                                 load_q;
-  load_pipe_t [    LoadStages:1]                                 load_d;
+  logic       [             2:0]                                    alu2_free;
+  logic       [             1:0]                                    fp1_free;
+  logic       [   Alu2SlotDiv:0]                                    alu2_res_q;
+  logic       [   Alu2SlotDiv:0]                                    alu2_res_d;
+  logic       [     DivCntW-1:0]                                    div_cnt_q;
+  logic       [     DivCntW-1:0]                                    div_cnt_d;
+  wake_pipe_t                                                       div_q;
+  wake_pipe_t                                                       div_d;
+  wake_pipe_t [     MulStages:1]                                    mul_q;
+  wake_pipe_t [     MulStages:1]                                    mul_d;
+  load_pipe_t [    LoadStages:1]                                    load_q;
+  load_pipe_t [    LoadStages:1]                                    load_d;
+
+  // Issue port of each queue port; INT1 has only one
+  function automatic port_e rr_port(iq_e q, logic k);
+    unique case (q)
+      IQ_INT0: return k ? PORT_ALU1 : PORT_ALU0;
+      IQ_INT1: return PORT_ALU2;
+      IQ_MEM:  return k ? PORT_STORE : PORT_LOAD;
+      default: return k ? PORT_FP1 : PORT_FP0;
+    endcase
+  endfunction
 
   function automatic iq_e queue_of(port_e port);
     unique case (port)
@@ -181,7 +193,9 @@ module rks_iq
       .rr_refuse_i   (rr_refuse_i[PORT_ALU1:PORT_ALU0]),
       .sel_valid_o   (sel_valid[PORT_ALU1:PORT_ALU0]),
       .sel_uop_o     (sel_uop[PORT_ALU1:PORT_ALU0]),
-      .freed_o       (freed[IQ_INT0])
+      .sel_kill_o    (sel_kill[PORT_ALU1:PORT_ALU0]),
+      .freed_o       (freed[IQ_INT0]),
+      .rr_leave_o    (rr_leave[IQ_INT0])
   );
 
   rks_iq_queue #(
@@ -206,8 +220,12 @@ module rks_iq
       .rr_refuse_i   (rr_refuse_i[PORT_ALU2]),
       .sel_valid_o   (sel_valid[PORT_ALU2]),
       .sel_uop_o     (sel_uop[PORT_ALU2]),
-      .freed_o       (freed[IQ_INT1])
+      .sel_kill_o    (sel_kill[PORT_ALU2]),
+      .freed_o       (freed[IQ_INT1]),
+      .rr_leave_o    (rr_leave[IQ_INT1][0])
   );
+
+  assign rr_leave[IQ_INT1][1] = '0;
 
   rks_iq_queue #(
       .NUM_QPORTS(2),
@@ -231,7 +249,9 @@ module rks_iq
       .rr_refuse_i   (rr_refuse_i[PORT_STORE:PORT_LOAD]),
       .sel_valid_o   (sel_valid[PORT_STORE:PORT_LOAD]),
       .sel_uop_o     (sel_uop[PORT_STORE:PORT_LOAD]),
-      .freed_o       (freed[IQ_MEM])
+      .sel_kill_o    (sel_kill[PORT_STORE:PORT_LOAD]),
+      .freed_o       (freed[IQ_MEM]),
+      .rr_leave_o    (rr_leave[IQ_MEM])
   );
 
   if (HAS_FP) begin : g_fp
@@ -257,7 +277,9 @@ module rks_iq
         .rr_refuse_i   (rr_refuse_i[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_valid_o   (sel_valid[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_uop_o     (sel_uop[NUM_PORTS-1:NUM_PORTS-2]),
-        .freed_o       (freed[NUM_IQ-1])
+        .sel_kill_o    (sel_kill[NUM_PORTS-1:NUM_PORTS-2]),
+        .freed_o       (freed[NUM_IQ-1]),
+        .rr_leave_o    (rr_leave[NUM_IQ-1])
     );
   end
 
@@ -267,7 +289,10 @@ module rks_iq
   // Single-cycle ALU results wake in the select cycle; ALU2 also carries the
   // multiply and divide wakeups, which its write-slot vector keeps apart
   always_comb begin
+    // The thread and ROB id of the pipe are not read here
+    /* verilator lint_off UNUSEDSIGNAL */
     wake_pipe_t mul_out;
+    /* verilator lint_on UNUSEDSIGNAL */
     mul_out = mul_q[MulStages];
     for (int p = 0; p < NUM_ALU; p++) begin
       wakeup_o[p].valid  = sel_valid[p] && sel_uop[p].pdst.valid &&
@@ -278,16 +303,12 @@ module rks_iq
       wakeup_o[p].ldvec = sel_uop[p].ldvec;
     end
 
-    if (mul_out.valid && !squash_hit(
-            squash_i, mul_out.tid, mul_out.robid
-        ) && ((mul_out.ldvec & ld_cancel_i) == '0)) begin
+    if (mul_out.valid && ((mul_out.ldvec & ld_cancel_i) == '0)) begin
       wakeup_o[WakeAlu2].valid  = mul_out.pdst.valid;
       wakeup_o[WakeAlu2].rclass = mul_out.pdst.rclass;
       wakeup_o[WakeAlu2].preg   = mul_out.pdst.preg;
       wakeup_o[WakeAlu2].ldvec  = mul_out.ldvec & ~ld_clear_i;
-    end else if (div_q.valid && (div_cnt_q == DivCntW'(1)) && !squash_hit(
-            squash_i, div_q.tid, div_q.robid
-        )) begin
+    end else if (div_q.valid && (div_cnt_q == DivCntW'(1))) begin
       wakeup_o[WakeAlu2].valid  = div_q.pdst.valid;
       wakeup_o[WakeAlu2].rclass = div_q.pdst.rclass;
       wakeup_o[WakeAlu2].preg   = div_q.pdst.preg;
@@ -297,9 +318,7 @@ module rks_iq
     // Speculative load wakeup with a shadow slot
     wakeup_o[WakeLoad] = '0;
     shadow_alloc_o     = '0;
-    if (load_q[LoadStages].valid && !squash_hit(
-            squash_i, load_q[LoadStages].tid, load_q[LoadStages].robid
-        ) && shadow_free_i.valid) begin
+    if (load_q[LoadStages].valid && shadow_free_i.valid) begin
       wakeup_o[WakeLoad].valid  = 1'b1;
       wakeup_o[WakeLoad].rclass = load_q[LoadStages].pdst.rclass;
       wakeup_o[WakeLoad].preg   = load_q[LoadStages].pdst.preg;
@@ -323,7 +342,7 @@ module rks_iq
     ld             = sel_uop[PORT_LOAD];
 
     mul_d[1]       = '0;
-    mul_d[1].valid = sel_valid[PORT_ALU2] && (alu2.uclass == UC_MUL);
+    mul_d[1].valid = sel_valid[PORT_ALU2] && !sel_kill[PORT_ALU2] && (alu2.uclass == UC_MUL);
     mul_d[1].tid   = alu2.tid;
     mul_d[1].robid = alu2.robid;
     mul_d[1].pdst  = alu2.pdst;
@@ -335,12 +354,13 @@ module rks_iq
       mul_d[k].ldvec = mul_q[k-1].ldvec & ~ld_clear_i;
     end
 
-    load_d[1]        = '0;
-    load_d[1].valid  = sel_valid[PORT_LOAD] && (ld.uclass == UC_LOAD) && ld.pdst.valid;
-    load_d[1].tid    = ld.tid;
-    load_d[1].robid  = ld.robid;
+    load_d[1] = '0;
+    load_d[1].valid  = sel_valid[PORT_LOAD] && !sel_kill[PORT_LOAD] && (ld.uclass == UC_LOAD) &&
+                       ld.pdst.valid;
+    load_d[1].tid = ld.tid;
+    load_d[1].robid = ld.robid;
     load_d[1].lq_idx = ld.lq_idx;
-    load_d[1].pdst   = ld.pdst;
+    load_d[1].pdst = ld.pdst;
     for (int k = 2; k <= LoadStages; k++) begin
       load_d[k] = load_q[k-1];
       load_d[k].valid = load_q[k-1].valid && !squash_hit(
@@ -377,7 +397,7 @@ module rks_iq
         UC_DIV: begin
           alu2_res_d[Alu2SlotDiv-1] = 1'b1;
           div_cnt_d                 = DivCntW'(DIV_LATENCY - 1);
-          div_d.valid               = 1'b1;
+          div_d.valid               = !sel_kill[PORT_ALU2];
           div_d.tid                 = alu2.tid;
           div_d.robid               = alu2.robid;
           div_d.pdst                = alu2.pdst;
@@ -456,15 +476,35 @@ module rks_iq
   // ---------------------------------------------------------------------------
   // Issue registers and release counts
   // ---------------------------------------------------------------------------
+  // Add the entries whose RR part rks_prf took, last, because the refusal
+  // arrives late in the cycle
+  logic [NUM_IQ-1:0][NUM_THREADS-1:0][1:0] rr_taken;
+
+  always_comb begin
+    for (int q = 0; q < NUM_IQ; q++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        rr_taken[q][t] = '0;
+        for (int k = 0; k < 2; k++) begin
+          if (rr_leave[q][k][t] && !rr_refuse_i[rr_port(iq_e'(q), k[0])]) begin
+            rr_taken[q][t] = rr_taken[q][t] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       iss_q     <= '0;
       release_q <= '0;
     end else begin
-      iss_q <= sel_uop;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        iss_q[p]       <= sel_uop[p];
+        iss_q[p].valid <= sel_valid[p] && !sel_kill[p];
+      end
       for (int q = 0; q < NUM_IQ; q++) begin
         for (int t = 0; t < NUM_THREADS; t++) begin
-          release_q[q][t] <= freed[q][t] + ds_drop[q][t];
+          release_q[q][t] <= freed[q][t] + ds_drop[q][t] + IQ_CNT_W'(rr_taken[q][t]);
         end
       end
     end

@@ -34,10 +34,12 @@ module rks_iq_queue
     input logic [2:0] alu2_free_i,
     input logic [1:0] fp1_free_i,
 
-    input  logic   [ NUM_QPORTS-1:0]               rr_refuse_i,
-    output logic   [ NUM_QPORTS-1:0]               sel_valid_o,
-    output issue_t [ NUM_QPORTS-1:0]               sel_uop_o,
-    output logic   [NUM_THREADS-1:0][IQ_CNT_W-1:0] freed_o
+    input  logic   [ NUM_QPORTS-1:0]                  rr_refuse_i,
+    output logic   [ NUM_QPORTS-1:0]                  sel_valid_o,
+    output issue_t [ NUM_QPORTS-1:0]                  sel_uop_o,
+    output logic   [ NUM_QPORTS-1:0]                  sel_kill_o,
+    output logic   [NUM_THREADS-1:0][   IQ_CNT_W-1:0] freed_o,
+    output logic   [ NUM_QPORTS-1:0][NUM_THREADS-1:0] rr_leave_o
 );
 
   typedef enum logic [1:0] {
@@ -52,31 +54,31 @@ module rks_iq_queue
   // Entry state
   logic   [   IQ_SIZE-1:0]              valid_q;
   logic   [   IQ_SIZE-1:0]              valid_d;
-  issue_t                               uop_q       [     IQ_SIZE];
-  issue_t                               uop_d       [     IQ_SIZE];
+  issue_t                               uop_q          [     IQ_SIZE];
+  issue_t                               uop_d          [     IQ_SIZE];
   logic   [   IQ_SIZE-1:0]              serialize_q;
   logic   [   IQ_SIZE-1:0]              serialize_d;
-  part_e                                part_a_q    [     IQ_SIZE];
-  part_e                                part_a_d    [     IQ_SIZE];
-  part_e                                part_b_q    [     IQ_SIZE];
-  part_e                                part_b_d    [     IQ_SIZE];
-  logic   [    NumSrc-1:0]              rdy_q       [     IQ_SIZE];
-  logic   [    NumSrc-1:0]              rdy_d       [     IQ_SIZE];
-  ldvec_t                               vec_q       [     IQ_SIZE] [NumSrc];
-  ldvec_t                               vec_d       [     IQ_SIZE] [NumSrc];
-  logic   [   IQ_SIZE-1:0]              older_q     [     IQ_SIZE];
-  logic   [   IQ_SIZE-1:0]              older_d     [     IQ_SIZE];
+  part_e                                part_a_q       [     IQ_SIZE];
+  part_e                                part_a_d       [     IQ_SIZE];
+  part_e                                part_b_q       [     IQ_SIZE];
+  part_e                                part_b_d       [     IQ_SIZE];
+  logic   [    NumSrc-1:0]              rdy_q          [     IQ_SIZE];
+  logic   [    NumSrc-1:0]              rdy_d          [     IQ_SIZE];
+  ldvec_t                               vec_q          [     IQ_SIZE] [NumSrc];
+  ldvec_t                               vec_d          [     IQ_SIZE] [NumSrc];
+  logic   [   IQ_SIZE-1:0]              older_q        [     IQ_SIZE];
+  logic   [   IQ_SIZE-1:0]              older_d        [     IQ_SIZE];
 
   // Per-entry view of this cycle
-  pr_t                                  src_pr      [     IQ_SIZE] [NumSrc];
+  pr_t                                  src_pr         [     IQ_SIZE] [NumSrc];
   logic   [   IQ_SIZE-1:0]              kill;
   logic   [   IQ_SIZE-1:0]              is_store;
   logic   [   IQ_SIZE-1:0]              is_alu_port;
   logic   [   IQ_SIZE-1:0]              port_idx;
-  logic   [    NumSrc-1:0]              src_ok      [     IQ_SIZE];
-  ldvec_t                               src_vec     [     IQ_SIZE] [NumSrc];
-  ldvec_t                               a_vec       [     IQ_SIZE];
-  ldvec_t                               a_vec_raw   [     IQ_SIZE];
+  logic   [    NumSrc-1:0]              src_ok         [     IQ_SIZE];
+  ldvec_t                               src_vec        [     IQ_SIZE] [NumSrc];
+  ldvec_t                               a_vec          [     IQ_SIZE];
+  ldvec_t                               a_vec_raw      [     IQ_SIZE];
   logic   [   IQ_SIZE-1:0]              a_req;
   logic   [   IQ_SIZE-1:0]              b_req;
   logic   [   IQ_SIZE-1:0]              st_block;
@@ -85,10 +87,13 @@ module rks_iq_queue
   logic   [NUM_QPORTS-1:0][IQ_SIZE-1:0] grant;
   logic   [   IQ_SIZE-1:0]              grant_a;
   logic   [   IQ_SIZE-1:0]              grant_b;
+  logic   [   IQ_SIZE-1:0]              in_rr;
+  logic   [   IQ_SIZE-1:0]              leave_now;
+  logic   [   IQ_SIZE-1:0]              leave_if_taken;
 
   // Dispatch slot allocation
-  logic   [   IQ_SIZE-1:0]              wr_onehot   [RENAME_WIDTH];
-  issue_t                               wr_iss      [RENAME_WIDTH];
+  logic   [   IQ_SIZE-1:0]              wr_onehot      [RENAME_WIDTH];
+  issue_t                               wr_iss         [RENAME_WIDTH];
   logic   [   IQ_SIZE-1:0]              wr_any;
 
   function automatic port_e qport(int unsigned p);
@@ -197,9 +202,9 @@ module rks_iq_queue
         default:   gate = 1'b1;
       endcase
 
-      a_req[i] = valid_q[i] && !kill[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
+      a_req[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
                  (spec_ok || (a_vec[i] == '0)) && head_ok && gate;
-      b_req[i] = valid_q[i] && !kill[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
+      b_req[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
                  src_ok[i][1] && (src_vec[i][1] == '0);
     end
 
@@ -238,10 +243,12 @@ module rks_iq_queue
     end
   end
 
-  // Payload of the selected uops
+  // Payload of the selected uops. A killed entry may be selected in the squash
+  // cycle, and sel_kill_o lets the stage registers behind the select drop it.
   always_comb begin
     for (int p = 0; p < NUM_QPORTS; p++) begin
       sel_valid_o[p] = grant[p] != '0;
+      sel_kill_o[p]  = (grant[p] & kill) != '0;
       sel_uop_o[p]   = '0;
       for (int i = 0; i < IQ_SIZE; i++) begin
         if (grant[p][i]) begin
@@ -348,12 +355,33 @@ module rks_iq_queue
       end
     end
 
-    // Count what leaves before the new entries are written
+    // Count what leaves, keeping the RR refusal out of the count. An entry
+    // with a part in RR leaves only if rks_prf takes that part, so it is
+    // reported per port in rr_leave_o and added after the refusal is known.
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      logic a_taken;
+      logic b_taken;
+      in_rr[i] = (part_a_q[i] == PART_RR) || (part_b_q[i] == PART_RR);
+      a_taken = (part_a_q[i] == PART_RR) || (part_a_d[i] == PART_DONE);
+      b_taken = (part_b_q[i] == PART_RR) || (part_b_d[i] == PART_DONE);
+      leave_now[i] = valid_q[i] && (kill[i] ||
+                                    (!in_rr[i] && (part_a_d[i] == PART_DONE) &&
+                                     (part_b_d[i] == PART_DONE)));
+      leave_if_taken[i] = valid_q[i] && !kill[i] && in_rr[i] && a_taken && b_taken;
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
       freed_o[t] = '0;
       for (int i = 0; i < IQ_SIZE; i++) begin
-        if (valid_q[i] && !valid_d[i] && (uop_q[i].tid == tid_t'(t))) begin
+        if (leave_now[i] && (uop_q[i].tid == tid_t'(t))) begin
           freed_o[t] = freed_o[t] + 1'b1;
+        end
+      end
+      for (int p = 0; p < NUM_QPORTS; p++) begin
+        rr_leave_o[p][t] = 1'b0;
+        for (int i = 0; i < IQ_SIZE; i++) begin
+          if (leave_if_taken[i] && (int'(port_idx[i]) == p) && (uop_q[i].tid == tid_t'(t))) begin
+            rr_leave_o[p][t] = 1'b1;
+          end
         end
       end
     end
@@ -441,6 +469,8 @@ module rks_iq_queue
   `RKS_ASSERT_INV(a_age_antisymmetric, &age_ok)
   `RKS_ASSERT_INV(a_write_fits, IQ_CNT_W'(wr_count) <= free_count)
   `RKS_ASSERT_INV(a_write_free_entry, (wr_any & valid_q) == '0)
+  `RKS_ASSERT_INV(a_one_rr_per_port, $onehot0(valid_q & in_rr & port_idx) && $onehot0
+                  (valid_q & in_rr & ~port_idx))
   for (genvar p = 0; p < NUM_QPORTS; p++) begin : g_port_assert
     `RKS_ASSERT_INV(a_one_select, $onehot0(grant[p]))
   end

@@ -375,7 +375,7 @@ module rks_prf
     end
 
     for (int q = 0; q < NUM_REQ; q++) begin
-      refuse[q] = req[q] && !grant[q] && !rr_kill[NUM_ALU+q];
+      refuse[q] = req[q] && !grant[q];
     end
   end
 
@@ -384,7 +384,7 @@ module rks_prf
     for (int q = 0; q < NUM_REQ; q++) begin
       rr_refuse_o[NUM_ALU+q] = refuse[q];
     end
-    rr_refuse_o[PORT_LOAD] = refuse[LoadReq] || (load_hold && !rr_kill[PORT_LOAD]);
+    rr_refuse_o[PORT_LOAD] = refuse[LoadReq] || load_hold;
   end
 
   // Hold a load of the thread whose store address part was refused in the

@@ -122,6 +122,7 @@ module tb_rks_iq;
   int           n_cancel_return;
   int           n_refuse;
   int           n_squash;
+  int           n_killed_sel;
   int           n_store_data_first;
 
   function automatic void fail(string msg);
@@ -265,14 +266,19 @@ module tb_rks_iq;
     if (do_squash) begin
       t = $urandom_range(0, NUM_THREADS - 1);
       if (open[t].size() > 0) begin
+        // The entry after a mispredicting branch is never the head, so a squash
+        // from the oldest uop kills the whole thread
         int k = $urandom_range(0, open[t].size() - 1);
-        in.squash.valid = 1'b1;
-        in.squash.kind  = squash_kind_e'($urandom_range(0, 2));
-        in.squash.tid   = tid_t'(t);
-        in.squash.all   = (k == 0) && $urandom_range(0, 1);
-        in.squash.first = open[t][k].uop.robid;
-        in.squash.head  = head_of(t);
-        in.squash.mask  = robid_t'(PART - 1);
+        in.squash = squash_make(
+            squash_kind_e'($urandom_range(
+                0, 2
+            )),
+            tid_t'(t),
+            k == 0,
+            open[t][k].uop.robid,
+            head_of(
+                t)
+        );
         n_squash++;
       end
     end
@@ -522,7 +528,9 @@ module tb_rks_iq;
         slot_load[s] = null;
       end
     end
-    if (seen_alloc.valid) begin
+    // Free the slot of a load killed in its allocation cycle at once, which is
+    // within what rks_iq must accept from rks_replay
+    if (seen_alloc.valid && !squash_hit(in.squash, seen_alloc.tid, seen_alloc.robid)) begin
       tb_uop_c l = by_robid[seen_alloc.tid][int'(seen_alloc.robid)];
       slot_load[seen_alloc.slot] = l;
       slot_resolve[seen_alloc.slot] = cycle + 3;
@@ -562,6 +570,15 @@ module tb_rks_iq;
       end
     end
 
+    // Count killed entries that won a select in the squash cycle
+    foreach (model.sel[p]) begin
+      if (model.sel[p] != null && squash_hit(
+              in.squash, model.sel[p].uop.tid, model.sel[p].uop.robid
+          )) begin
+        n_killed_sel++;
+      end
+    end
+
     // Squash: drop killed uops, move the tail back, return registers
     if (in.squash.valid) begin
       int t = in.squash.tid;
@@ -584,9 +601,13 @@ module tb_rks_iq;
               int'(model.left[i].robid)
           )) begin
         tb_uop_c u = by_robid[model.left[i].tid][int'(model.left[i].robid)];
+        // Hold a multiply or divide until its result, so that its ROB id stays
+        // live while the pipe may still wake its consumers
         if (!u.deferred) begin
           u.done       = 1'b1;
           u.done_cycle = cycle;
+          if (u.uop.uclass == UC_MUL) u.done_cycle += MUL_LATENCY;
+          if (u.uop.uclass == UC_DIV) u.done_cycle += DIV_LATENCY;
         end
       end
       if (model.left[i].squashed) continue;
@@ -897,7 +918,9 @@ module tb_rks_iq;
     if (HAS_FP) $display("INFO: selects FP0 %0d FP1 %0d", n_sel[NUM_PORTS-2], n_sel[NUM_PORTS-1]);
     $display("INFO: %0d speculative selects, %0d refusals, %0d squashes, %0d store data parts",
              n_spec_sel, n_refuse, n_squash, n_store_data_first);
-    if (n_spec_sel == 0 || n_refuse == 0 || n_squash == 0 || n_store_data_first == 0) begin
+    $display("INFO: %0d selects of killed entries", n_killed_sel);
+    if (n_spec_sel == 0 || n_refuse == 0 || n_squash == 0 || n_store_data_first == 0 ||
+        n_killed_sel == 0) begin
       fail("a case class was never reached");
     end
     if (errors == 0) $display("PASS");

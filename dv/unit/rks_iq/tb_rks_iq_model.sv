@@ -153,7 +153,6 @@ package tb_rks_iq_model;
     function bit eligible(entry_c e, int part, in_t in);
       ldvec_t v;
       bit spec;
-      if (squash_hit(in.squash, e.uop.tid, e.uop.robid)) return 1'b0;
       if (part == 1 && (e.uop.uclass != UC_STORE || e.b != PART_WAIT)) return 1'b0;
       if (part == 0 && e.a != PART_WAIT) return 1'b0;
       if (!part_ready(e, part, in)) return 1'b0;
@@ -222,7 +221,7 @@ package tb_rks_iq_model;
       out.alloc = '0;
       foreach (pend[i]) begin
         pending_c d = pend[i];
-        if (d.due != cycle || squash_hit(in.squash, d.tid, d.robid)) continue;
+        if (d.due != cycle) continue;
         if (d.kind == 2) begin
           if (in.shadow_free.valid) begin
             wake[3] = '{
@@ -271,10 +270,13 @@ package tb_rks_iq_model;
 
     // End of the cycle
     function void advance(in_t in);
-      int     freed[NUM_IQ] [NUM_THREADS];
-      entry_c keep [     $];
+      int     freed   [   NUM_IQ] [NUM_THREADS];
+      entry_c keep    [        $];
+      bit     sel_kill[NUM_PORTS];
       foreach (freed[q, t]) freed[q][t] = 0;
       left.delete();
+      foreach (sel[p])
+      sel_kill[p] = sel[p] != null && squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid);
 
       // Delayed wakeups: kill, mask, add this cycle's selects
       for (int i = pend.size() - 1; i >= 0; i--) begin
@@ -288,7 +290,7 @@ package tb_rks_iq_model;
       if (sel[PORT_ALU2] != null && !sel_b[PORT_ALU2]) begin
         entry_c e = sel[PORT_ALU2];
         alu2_claim[cycle+alu2_latency(e.uop.uclass)] = 1'b1;
-        if (e.uop.uclass == UC_MUL || e.uop.uclass == UC_DIV) begin
+        if ((e.uop.uclass == UC_MUL || e.uop.uclass == UC_DIV) && !sel_kill[PORT_ALU2]) begin
           pending_c d = new();
           d.kind      = (e.uop.uclass == UC_MUL) ? 0 : 1;
           d.due       = cycle + ((e.uop.uclass == UC_MUL) ? MUL_LATENCY - 1 : DIV_LATENCY - 1);
@@ -310,7 +312,7 @@ package tb_rks_iq_model;
         fp1_claim[cycle+fp1_latency(e.uop.uclass)] = 1'b1;
         if (e.uop.uclass == UC_FP_DIV) fpdiv_free_at = cycle + FPDIV_LATENCY;
       end
-      if (sel[PORT_LOAD] != null && sel[PORT_LOAD].uop.uclass == UC_LOAD &&
+      if (sel[PORT_LOAD] != null && !sel_kill[PORT_LOAD] && sel[PORT_LOAD].uop.uclass == UC_LOAD &&
           sel[PORT_LOAD].uop.pdst.valid) begin
         pending_c d = new();
         entry_c   e = sel[PORT_LOAD];
@@ -411,7 +413,7 @@ package tb_rks_iq_model;
       // Issue registers and release counts
       foreach (iss_reg[p]) begin
         iss_reg[p] = '0;
-        if (sel[p] != null) begin
+        if (sel[p] != null && !sel_kill[p]) begin
           rn_uop_t u = sel[p].uop;
           iss_reg[p] = '{
               valid: 1'b1,

@@ -212,6 +212,7 @@ module tb_rks_prf;
   exp_wake_t exp_wake         [            $];
 
   int        refuse_streak    [      NUM_REQ];
+  int        fp_streak        [      NUM_REQ];
   bit        st_addr_refused;
   int        st_addr_tid;
   int        cnt_load_holds;
@@ -765,27 +766,16 @@ module tb_rks_prf;
     s = '0;
     for (int tt = 0; tt < NUM_THREADS; tt++) begin
       if ((trap_at[tt] != 0) && (trap_at[tt] <= cyc)) begin
-        s.valid = 1'b1;
-        s.kind = SQ_TRAP;
-        s.tid = tid_t'(tt);
-        s.all = 1'b1;
-        s.head = thread_head(tt);
-        s.first = s.head;
-        s.mask = robid_t'(PART_SIZE - 1);
         trap_at[tt] = 0;
-        return s;
+        return squash_make(SQ_TRAP, tid_t'(tt), 1'b1, thread_head(tt), thread_head(tt));
       end
     end
     if (!enable || !chance(3)) return s;
+    // The first killed entry follows a branch, so it is never the head
     t = urand(NUM_THREADS);
-    s.valid = 1'b1;
-    s.kind = squash_kind_e'(urand(3));
-    s.tid = tid_t'(t);
-    s.head = thread_head(t);
-    s.mask = robid_t'(PART_SIZE - 1);
-    s.all = chance(25);
-    s.first = robid_t'((int'(s.head) + urand(thread_span(t) + 1)) & (PART_SIZE - 1));
-    return s;
+    return squash_make(squash_kind_e'(urand(3)), tid_t'(t), chance(25) || (thread_span(t) == 0),
+                       robid_t'((int'(thread_head(t)) + 1 + urand(thread_span(t))) &
+                                (PART_SIZE - 1)), thread_head(t));
   endfunction
 
   function automatic void apply_squash(squash_t s);
@@ -864,12 +854,12 @@ module tb_rks_prf;
     apply_squash(sq);
     if (trace && sq.valid)
       $display(
-          "TRACE %0d squash tid %0d all %0d first %0d head %0d",
+          "TRACE %0d squash tid %0d all %0d first %0d stop %0d",
           cyc,
           sq.tid,
           sq.all,
           sq.first,
-          sq.head
+          sq.stop
       );
 
     // Replay masks of the traffic loads resolving now
@@ -1279,7 +1269,6 @@ module tb_rks_prf;
     bit present[NUM_REQ];
     bit contend[NUM_REQ];
     bit hold;
-    bit killed[NUM_REQ];
     bit grant[NUM_REQ];
     int need_int[NUM_REQ];
     int need_fp[NUM_REQ];
@@ -1296,7 +1285,6 @@ module tb_rks_prf;
       pr_t   s [3];
       u = cur_rr[NUM_ALU+q];
       present[q] = (u != null);
-      killed[q] = (u != null) && u.killed && (u.kill_cyc == cyc);
       need_int[q] = 0;
       need_fp[q] = 0;
       if (u == null) continue;
@@ -1321,14 +1309,14 @@ module tb_rks_prf;
       cnt_load_holds++;
     end
     arb.decide(contend, need_int, need_fp, idle_int, NUM_IQ_FP_RD, grant);
-    st_addr_refused = present[STORE_REQ] && !grant[STORE_REQ] && !killed[STORE_REQ] &&
+    st_addr_refused = present[STORE_REQ] && !grant[STORE_REQ] &&
                       !cur_rr[PORT_STORE].iss.store_data;
     st_addr_tid = present[STORE_REQ] ? int'(cur_rr[PORT_STORE].iss.tid) : 0;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit exp_refuse;
       exp_refuse = (p >= NUM_ALU) && present[(p-NUM_ALU)%NUM_REQ] &&
-                   !grant[(p-NUM_ALU)%NUM_REQ] && !killed[(p-NUM_ALU)%NUM_REQ];
+                   !grant[(p-NUM_ALU)%NUM_REQ];
       checks++;
       if (rr_refuse[p] !== exp_refuse) begin
         fail($sformatf(
@@ -1341,22 +1329,30 @@ module tb_rks_prf;
       end
     end
 
-    // Refusal streaks, split by whether integer ports were needed
+    // Refusal streaks. The FP wait counts refusals in a row of uops that need
+    // no integer read port. A refusal with integer need ends it, and a held
+    // load does not arbitrate, so it neither adds to nor ends it.
     for (int q = 0; q < NUM_REQ; q++) begin
       if (!present[q]) continue;
-      if (!grant[q] && !killed[q]) begin
+      if (contend[q]) begin
+        if (grant[q] || (need_int[q] != 0)) begin
+          fp_streak[q] = 0;
+        end else begin
+          fp_streak[q]++;
+          if (fp_streak[q] > max_fp_streak) max_fp_streak = fp_streak[q];
+        end
+      end
+      if (!grant[q]) begin
         refuse_streak[q]++;
         cnt_refused++;
-        if (need_int[q] == 0) begin
-          if (refuse_streak[q] > max_fp_streak) max_fp_streak = refuse_streak[q];
-        end else if (refuse_streak[q] > max_int_streak) begin
+        if ((need_int[q] != 0) && (refuse_streak[q] > max_int_streak)) begin
           max_int_streak = refuse_streak[q];
         end
       end else begin
         refuse_streak[q] = 0;
       end
     end
-    arb.update(contend, grant, killed, cyc);
+    arb.update(contend, grant, cyc);
 
     // Move RR uops on
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1971,6 +1967,7 @@ module tb_rks_prf;
     foreach (sq_busy[t, e]) sq_busy[t][e] = 1'b0;
     foreach (lq_known[t, e]) lq_known[t][e] = 1'b0;
     foreach (refuse_streak[q]) refuse_streak[q] = 0;
+    foreach (fp_streak[q]) fp_streak[q] = 0;
     st_addr_refused = 1'b0;
     prev_viol_expect = 1'b0;
     free_int.delete();
@@ -2015,6 +2012,7 @@ module tb_rks_prf;
     foreach (trap_at[t]) trap_at[t] = 0;
     foreach (rob_next[t]) rob_next[t] = 0;
     foreach (refuse_streak[q]) refuse_streak[q] = 0;
+    foreach (fp_streak[q]) fp_streak[q] = 0;
     st_addr_refused = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cur_rr[p] = null;

@@ -137,10 +137,9 @@ package tb_rks_prf_model;
       end
     endfunction
 
-    function automatic void update(bit present[NUM_REQ], bit grant[NUM_REQ], bit killed[NUM_REQ],
-                                   longint cycle);
+    function automatic void update(bit present[NUM_REQ], bit grant[NUM_REQ], longint cycle);
       for (int q = 0; q < NUM_REQ; q++) begin
-        if (present[q] && !grant[q] && !killed[q]) begin
+        if (present[q] && !grant[q]) begin
           if (!waiting[q]) since[q] = cycle;
           waiting[q] = 1'b1;
         end else if (present[q] && grant[q]) begin
