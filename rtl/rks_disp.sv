@@ -28,8 +28,7 @@ module rks_disp
     input  commit_t     [COMMIT_WIDTH-1:0]                                 commit_i,
     input  logic        [ NUM_THREADS-1:0][             2:0]               st_release_i,
     input  logic        [ NUM_THREADS-1:0]                                 st_drain_i,
-    // Squashes act on whole threads here, and only the LQ and SQ tails of a
-    // restore or resolution are read
+    // Only the thread, kind and LQ and SQ tails of a squash are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  squash_t                                                        squash_i,
     input  restore_t                                                       restore_i,
@@ -45,29 +44,64 @@ module rks_disp
     output lsu_squash_t                                                    lsu_squash_o
 );
 
-  // One LQ and one SQ entry per thread stay unused, so that a tail index
-  // alone names a unique point between head and tail.
-  localparam int unsigned LqUsable = LQ_PER_THREAD - 1;
-  localparam int unsigned SqUsable = SQ_PER_THREAD - 1;
   localparam int unsigned ActCntW = $clog2(NUM_THREADS + 1);
   localparam int unsigned ProgressBound = WINDOW_MAX + 4 * STARVE_LIMIT;
   localparam int unsigned ProgressW = $clog2(ProgressBound + 2);
-  localparam int unsigned RobRoomReset = (ROB_SIZE / 4 < RENAME_WIDTH) ? ROB_SIZE / 4 : RENAME_WIDTH;
-  localparam int unsigned IqRoomReset = (IQ_SIZE < RENAME_WIDTH) ? IQ_SIZE : RENAME_WIDTH;
-  localparam int unsigned LqRoomReset = (LqUsable < RENAME_WIDTH) ? LqUsable : RENAME_WIDTH;
-  localparam int unsigned SqRoomReset = (SqUsable < RENAME_WIDTH) ? SqUsable : RENAME_WIDTH;
+  localparam int unsigned AvailMax = 2 * RENAME_WIDTH;
+  localparam int unsigned AvailW = $clog2(AvailMax + 1);
+  localparam int unsigned LeftW = ((ROB_CNT_W > IQ_CNT_W) ? ROB_CNT_W : IQ_CNT_W) + 2;
 
-  typedef logic [GRP_CNT_W-1:0] room_t;
+  typedef logic [RENAME_WIDTH-1:0] room_t;
+  typedef logic [GRP_CNT_W-1:0] count_t;
+  typedef logic [AvailW-1:0] avail_t;
+  typedef logic signed [LeftW-1:0] left_t;
+  typedef logic [LQ_IDX_W:0] lq_ptr_t;
+  typedef logic [SQ_IDX_W:0] sq_ptr_t;
 
-  // Room left under a limit, clipped to one group
-  function automatic room_t room_of(int unsigned limit, int unsigned used);
-    if (used >= limit) begin
+  // Entries left under a limit, saturated to what two groups can use
+  function automatic avail_t avail_of(left_t left);
+    if (left <= 0) begin
       return '0;
     end
-    if (limit - used >= RENAME_WIDTH) begin
-      return room_t'(RENAME_WIDTH);
+    if (left >= left_t'(AvailMax)) begin
+      return avail_t'(AvailMax);
     end
-    return room_t'(limit - used);
+    return avail_t'(left);
+  endfunction
+
+  // Room as a thermometer code after a group takes sub entries
+  function automatic room_t room_after(avail_t avail, count_t sub);
+    room_t room;
+    for (int j = 0; j < RENAME_WIDTH; j++) begin
+      room[j] = {1'b0, avail} > ({1'b0, avail_t'(sub)} + (AvailW + 1)'(j));
+    end
+    return room;
+  endfunction
+
+  // Sum the release counts of one thread over the queues as a balanced tree
+  function automatic logic [ICOUNT_W-1:0] queue_sum(logic [NUM_IQ-1:0][IQ_CNT_W-1:0] count);
+    logic [NUM_IQ-1:0][ICOUNT_W-1:0] level;
+    for (int i = 0; i < NUM_IQ; i++) begin
+      level[i] = ICOUNT_W'(count[i]);
+    end
+    for (int step = 1; step < NUM_IQ; step = step * 2) begin
+      for (int i = 0; i + step < NUM_IQ; i = i + 2 * step) begin
+        level[i] = level[i] + level[i+step];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // Sum the release counts of one queue over the threads as a balanced tree
+  function automatic logic [IQ_CNT_W-1:0] thread_sum(logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] count);
+    logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] level;
+    level = count;
+    for (int step = 1; step < NUM_THREADS; step = step * 2) begin
+      for (int i = 0; i + step < NUM_THREADS; i = i + 2 * step) begin
+        level[i] = level[i] + level[i+step];
+      end
+    end
+    return level[0];
   endfunction
 
   // ROB partition size for an active set
@@ -89,66 +123,70 @@ module rks_disp
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic        [NUM_THREADS-1:0][   ROB_CNT_W-1:0]                rob_used_q;
-  logic        [NUM_THREADS-1:0][   ROB_CNT_W-1:0]                rob_used_d;
-  logic        [     NUM_IQ-1:0][ NUM_THREADS-1:0][ IQ_CNT_W-1:0] iq_thread_q;
-  logic        [     NUM_IQ-1:0][ NUM_THREADS-1:0][ IQ_CNT_W-1:0] iq_thread_d;
-  logic        [     NUM_IQ-1:0][    IQ_CNT_W-1:0]                iq_total_q;
-  logic        [     NUM_IQ-1:0][    IQ_CNT_W-1:0]                iq_total_d;
-  logic        [NUM_THREADS-1:0][    ICOUNT_W-1:0]                icount_q;
-  logic        [NUM_THREADS-1:0][    ICOUNT_W-1:0]                icount_d;
+  logic        [NUM_THREADS-1:0][   ROB_CNT_W-1:0]               rob_used_q;
+  logic        [NUM_THREADS-1:0][   ROB_CNT_W-1:0]               rob_used_d;
+  logic        [     NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_thread_q;
+  logic        [     NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_thread_d;
+  logic        [     NUM_IQ-1:0][    IQ_CNT_W-1:0]               iq_total_q;
+  logic        [     NUM_IQ-1:0][    IQ_CNT_W-1:0]               iq_total_d;
+  logic        [NUM_THREADS-1:0][    ICOUNT_W-1:0]               icount_q;
+  logic        [NUM_THREADS-1:0][    ICOUNT_W-1:0]               icount_d;
 
-  lq_idx_t     [NUM_THREADS-1:0]                                  lq_head_q;
-  lq_idx_t     [NUM_THREADS-1:0]                                  lq_head_d;
-  lq_idx_t     [NUM_THREADS-1:0]                                  lq_tail_q;
-  lq_idx_t     [NUM_THREADS-1:0]                                  lq_tail_d;
-  sq_idx_t     [NUM_THREADS-1:0]                                  sq_head_q;
-  sq_idx_t     [NUM_THREADS-1:0]                                  sq_head_d;
-  sq_idx_t     [NUM_THREADS-1:0]                                  sq_rel_q;
-  sq_idx_t     [NUM_THREADS-1:0]                                  sq_rel_d;
-  sq_idx_t     [NUM_THREADS-1:0]                                  sq_tail_q;
-  sq_idx_t     [NUM_THREADS-1:0]                                  sq_tail_d;
+  lq_ptr_t     [NUM_THREADS-1:0]                                 lq_head_q;
+  lq_ptr_t     [NUM_THREADS-1:0]                                 lq_head_d;
+  lq_ptr_t     [NUM_THREADS-1:0]                                 lq_tail_q;
+  lq_ptr_t     [NUM_THREADS-1:0]                                 lq_tail_d;
+  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_head_q;
+  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_head_d;
+  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_rel_q;
+  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_rel_d;
+  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_tail_q;
+  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_tail_d;
 
-  room_t       [NUM_THREADS-1:0]                                  rob_room_q;
-  room_t       [NUM_THREADS-1:0]                                  rob_room_d;
-  room_t       [NUM_THREADS-1:0][      NUM_IQ-1:0]                iq_room_q;
-  room_t       [NUM_THREADS-1:0][      NUM_IQ-1:0]                iq_room_d;
-  room_t       [NUM_THREADS-1:0]                                  lq_room_q;
-  room_t       [NUM_THREADS-1:0]                                  lq_room_d;
-  room_t       [NUM_THREADS-1:0]                                  sq_room_q;
-  room_t       [NUM_THREADS-1:0]                                  sq_room_d;
-  logic                                                           int1_first_q;
-  logic                                                           int1_first_d;
+  room_t       [NUM_THREADS-1:0]                                 rob_room_q;
+  room_t       [NUM_THREADS-1:0]                                 rob_room_d;
+  room_t       [NUM_THREADS-1:0][      NUM_IQ-1:0]               iq_room_q;
+  room_t       [NUM_THREADS-1:0][      NUM_IQ-1:0]               iq_room_d;
+  room_t       [NUM_THREADS-1:0]                                 lq_room_q;
+  room_t       [NUM_THREADS-1:0]                                 lq_room_d;
+  room_t       [NUM_THREADS-1:0]                                 sq_room_q;
+  room_t       [NUM_THREADS-1:0]                                 sq_room_d;
+  logic                                                          int1_first_q;
+  logic                                                          int1_first_d;
 
-  tmask_t                                                         ser_block_q;
-  tmask_t                                                         ser_block_d;
-  tmask_t                                                         restore_wait_q;
-  tmask_t                                                         restore_wait_d;
+  tmask_t                                                        ser_block_q;
+  tmask_t                                                        ser_block_d;
+  tmask_t                                                        restore_wait_q;
+  tmask_t                                                        restore_wait_d;
 
   // Copy of the group now at RN1
-  logic                                                           rn1_valid_q;
-  tid_t                                                           rn1_tid_q;
-  logic        [  GRP_CNT_W-1:0]                                  rn1_count_q;
-  logic        [     NUM_IQ-1:0][   GRP_CNT_W-1:0]                rn1_iq_q;
-  logic        [  GRP_CNT_W-1:0]                                  rn1_loads_q;
-  logic        [  GRP_CNT_W-1:0]                                  rn1_stores_q;
+  logic                                                          rn1_valid_q;
+  tid_t                                                          rn1_tid_q;
+  count_t                                                        rn1_count_q;
+  count_t      [     NUM_IQ-1:0]                                 rn1_iq_q;
+  count_t                                                        rn1_queued_q;
+  count_t                                                        rn1_loads_q;
+  count_t                                                        rn1_stores_q;
 
-  lsu_squash_t                                                    lsu_squash_q;
-  lsu_squash_t                                                    lsu_squash_d;
+  lsu_squash_t                                                   lsu_squash_q;
+  lsu_squash_t                                                   lsu_squash_d;
 
   // ---------------------------------------------------------------------------
   // Per-thread admission of the head group
   // ---------------------------------------------------------------------------
-  logic        [NUM_THREADS-1:0][   GRP_CNT_W-1:0]                grp_count;
-  logic        [NUM_THREADS-1:0][   GRP_CNT_W-1:0]                grp_int;
-  logic        [NUM_THREADS-1:0][   GRP_CNT_W-1:0]                grp_fp;
-  logic        [NUM_THREADS-1:0][      NUM_IQ-1:0][GRP_CNT_W-1:0] grp_iq;
-  logic        [NUM_THREADS-1:0][   GRP_CNT_W-1:0]                grp_loads;
-  logic        [NUM_THREADS-1:0][   GRP_CNT_W-1:0]                grp_stores;
-  tmask_t                                                         grp_serialize;
-  port_e       [NUM_THREADS-1:0][RENAME_WIDTH-1:0]                grp_port;
-  tmask_t                                                         ready;
-  tmask_t                                                         elig;
+  room_t       [NUM_THREADS-1:0]                                 grp_fit;
+  count_t      [NUM_THREADS-1:0]                                 grp_count;
+  count_t      [NUM_THREADS-1:0]                                 grp_int;
+  count_t      [NUM_THREADS-1:0]                                 grp_fp;
+  count_t      [NUM_THREADS-1:0][      NUM_IQ-1:0]               grp_iq;
+  count_t      [NUM_THREADS-1:0]                                 grp_queued;
+  count_t      [NUM_THREADS-1:0]                                 grp_loads;
+  count_t      [NUM_THREADS-1:0]                                 grp_stores;
+  tmask_t                                                        grp_serialize;
+  port_e       [NUM_THREADS-1:0][RENAME_WIDTH-1:0]               grp_port;
+  tmask_t                                                        squash_thread;
+  tmask_t                                                        ready;
+  tmask_t                                                        elig;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_admit
     rks_disp_admit u_admit (
@@ -162,23 +200,23 @@ module rks_disp
         .lq_room_i   (lq_room_q[t]),
         .sq_room_i   (sq_room_q[t]),
         .int1_first_i(int1_first_q),
+        .fit_o       (grp_fit[t]),
         .count_o     (grp_count[t]),
         .int_regs_o  (grp_int[t]),
         .fp_regs_o   (grp_fp[t]),
         .iq_count_o  (grp_iq[t]),
+        .queued_o    (grp_queued[t]),
         .loads_o     (grp_loads[t]),
         .stores_o    (grp_stores[t]),
         .serialize_o (grp_serialize[t]),
         .port_o      (grp_port[t])
     );
 
-    // Ready once its own needs are met, eligible when not suspended. A thread
-    // whose mispredict squashes it in this cycle is left out here, from the
-    // registered resolution, so that its discarded pick does not cost the
-    // other threads a rename cycle.
+    // Leave out the thread of the squash broadcast, a flop of rks_rob, so that
+    // its discarded pick costs the other threads no rename cycle
+    assign squash_thread[t] = squash_i.valid && (squash_i.tid == tid_t'(t));
     assign ready[t] = active_i[t] && !drain_i && !walk_busy_i[t] && !ser_block_q[t] &&
-                      !(br_res_i.valid && br_res_i.mispredict && (br_res_i.tid == tid_t'(t))) &&
-                      (grp_count[t] != '0);
+                      !squash_thread[t] && grp_fit[t][0];
     assign elig[t] = ready[t] && !susp_i[t];
   end
 
@@ -188,54 +226,181 @@ module rks_disp
   // Thread pick
   // ---------------------------------------------------------------------------
   // A thread restored from a checkpoint goes ahead of the priority order once.
-  logic pick_any;
-  logic pick_restored;
-  tid_t pick_tid;
-  tid_t order_tid;
-  tid_t restored_tid;
+  // The order is decoded from flops into a matrix, so that the pick is one
+  // AND-OR level after the admission of the first slot.
+  logic   [NUM_THREADS-1:0][      TID_W-1:0] order_pos;
+  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead;
+  tmask_t                                    pick_hot;
+  logic                                      pick_any;
+  tid_t                                      pick_tid;
+  count_t                                    pick_count;
+  count_t [     NUM_IQ-1:0]                  pick_iq;
+  count_t                                    pick_queued;
+  count_t                                    pick_loads;
+  count_t                                    pick_stores;
 
   always_comb begin
-    pick_any      = 1'b0;
-    pick_restored = 1'b0;
-    order_tid     = prio_i[0];
-    restored_tid  = prio_i[0];
-    for (int i = NUM_THREADS - 1; i >= 0; i--) begin
-      if (elig[prio_i[i]]) begin
-        pick_any  = 1'b1;
-        order_tid = prio_i[i];
-      end
-      if (elig[prio_i[i]] && restore_wait_q[prio_i[i]]) begin
-        pick_restored = 1'b1;
-        restored_tid  = prio_i[i];
+    order_pos = '0;
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      order_pos[prio_i[i]] = TID_W'(i);
+    end
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (restore_wait_q[u] != restore_wait_q[t]) begin
+          ahead[u][t] = restore_wait_q[u];
+        end else begin
+          ahead[u][t] = order_pos[u] < order_pos[t];
+        end
       end
     end
-    pick_tid = pick_restored ? restored_tid : order_tid;
   end
 
   always_comb begin
-    pick_o       = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        beaten = beaten || ((u != t) && elig[u] && ahead[u][t]);
+      end
+      pick_hot[t] = elig[t] && !beaten;
+    end
+    pick_any = |elig;
+  end
+
+  always_comb begin
+    pick_tid    = '0;
+    pick_count  = '0;
+    pick_iq     = '0;
+    pick_queued = '0;
+    pick_loads  = '0;
+    pick_stores = '0;
+    pick_o      = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pick_hot[t]) begin
+        pick_tid        = pick_tid | tid_t'(t);
+        pick_count      = pick_count | grp_count[t];
+        pick_iq         = pick_iq | grp_iq[t];
+        pick_queued     = pick_queued | grp_queued[t];
+        pick_loads      = pick_loads | grp_loads[t];
+        pick_stores     = pick_stores | grp_stores[t];
+        pick_o.int_regs = pick_o.int_regs | grp_int[t];
+        pick_o.fp_regs  = pick_o.fp_regs | grp_fp[t];
+        for (int k = 0; k < RENAME_WIDTH; k++) begin
+          pick_o.port[k] = port_e'(pick_o.port[k] | grp_port[t][k]);
+        end
+      end
+    end
     pick_o.valid = pick_any;
     pick_o.tid   = pick_tid;
-    pick_o.port  = grp_port[pick_tid];
-    if (pick_any) begin
-      pick_o.count    = grp_count[pick_tid];
-      pick_o.int_regs = grp_int[pick_tid];
-      pick_o.fp_regs  = grp_fp[pick_tid];
-    end
+    pick_o.count = pick_count;
   end
 
-  // A pick of a thread squashed in this cycle is discarded everywhere
-  logic admit;
+  // A group at RN1 of a squashed thread is ignored and returns its reservations
   logic rn1_return;
 
-  assign admit      = pick_any && !(squash_i.valid && (squash_i.tid == pick_tid));
   assign rn1_return = rn1_valid_q && squash_i.valid && (squash_i.tid == rn1_tid_q);
 
   // ---------------------------------------------------------------------------
-  // Counters and rooms
+  // Counters
   // ---------------------------------------------------------------------------
-  int unsigned part_limit;
-  logic        capped;
+  // Counts after the cycle's releases and returns, before this cycle's pick
+  logic [NUM_THREADS-1:0][  ROB_CNT_W-1:0]               rob_base;
+  logic [     NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_base;
+  logic [     NUM_IQ-1:0][   IQ_CNT_W-1:0]               total_base;
+  logic [NUM_THREADS-1:0][   ICOUNT_W-1:0]               icount_base;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic                               mine_return;
+      logic [   NUM_IQ-1:0][IQ_CNT_W-1:0] released;
+      logic [ROB_CNT_W-1:0]               rob_returned;
+      logic [ ICOUNT_W-1:0]               ic_returned;
+      mine_return  = rn1_return && (rn1_tid_q == tid_t'(t));
+      rob_returned = mine_return ? ROB_CNT_W'(rn1_count_q) : '0;
+      ic_returned  = mine_return ? ICOUNT_W'(rn1_queued_q) : '0;
+      for (int q = 0; q < NUM_IQ; q++) begin
+        released[q] = iq_release_i[q][t];
+        iq_base[q][t] = iq_thread_q[q][t] - (iq_release_i[q][t] +
+                                             (mine_return ? IQ_CNT_W'(rn1_iq_q[q]) : '0));
+      end
+      rob_base[t]    = rob_used_q[t] - (rob_release_i[t] + rob_returned);
+      icount_base[t] = icount_q[t] - (queue_sum(released) + ic_returned);
+    end
+    for (int q = 0; q < NUM_IQ; q++) begin
+      total_base[q] = iq_total_q[q] -
+          (thread_sum(iq_release_i[q]) + (rn1_return ? IQ_CNT_W'(rn1_iq_q[q]) : '0));
+    end
+  end
+
+  // Add the pick
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rob_used_d[t] = rob_base[t] + (pick_hot[t] ? ROB_CNT_W'(grp_count[t]) : '0);
+      icount_d[t]   = icount_base[t] + (pick_hot[t] ? ICOUNT_W'(grp_queued[t]) : '0);
+      for (int q = 0; q < NUM_IQ; q++) begin
+        iq_thread_d[q][t] = iq_base[q][t] + (pick_hot[t] ? IQ_CNT_W'(grp_iq[t][q]) : '0);
+      end
+    end
+    for (int q = 0; q < NUM_IQ; q++) begin
+      iq_total_d[q] = total_base[q] + IQ_CNT_W'(pick_iq[q]);
+    end
+  end
+
+  // LQ and SQ pointers. A mispredict restores index-only tails, and the wrap
+  // bit is rebuilt from the current tail: the drop is the index distance back
+  // from the tail, and a distance of zero on a full queue drops every entry,
+  // because admission never places a branch behind a full LQ or SQ.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      lq_ptr_t loads_retired;
+      lq_idx_t lq_mark;
+      sq_idx_t sq_mark;
+      lq_idx_t lq_cut;
+      sq_idx_t sq_cut;
+      lq_ptr_t lq_in_use;
+      sq_ptr_t sq_in_use;
+      loads_retired = '0;
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        if (commit_i[k].valid && commit_i[k].load && !commit_i[k].trap &&
+            (commit_i[k].tid == tid_t'(t))) begin
+          loads_retired = loads_retired + 1'b1;
+        end
+      end
+      lq_head_d[t] = lq_head_q[t] + loads_retired;
+      sq_head_d[t] = sq_head_q[t] + sq_ptr_t'(st_drain_i[t]);
+      sq_rel_d[t]  = sq_rel_q[t] + sq_ptr_t'(st_release_i[t]);
+
+      lq_mark      = (squash_i.kind == SQ_RESTORE) ? restore_i.lq_tail : br_res_i.lq_tail;
+      sq_mark      = (squash_i.kind == SQ_RESTORE) ? restore_i.sq_tail : br_res_i.sq_tail;
+      lq_cut       = lq_idx_t'(lq_tail_q[t]) - lq_mark;
+      sq_cut       = sq_idx_t'(sq_tail_q[t]) - sq_mark;
+      lq_in_use    = lq_tail_q[t] - lq_head_q[t];
+      sq_in_use    = sq_tail_q[t] - sq_head_q[t];
+
+      lq_tail_d[t] = lq_tail_q[t];
+      sq_tail_d[t] = sq_tail_q[t];
+      if (squash_thread[t]) begin
+        if (squash_i.kind == SQ_TRAP) begin
+          lq_tail_d[t] = lq_head_d[t];
+          sq_tail_d[t] = sq_rel_d[t];
+        end else begin
+          lq_tail_d[t] = lq_tail_q[t] - {lq_in_use[LQ_IDX_W] && (lq_cut == '0), lq_cut};
+          sq_tail_d[t] = sq_tail_q[t] - {sq_in_use[SQ_IDX_W] && (sq_cut == '0), sq_cut};
+        end
+      end else if (rn1_sum_i.valid && (rn1_sum_i.tid == tid_t'(t))) begin
+        lq_tail_d[t] = lq_tail_q[t] + lq_ptr_t'(rn1_sum_i.loads);
+        sq_tail_d[t] = sq_tail_q[t] + sq_ptr_t'(rn1_sum_i.stores);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rooms for the next cycle's admission
+  // ---------------------------------------------------------------------------
+  // Every room is formed from what is known before the pick, minus what the
+  // pick takes, so the pick only reaches a small subtract ahead of the flops.
+  left_t part_limit;
+  logic  capped;
 
   always_comb begin
     logic [ActCntW-1:0] active_count;
@@ -246,116 +411,77 @@ module rks_disp
     capped     = active_count >= ActCntW'(2);
     // Keep one entry of each partition free so that the entry after a
     // mispredicting branch is never the head, which the squash encodes
-    part_limit = part_size(active_i) - 1;
+    part_limit = left_t'(part_size(active_i) - 1);
   end
 
-  // ROB, queue and ICOUNT counters
+  // ROB, LQ and SQ
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic mine_admit;
-      logic mine_return;
-      mine_admit    = admit && (pick_tid == tid_t'(t));
-      mine_return   = rn1_return && (rn1_tid_q == tid_t'(t));
-      rob_used_d[t] = rob_used_q[t] - rob_release_i[t];
-      icount_d[t]   = icount_q[t];
-      if (mine_admit) begin
-        rob_used_d[t] = rob_used_d[t] + ROB_CNT_W'(grp_count[t]);
-      end
-      if (mine_return) begin
-        rob_used_d[t] = rob_used_d[t] - ROB_CNT_W'(rn1_count_q);
-      end
+      lq_ptr_t lq_used;
+      sq_ptr_t sq_used;
+      lq_used = lq_tail_d[t] - lq_head_d[t];
+      sq_used = sq_tail_d[t] - sq_head_d[t];
+      rob_room_d[t] =
+          room_after(avail_of(part_limit - left_t'(rob_base[t])), pick_hot[t] ? grp_count[t] : '0);
+      lq_room_d[t] = room_after(avail_of(left_t'(LQ_PER_THREAD) - left_t'(lq_used)),
+                                pick_hot[t] ? grp_loads[t] : '0);
+      sq_room_d[t] = room_after(avail_of(left_t'(SQ_PER_THREAD) - left_t'(sq_used)),
+                                pick_hot[t] ? grp_stores[t] : '0);
+    end
+  end
+
+  // Issue queues: the per-thread cap, and the entry reserve of the other
+  // active threads. A group of thread t may take k entries of queue q only if
+  // free - k >= sum over other active threads u of max(0, QUEUE_RESERVE -
+  // held[u]). With deficit[u] = max(0, QUEUE_RESERVE - held[u]) and
+  // spare = free - sum of every deficit, the room of t is spare + deficit[t].
+  // A pick of p taking a entries lowers the room of p by a and that of every
+  // other thread by max(0, a - deficit[p]).
+  typedef logic [$clog2(QUEUE_RESERVE + 1)-1:0] deficit_t;
+
+  deficit_t [NUM_THREADS-1:0][NUM_IQ-1:0] deficit;
+  count_t   [NUM_THREADS-1:0][NUM_IQ-1:0] beyond;
+  count_t   [     NUM_IQ-1:0]             pick_beyond;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
       for (int q = 0; q < NUM_IQ; q++) begin
-        iq_thread_d[q][t] = iq_thread_q[q][t] - iq_release_i[q][t];
-        icount_d[t]       = icount_d[t] - ICOUNT_W'(iq_release_i[q][t]);
-        if (mine_admit) begin
-          iq_thread_d[q][t] = iq_thread_d[q][t] + IQ_CNT_W'(grp_iq[t][q]);
-          icount_d[t]       = icount_d[t] + ICOUNT_W'(grp_iq[t][q]);
+        deficit[t][q] = '0;
+        if (active_i[t] && (iq_base[q][t] < IQ_CNT_W'(QUEUE_RESERVE))) begin
+          deficit[t][q] = deficit_t'(IQ_CNT_W'(QUEUE_RESERVE) - iq_base[q][t]);
         end
-        if (mine_return) begin
-          iq_thread_d[q][t] = iq_thread_d[q][t] - IQ_CNT_W'(rn1_iq_q[q]);
-          icount_d[t]       = icount_d[t] - ICOUNT_W'(rn1_iq_q[q]);
+        beyond[t][q] = '0;
+        if (grp_iq[t][q] > count_t'(deficit[t][q])) begin
+          beyond[t][q] = grp_iq[t][q] - count_t'(deficit[t][q]);
         end
       end
     end
+    pick_beyond = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pick_hot[t]) begin
+        pick_beyond = pick_beyond | beyond[t];
+      end
+    end
+  end
 
+  always_comb begin
     for (int q = 0; q < NUM_IQ; q++) begin
-      iq_total_d[q] = iq_total_q[q];
+      left_t spare;
+      logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] owed;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        iq_total_d[q] = iq_total_d[q] - iq_release_i[q][t];
+        owed[t] = IQ_CNT_W'(deficit[t][q]);
       end
-      if (admit) begin
-        iq_total_d[q] = iq_total_d[q] + IQ_CNT_W'(grp_iq[pick_tid][q]);
-      end
-      if (rn1_return) begin
-        iq_total_d[q] = iq_total_d[q] - IQ_CNT_W'(rn1_iq_q[q]);
-      end
-    end
-  end
-
-  // LQ and SQ pointers
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic squashed;
-      lq_idx_t loads_retired;
-      loads_retired = '0;
-      for (int k = 0; k < COMMIT_WIDTH; k++) begin
-        if (commit_i[k].valid && commit_i[k].load && !commit_i[k].trap &&
-            (commit_i[k].tid == tid_t'(t))) begin
-          loads_retired = loads_retired + 1'b1;
-        end
-      end
-      squashed     = squash_i.valid && (squash_i.tid == tid_t'(t));
-      lq_head_d[t] = lq_head_q[t] + loads_retired;
-      sq_head_d[t] = sq_head_q[t] + SQ_IDX_W'(st_drain_i[t]);
-      sq_rel_d[t]  = sq_rel_q[t] + SQ_IDX_W'(st_release_i[t]);
-      lq_tail_d[t] = lq_tail_q[t];
-      sq_tail_d[t] = sq_tail_q[t];
-      if (squashed) begin
-        unique case (squash_i.kind)
-          SQ_RESTORE: begin
-            lq_tail_d[t] = restore_i.lq_tail;
-            sq_tail_d[t] = restore_i.sq_tail;
-          end
-          SQ_WALK: begin
-            lq_tail_d[t] = br_res_i.lq_tail;
-            sq_tail_d[t] = br_res_i.sq_tail;
-          end
-          default: begin
-            lq_tail_d[t] = lq_head_d[t];
-            sq_tail_d[t] = sq_rel_d[t];
-          end
-        endcase
-      end else if (rn1_sum_i.valid && (rn1_sum_i.tid == tid_t'(t))) begin
-        lq_tail_d[t] = lq_tail_q[t] + LQ_IDX_W'(rn1_sum_i.loads);
-        sq_tail_d[t] = sq_tail_q[t] + SQ_IDX_W'(rn1_sum_i.stores);
-      end
-    end
-  end
-
-  // Rooms for the next cycle's admission
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic    mine_admit;
-      lq_idx_t lq_used;
-      sq_idx_t sq_used;
-      mine_admit    = admit && (pick_tid == tid_t'(t));
-      lq_used       = lq_tail_d[t] - lq_head_d[t];
-      sq_used       = sq_tail_d[t] - sq_head_d[t];
-      rob_room_d[t] = room_of(part_limit, 32'(rob_used_d[t]));
-      if (mine_admit) begin
-        lq_room_d[t] = room_of(LqUsable, 32'(lq_used) + 32'(grp_loads[t]));
-        sq_room_d[t] = room_of(SqUsable, 32'(sq_used) + 32'(grp_stores[t]));
-      end else begin
-        lq_room_d[t] = room_of(LqUsable, 32'(lq_used));
-        sq_room_d[t] = room_of(SqUsable, 32'(sq_used));
-      end
-      for (int q = 0; q < NUM_IQ; q++) begin
-        room_t total_room;
-        room_t thread_room;
-        total_room = room_of(IQ_SIZE, 32'(iq_total_d[q]));
-        thread_room = capped ? room_of(32'(cfg_i.queue_cap[q]), 32'(iq_thread_d[q][t])) :
-            room_t'(RENAME_WIDTH);
-        iq_room_d[t][q] = (thread_room < total_room) ? thread_room : total_room;
+      spare = left_t'(IQ_SIZE) - left_t'(total_base[q]) - left_t'(thread_sum(owed));
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        room_t  shared_room;
+        room_t  cap_room;
+        avail_t cap_avail;
+        shared_room = room_after(avail_of(spare + left_t'(deficit[t][q])),
+                                 pick_hot[t] ? grp_iq[t][q] : pick_beyond[q]);
+        cap_avail = capped ? avail_of(left_t'(cfg_i.queue_cap[q]) - left_t'(iq_base[q][t])) :
+            avail_t'(AvailMax);
+        cap_room = room_after(cap_avail, pick_hot[t] ? grp_iq[t][q] : '0);
+        iq_room_d[t][q] = shared_room & cap_room;
       end
     end
 
@@ -378,7 +504,7 @@ module rks_disp
       ser_block_d[squash_i.tid]    = 1'b0;
       restore_wait_d[squash_i.tid] = 1'b0;
     end
-    if (admit) begin
+    if (pick_any) begin
       restore_wait_d[pick_tid] = 1'b0;
       if (grp_serialize[pick_tid]) begin
         ser_block_d[pick_tid] = 1'b1;
@@ -393,15 +519,17 @@ module rks_disp
     lsu_squash_d         = '0;
     lsu_squash_d.valid   = squash_i.valid;
     lsu_squash_d.tid     = squash_i.tid;
-    lsu_squash_d.lq_tail = lq_tail_d[squash_i.tid];
+    lsu_squash_d.lq_tail = lq_idx_t'(lq_tail_d[squash_i.tid]);
     lsu_squash_d.lq_none = lq_tail_d[squash_i.tid] == lq_tail_q[squash_i.tid];
-    lsu_squash_d.sq_tail = sq_tail_d[squash_i.tid];
+    lsu_squash_d.sq_tail = sq_idx_t'(sq_tail_d[squash_i.tid]);
     lsu_squash_d.sq_none = sq_tail_d[squash_i.tid] == sq_tail_q[squash_i.tid];
   end
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
+  // The rooms reset to zero, which costs nothing because the rename buffers
+  // are empty in the first cycle after reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rob_used_q     <= '0;
@@ -413,10 +541,10 @@ module rks_disp
       sq_head_q      <= '0;
       sq_rel_q       <= '0;
       sq_tail_q      <= '0;
-      rob_room_q     <= {NUM_THREADS{room_t'(RobRoomReset)}};
-      iq_room_q      <= {(NUM_THREADS * NUM_IQ) {room_t'(IqRoomReset)}};
-      lq_room_q      <= {NUM_THREADS{room_t'(LqRoomReset)}};
-      sq_room_q      <= {NUM_THREADS{room_t'(SqRoomReset)}};
+      rob_room_q     <= '0;
+      iq_room_q      <= '0;
+      lq_room_q      <= '0;
+      sq_room_q      <= '0;
       int1_first_q   <= 1'b0;
       ser_block_q    <= '0;
       restore_wait_q <= '0;
@@ -424,6 +552,7 @@ module rks_disp
       rn1_tid_q      <= '0;
       rn1_count_q    <= '0;
       rn1_iq_q       <= '0;
+      rn1_queued_q   <= '0;
       rn1_loads_q    <= '0;
       rn1_stores_q   <= '0;
       lsu_squash_q   <= '0;
@@ -444,24 +573,25 @@ module rks_disp
       int1_first_q   <= int1_first_d;
       ser_block_q    <= ser_block_d;
       restore_wait_q <= restore_wait_d;
-      rn1_valid_q    <= admit;
+      rn1_valid_q    <= pick_any;
       rn1_tid_q      <= pick_tid;
-      rn1_count_q    <= grp_count[pick_tid];
-      rn1_iq_q       <= grp_iq[pick_tid];
-      rn1_loads_q    <= grp_loads[pick_tid];
-      rn1_stores_q   <= grp_stores[pick_tid];
+      rn1_count_q    <= pick_count;
+      rn1_iq_q       <= pick_iq;
+      rn1_queued_q   <= pick_queued;
+      rn1_loads_q    <= pick_loads;
+      rn1_stores_q   <= pick_stores;
       lsu_squash_q   <= lsu_squash_d;
     end
   end
 
   assign icount_o     = icount_q;
-  assign lq_tail_o    = lq_tail_q;
-  assign sq_tail_o    = sq_tail_q;
   assign lsu_squash_o = lsu_squash_q;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      sq_any_o[t] = sq_tail_q[t] != sq_head_q[t];
+      lq_tail_o[t] = lq_idx_t'(lq_tail_q[t]);
+      sq_tail_o[t] = sq_idx_t'(sq_tail_q[t]);
+      sq_any_o[t]  = sq_tail_q[t] != sq_head_q[t];
     end
   end
 
@@ -472,6 +602,7 @@ module rks_disp
   // Flag counters that would wrap
   logic count_wrap;
   logic pointer_wrap;
+  logic reserve_kept;
 
   always_comb begin
     count_wrap   = 1'b0;
@@ -481,9 +612,10 @@ module rks_disp
       int signed ic_next;
       int signed sq_unreleased;
       int signed sq_released;
+      int signed lq_held;
       rob_next = int'(rob_used_q[t]) - int'(rob_release_i[t]);
       ic_next  = int'(icount_q[t]);
-      if (admit && (pick_tid == tid_t'(t))) begin
+      if (pick_hot[t]) begin
         rob_next = rob_next + int'(grp_count[t]);
       end
       if (rn1_return && (rn1_tid_q == tid_t'(t))) begin
@@ -502,26 +634,50 @@ module rks_disp
       end
       count_wrap = count_wrap || (ic_next < 0);
 
-      // Releases and drains stay within what the thread holds
-      sq_unreleased = int'(SQ_IDX_W'(sq_tail_q[t] - sq_rel_q[t]));
-      sq_released = int'(SQ_IDX_W'(sq_rel_q[t] - sq_head_q[t]));
-      pointer_wrap  = pointer_wrap ||
+      // Pointers stay within one queue length, and releases and drains
+      // stay within what the thread holds
+      lq_held = int'(lq_ptr_t'(lq_tail_q[t] - lq_head_q[t]));
+      sq_unreleased = int'(sq_ptr_t'(sq_tail_q[t] - sq_rel_q[t]));
+      sq_released = int'(sq_ptr_t'(sq_rel_q[t] - sq_head_q[t]));
+      pointer_wrap  = pointer_wrap || (lq_held > LQ_PER_THREAD) ||
+                      (sq_unreleased + sq_released > SQ_PER_THREAD) ||
                       (int'(st_release_i[t]) > sq_unreleased) ||
                       (int'(st_drain_i[t]) > sq_released + int'(st_release_i[t])) ||
-                      (int'(LQ_IDX_W'(lq_head_d[t] - lq_head_q[t])) >
-                       int'(LQ_IDX_W'(lq_tail_q[t] - lq_head_q[t])));
+                      (int'(lq_ptr_t'(lq_head_d[t] - lq_head_q[t])) > lq_held);
     end
     for (int q = 0; q < NUM_IQ; q++) begin
       count_wrap = count_wrap || (iq_total_q[q] > IQ_CNT_W'(IQ_SIZE));
     end
   end
 
+  // Free entries cover the reserve deficits of every active thread
+  always_comb begin
+    reserve_kept = 1'b1;
+    for (int q = 0; q < NUM_IQ; q++) begin
+      int signed owed;
+      owed = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (active_i[t] && (int'(iq_thread_q[q][t]) < QUEUE_RESERVE)) begin
+          owed = owed + QUEUE_RESERVE - int'(iq_thread_q[q][t]);
+        end
+      end
+      reserve_kept = reserve_kept && (owed <= int'(IQ_SIZE) - int'(iq_total_q[q]));
+    end
+  end
+
   `RKS_ASSERT_INV(a_counter_range, !count_wrap)
   `RKS_ASSERT_INV(a_pointer_range, !pointer_wrap)
+  `RKS_ASSERT_INV(a_pick_onehot,
+                  ((pick_hot & (pick_hot - 1'b1)) == '0) && (pick_any == (pick_hot != '0)))
   `RKS_ASSERT(a_pick_eligible, pick_o.valid |-> elig[pick_o.tid])
+  `RKS_ASSERT(a_pick_not_suspended, pick_o.valid |-> !susp_i[pick_o.tid])
+  `RKS_ASSERT(a_pick_not_squashed,
+              (pick_o.valid && squash_i.valid) |-> (pick_o.tid != squash_i.tid))
   `RKS_ASSERT(
       a_pick_count,
       pick_o.valid |-> (pick_o.count != '0) && rb_need_i[pick_o.tid][pick_o.count-1'b1].valid)
+  `RKS_ASSERT(a_queue_reserve, ($stable(active_i) && $past($stable(active_i)) && $past
+                               (reserve_kept)) |-> reserve_kept)
   `RKS_ASSERT(
       a_rn1_summary,
       (rn1_sum_i.valid && !rn1_return) |-> rn1_valid_q && (rn1_sum_i.tid == rn1_tid_q) && (rn1_sum_i.loads == rn1_loads_q) && (rn1_sum_i.stores == rn1_stores_q))
@@ -540,7 +696,7 @@ module rks_disp
       wait_q <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (!ready[t] || (pick_any && (pick_tid == tid_t'(t)))) begin
+        if (!ready[t] || pick_hot[t]) begin
           wait_q[t] <= '0;
         end else if (wait_q[t] <= ProgressW'(ProgressBound)) begin
           wait_q[t] <= wait_q[t] + 1'b1;

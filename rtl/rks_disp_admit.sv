@@ -6,44 +6,73 @@
 module rks_disp_admit
   import rks_pkg::*;
 (
-    input  logic                                       clk_i,
+    input  logic                                          clk_i,
     // Assertions sample the asynchronous reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                       rst_ni,
+    input  logic                                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  rb_need_t [RENAME_WIDTH-1:0]                need_i,
-    input  logic     [   GRP_CNT_W-1:0]                rob_room_i,
-    input  logic     [   GRP_CNT_W-1:0]                int_limit_i,
-    input  logic     [   GRP_CNT_W-1:0]                fp_limit_i,
-    input  logic     [      NUM_IQ-1:0][GRP_CNT_W-1:0] iq_room_i,
-    input  logic     [   GRP_CNT_W-1:0]                lq_room_i,
-    input  logic     [   GRP_CNT_W-1:0]                sq_room_i,
-    input  logic                                       int1_first_i,
-    output logic     [   GRP_CNT_W-1:0]                count_o,
-    output logic     [   GRP_CNT_W-1:0]                int_regs_o,
-    output logic     [   GRP_CNT_W-1:0]                fp_regs_o,
-    output logic     [      NUM_IQ-1:0][GRP_CNT_W-1:0] iq_count_o,
-    output logic     [   GRP_CNT_W-1:0]                loads_o,
-    output logic     [   GRP_CNT_W-1:0]                stores_o,
-    output logic                                       serialize_o,
-    output port_e    [RENAME_WIDTH-1:0]                port_o
+    input  rb_need_t [RENAME_WIDTH-1:0]                   need_i,
+    input  logic     [RENAME_WIDTH-1:0]                   rob_room_i,
+    input  logic     [   GRP_CNT_W-1:0]                   int_limit_i,
+    input  logic     [   GRP_CNT_W-1:0]                   fp_limit_i,
+    input  logic     [      NUM_IQ-1:0][RENAME_WIDTH-1:0] iq_room_i,
+    input  logic     [RENAME_WIDTH-1:0]                   lq_room_i,
+    input  logic     [RENAME_WIDTH-1:0]                   sq_room_i,
+    input  logic                                          int1_first_i,
+    output logic     [RENAME_WIDTH-1:0]                   fit_o,
+    output logic     [   GRP_CNT_W-1:0]                   count_o,
+    output logic     [   GRP_CNT_W-1:0]                   int_regs_o,
+    output logic     [   GRP_CNT_W-1:0]                   fp_regs_o,
+    output logic     [      NUM_IQ-1:0][   GRP_CNT_W-1:0] iq_count_o,
+    output logic     [   GRP_CNT_W-1:0]                   queued_o,
+    output logic     [   GRP_CNT_W-1:0]                   loads_o,
+    output logic     [   GRP_CNT_W-1:0]                   stores_o,
+    output logic                                          serialize_o,
+    output port_e    [RENAME_WIDTH-1:0]                   port_o
 );
 
   localparam int unsigned NumAnyPorts = 3;
+  localparam int unsigned RankW = $clog2(RENAME_WIDTH);
 
-  logic  [RENAME_WIDTH-1:0]                in_queue;
-  iq_e   [RENAME_WIDTH-1:0]                queue;
-  logic  [RENAME_WIDTH-1:0]                fit;
-  port_e [ NumAnyPorts-1:0]                any_order;
-  logic  [   GRP_CNT_W-1:0]                any_seen;
-  logic  [   GRP_CNT_W-1:0]                int_sum;
-  logic  [   GRP_CNT_W-1:0]                fp_sum;
-  logic  [   GRP_CNT_W-1:0]                load_sum;
-  logic  [   GRP_CNT_W-1:0]                store_sum;
-  logic  [      NUM_IQ-1:0][GRP_CNT_W-1:0] iq_sum;
-  logic                                    ckpt_seen;
-  logic                                    fits_all;
-  logic                                    prefix_fits;
+  typedef logic [GRP_CNT_W-1:0] count_t;
+  typedef logic [RankW-1:0] rank_t;
+
+  // Rooms arrive as thermometer codes: bit j is set when j + 1 entries fit
+  function automatic logic [RENAME_WIDTH-1:0] therm_of(count_t limit);
+    logic [RENAME_WIDTH-1:0] therm;
+    for (int j = 0; j < RENAME_WIDTH; j++) begin
+      therm[j] = limit > count_t'(j);
+    end
+    return therm;
+  endfunction
+
+  logic   [RENAME_WIDTH-1:0]             int_room;
+  logic   [RENAME_WIDTH-1:0]             fp_room;
+  logic   [RENAME_WIDTH-1:0]             branch;
+  logic   [RENAME_WIDTH-1:0][NUM_IQ-1:0] uses_queue;
+  port_e  [ NumAnyPorts-1:0]             any_order;
+
+  // Rank of each slot among the older slots that take the same resource
+  rank_t  [RENAME_WIDTH-1:0]             int_rank;
+  rank_t  [RENAME_WIDTH-1:0]             fp_rank;
+  rank_t  [RENAME_WIDTH-1:0]             load_rank;
+  rank_t  [RENAME_WIDTH-1:0]             store_rank;
+  rank_t  [RENAME_WIDTH-1:0][NUM_IQ-1:0] queue_rank;
+
+  // Sums over slots 0 to k
+  count_t [RENAME_WIDTH-1:0]             int_upto;
+  count_t [RENAME_WIDTH-1:0]             fp_upto;
+  count_t [RENAME_WIDTH-1:0]             load_upto;
+  count_t [RENAME_WIDTH-1:0]             store_upto;
+  count_t [RENAME_WIDTH-1:0][NUM_IQ-1:0] queue_upto;
+  count_t [RENAME_WIDTH-1:0]             queued_upto;
+
+  logic   [RENAME_WIDTH-1:0]             slot_ok;
+  logic   [RENAME_WIDTH-1:0]             fit;
+  logic   [RENAME_WIDTH-1:0]             last;
+
+  assign int_room = therm_of(int_limit_i);
+  assign fp_room  = therm_of(fp_limit_i);
 
   // Order of the three ALU ports for plain ALU uops
   always_comb begin
@@ -60,84 +89,130 @@ module rks_disp_admit
 
   // Bind each slot to a port and queue
   always_comb begin
+    rank_t any_seen;
     any_seen = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      in_queue[k] = 1'b1;
-      queue[k]    = IQ_INT0;
-      port_o[k]   = PORT_ALU0;
+      uses_queue[k] = '0;
+      port_o[k]     = PORT_ALU0;
+      branch[k]     = 1'b0;
       unique case (need_i[k].steer)
         STEER_ALU0: begin
-          port_o[k] = PORT_ALU0;
+          port_o[k]              = PORT_ALU0;
+          uses_queue[k][IQ_INT0] = 1'b1;
+          branch[k]              = 1'b1;
         end
         STEER_ALU2: begin
-          port_o[k] = PORT_ALU2;
-          queue[k]  = IQ_INT1;
+          port_o[k]              = PORT_ALU2;
+          uses_queue[k][IQ_INT1] = 1'b1;
         end
         STEER_ANY: begin
-          port_o[k] = any_order[(any_seen==GRP_CNT_W'(NumAnyPorts))?0 : any_seen];
-          queue[k]  = (port_o[k] == PORT_ALU2) ? IQ_INT1 : IQ_INT0;
-          any_seen  = any_seen + 1'b1;
+          port_o[k] = any_order[(any_seen==rank_t'(NumAnyPorts))?'0 : any_seen];
+          if (port_o[k] == PORT_ALU2) begin
+            uses_queue[k][IQ_INT1] = 1'b1;
+          end else begin
+            uses_queue[k][IQ_INT0] = 1'b1;
+          end
+          any_seen = any_seen + 1'b1;
         end
         STEER_MEM: begin
-          port_o[k] = (need_i[k].store && !need_i[k].load) ? PORT_STORE : PORT_LOAD;
-          queue[k]  = IQ_MEM;
+          port_o[k]             = (need_i[k].store && !need_i[k].load) ? PORT_STORE : PORT_LOAD;
+          uses_queue[k][IQ_MEM] = 1'b1;
         end
         STEER_FP0: begin
-          port_o[k]   = PORT_FP0;
-          queue[k]    = IQ_FP;
-          in_queue[k] = HAS_FP;
+          port_o[k] = PORT_FP0;
+          if (HAS_FP) begin
+            uses_queue[k][NUM_IQ-1] = 1'b1;
+          end
         end
         STEER_FP1: begin
-          port_o[k]   = PORT_FP1;
-          queue[k]    = IQ_FP;
-          in_queue[k] = HAS_FP;
+          port_o[k] = PORT_FP1;
+          if (HAS_FP) begin
+            uses_queue[k][NUM_IQ-1] = 1'b1;
+          end
         end
         default: begin
-          in_queue[k] = 1'b0;
+          port_o[k] = PORT_ALU0;
         end
       endcase
     end
   end
 
-  // Grow the prefix while every resource still fits
+  // Count each resource over the older slots
   always_comb begin
+    count_t int_sum;
+    count_t fp_sum;
+    count_t load_sum;
+    count_t store_sum;
+    count_t [NUM_IQ-1:0] queue_sum;
+    count_t queued_sum;
+    queued_sum = '0;
     int_sum   = '0;
     fp_sum    = '0;
     load_sum  = '0;
     store_sum = '0;
-    iq_sum    = '0;
-    ckpt_seen = 1'b0;
-    prefix_fits = 1'b1;
+    queue_sum = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      int_sum = int_sum + GRP_CNT_W'(need_i[k].int_dst);
-      fp_sum = fp_sum + GRP_CNT_W'(HAS_FP && need_i[k].fp_dst);
-      load_sum = load_sum + GRP_CNT_W'(need_i[k].load);
-      store_sum = store_sum + GRP_CNT_W'(need_i[k].store);
-      fits_all  = need_i[k].valid &&
-                  (GRP_CNT_W'(k + 1) <= rob_room_i) &&
-                  (int_sum <= int_limit_i) &&
-                  (fp_sum <= fp_limit_i) &&
-                  (load_sum <= lq_room_i) &&
-                  (store_sum <= sq_room_i);
+      int_rank[k]    = rank_t'(int_sum);
+      fp_rank[k]     = rank_t'(fp_sum);
+      load_rank[k]   = rank_t'(load_sum);
+      store_rank[k]  = rank_t'(store_sum);
+      int_sum        = int_sum + count_t'(need_i[k].int_dst);
+      fp_sum         = fp_sum + count_t'(HAS_FP && need_i[k].fp_dst);
+      load_sum       = load_sum + count_t'(need_i[k].load);
+      store_sum      = store_sum + count_t'(need_i[k].store);
+      int_upto[k]    = int_sum;
+      fp_upto[k]     = fp_sum;
+      load_upto[k]   = load_sum;
+      store_upto[k]  = store_sum;
+      queued_sum     = queued_sum + count_t'(uses_queue[k] != '0);
+      queued_upto[k] = queued_sum;
       for (int q = 0; q < NUM_IQ; q++) begin
-        if (in_queue[k] && (queue[k] == iq_e'(q))) begin
-          iq_sum[q] = iq_sum[q] + 1'b1;
-        end
-        fits_all = fits_all && (iq_sum[q] <= iq_room_i[q]);
+        queue_rank[k][q] = rank_t'(queue_sum[q]);
+        queue_sum[q]     = queue_sum[q] + count_t'(uses_queue[k][q]);
+        queue_upto[k][q] = queue_sum[q];
       end
-
-      // Cut before a second checkpoint and after a serializing uop
-      if (k > 0) begin
-        fits_all = fits_all && prefix_fits && !need_i[k-1].serialize &&
-                   !(need_i[k].ckpt && ckpt_seen);
-      end
-      fit[k]      = fits_all;
-      prefix_fits = fits_all;
-      ckpt_seen   = ckpt_seen || need_i[k].ckpt;
     end
   end
 
-  // Sum what the admitted prefix takes
+  // Check each slot against the room left by the older slots. A branch or
+  // jump needs a free LQ and SQ entry behind the older slots, so that no
+  // squash point is younger than a full LQ or SQ. The tails restored by a
+  // mispredict are indices without the wrap bit, and this keeps them
+  // unambiguous.
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      slot_ok[k] = need_i[k].valid && rob_room_i[k] &&
+                   (!need_i[k].int_dst || int_room[int_rank[k]]) &&
+                   (!(HAS_FP && need_i[k].fp_dst) || fp_room[fp_rank[k]]) &&
+                   (!(need_i[k].load || branch[k]) || lq_room_i[load_rank[k]]) &&
+                   (!(need_i[k].store || branch[k]) || sq_room_i[store_rank[k]]);
+      for (int q = 0; q < NUM_IQ; q++) begin
+        slot_ok[k] = slot_ok[k] && (!uses_queue[k][q] || iq_room_i[q][queue_rank[k][q]]);
+      end
+    end
+  end
+
+  // Cut before a second checkpoint and after a serializing uop
+  always_comb begin
+    logic ckpt_seen;
+    logic prefix;
+    ckpt_seen = need_i[0].ckpt;
+    prefix    = slot_ok[0];
+    fit[0]    = prefix;
+    for (int k = 1; k < RENAME_WIDTH; k++) begin
+      prefix    = prefix && slot_ok[k] && !need_i[k-1].serialize && !(need_i[k].ckpt && ckpt_seen);
+      fit[k]    = prefix;
+      ckpt_seen = ckpt_seen || need_i[k].ckpt;
+    end
+  end
+
+  // Select the sums of the last admitted slot
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      last[k] = fit[k] && ((k == RENAME_WIDTH - 1) || !fit[(k+1)%RENAME_WIDTH]);
+    end
+  end
+
   always_comb begin
     count_o     = '0;
     int_regs_o  = '0;
@@ -145,27 +220,29 @@ module rks_disp_admit
     loads_o     = '0;
     stores_o    = '0;
     iq_count_o  = '0;
+    queued_o    = '0;
     serialize_o = 1'b0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (fit[k]) begin
-        count_o     = count_o + 1'b1;
-        int_regs_o  = int_regs_o + GRP_CNT_W'(need_i[k].int_dst);
-        fp_regs_o   = fp_regs_o + GRP_CNT_W'(HAS_FP && need_i[k].fp_dst);
-        loads_o     = loads_o + GRP_CNT_W'(need_i[k].load);
-        stores_o    = stores_o + GRP_CNT_W'(need_i[k].store);
-        serialize_o = serialize_o || need_i[k].serialize;
+      if (last[k]) begin
+        count_o    = count_o | count_t'(k + 1);
+        int_regs_o = int_regs_o | int_upto[k];
+        fp_regs_o  = fp_regs_o | fp_upto[k];
+        loads_o    = loads_o | load_upto[k];
+        stores_o   = stores_o | store_upto[k];
+        queued_o   = queued_o | queued_upto[k];
         for (int q = 0; q < NUM_IQ; q++) begin
-          if (in_queue[k] && (queue[k] == iq_e'(q))) begin
-            iq_count_o[q] = iq_count_o[q] + 1'b1;
-          end
+          iq_count_o[q] = iq_count_o[q] | queue_upto[k][q];
         end
       end
+      serialize_o = serialize_o || (fit[k] && need_i[k].serialize);
     end
   end
+
+  assign fit_o = fit;
 
   // Check the prefix against its own limits
   `RKS_ASSERT_INV(a_admit_prefix, fit == RENAME_WIDTH'((1 << count_o) - 1))
   `RKS_ASSERT_INV(a_admit_int, int_regs_o <= int_limit_i)
-  `RKS_ASSERT_INV(a_admit_rob, count_o <= rob_room_i)
+  `RKS_ASSERT_INV(a_admit_last, (last & (last - 1'b1)) == '0)
 
 endmodule

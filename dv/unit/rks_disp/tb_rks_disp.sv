@@ -224,9 +224,9 @@ module tb_rks_disp;
         in.iq_release[q][t] =
             IQ_CNT_W'($urandom_range((iq_held[q][t] < cap) ? iq_held[q][t] : cap));
       end
-      loads_left[t]    = (model.lq_tail[t] - model.lq_head[t] + LQ_PER_THREAD) % LQ_PER_THREAD;
-      stores_left[t]   = (model.sq_tail[t] - model.sq_rel[t] + SQ_PER_THREAD) % SQ_PER_THREAD;
-      released_left[t] = (model.sq_rel[t] - model.sq_head[t] + SQ_PER_THREAD) % SQ_PER_THREAD;
+      loads_left[t]    = model.lq_in_use(t);
+      stores_left[t]   = (model.sq_tail[t] - model.sq_rel[t] + SQ_WRAP) % SQ_WRAP;
+      released_left[t] = (model.sq_rel[t] - model.sq_head[t] + SQ_WRAP) % SQ_WRAP;
       in.st_release[t] = 3'($urandom_range((stores_left[t] < 3) ? stores_left[t] : 3));
       if (hold_lsq) begin
         loads_left[t] = 0;
@@ -262,25 +262,38 @@ module tb_rks_disp;
       slot++;
     end
 
-    // Squash of one thread
+    // Squash of one thread. A mispredict never keeps every entry of a full
+    // LQ or SQ, because admission places no branch behind a full queue.
     in.squash  = '0;
     in.restore = '0;
     in.br_res  = '0;
     if ($urandom_range(999) < squash_rate) begin
       int t;
-      int lq_keep;
-      int sq_keep;
+      int lq_drop;
+      int sq_drop;
       int lq_target;
       int sq_target;
       t = $urandom_range(NT - 1);
       in.squash.valid = 1'b1;
       in.squash.tid = tid_t'(t);
       in.squash.kind = squash_kind_e'($urandom_range(2));
+      lq_drop = $urandom_range(loads_left[t]);
+      sq_drop = $urandom_range(stores_left[t] - in.st_release[t]);
+      if ((model.lq_in_use(t) == LQ_PER_THREAD) && (lq_drop == 0)) begin
+        lq_drop = 1;
+        if (loads_left[t] == 0) begin
+          in.squash.kind = SQ_TRAP;
+        end
+      end
+      if ((model.sq_in_use(t) == SQ_PER_THREAD) && (sq_drop == 0)) begin
+        sq_drop = 1;
+        if (stores_left[t] == int'(in.st_release[t])) begin
+          in.squash.kind = SQ_TRAP;
+        end
+      end
       in.squash.all = in.squash.kind == SQ_TRAP;
-      lq_keep = $urandom_range(loads_left[t]);
-      sq_keep = $urandom_range(stores_left[t] - in.st_release[t]);
-      lq_target = (model.lq_tail[t] - lq_keep + LQ_PER_THREAD) % LQ_PER_THREAD;
-      sq_target = (model.sq_tail[t] - sq_keep + SQ_PER_THREAD) % SQ_PER_THREAD;
+      lq_target = ((model.lq_tail[t] - lq_drop + LQ_WRAP) % LQ_WRAP) % LQ_PER_THREAD;
+      sq_target = ((model.sq_tail[t] - sq_drop + SQ_WRAP) % SQ_WRAP) % SQ_PER_THREAD;
       if (in.squash.kind == SQ_RESTORE) begin
         in.restore.valid   = 1'b1;
         in.restore.tid     = tid_t'(t);
@@ -320,10 +333,10 @@ module tb_rks_disp;
       if (int'(icount[t]) != model.icount(t)) begin
         fail($sformatf("icount[%0d] is %0d, model %0d", t, icount[t], model.icount(t)));
       end
-      if (int'(lq_tail[t]) != model.lq_tail[t]) begin
+      if (int'(lq_tail[t]) != model.lq_tail[t] % LQ_PER_THREAD) begin
         fail($sformatf("lq_tail[%0d] is %0d, model %0d", t, lq_tail[t], model.lq_tail[t]));
       end
-      if (int'(sq_tail[t]) != model.sq_tail[t]) begin
+      if (int'(sq_tail[t]) != model.sq_tail[t] % SQ_PER_THREAD) begin
         fail($sformatf("sq_tail[%0d] is %0d, model %0d", t, sq_tail[t], model.sq_tail[t]));
       end
       if (sq_any[t] !== (model.sq_tail[t] != model.sq_head[t])) begin
@@ -475,6 +488,55 @@ module tb_rks_disp;
     rst_n = 1'b1;
   endtask
 
+  // Replace this cycle's squash with a restore of thread t that drops the
+  // youngest lq_drop loads and sq_drop stores
+  function automatic void force_restore(int t, int lq_drop, int sq_drop);
+    in.squash = '0;
+    in.squash.valid = 1'b1;
+    in.squash.kind = SQ_RESTORE;
+    in.squash.tid = tid_t'(t);
+    in.restore = '0;
+    in.restore.valid = 1'b1;
+    in.restore.tid = tid_t'(t);
+    in.restore.lq_tail = lq_idx_t'(((model.lq_tail[t] - lq_drop + LQ_WRAP) % LQ_WRAP) % LQ_PER_THREAD);
+    in.restore.sq_tail = sq_idx_t'(((model.sq_tail[t] - sq_drop + SQ_WRAP) % SQ_WRAP) % SQ_PER_THREAD);
+    in.br_res = '0;
+    in.st_release[t] = '0;
+    if (model.rn1_valid && (model.rn1_tid == t)) begin
+      in.rn1_sum = '0;
+    end
+  endfunction
+
+  // Mispredicts on a full LQ drop every load, and every unreleased store
+  task automatic full_queue_case();
+    int drops;
+    $display("INFO: mispredicts older than a full LQ");
+    drops = 0;
+    for (int t = 0; t < NT; t++) begin
+      int unreleased;
+      unreleased = (model.sq_tail[t] - model.sq_rel[t] + SQ_WRAP) % SQ_WRAP;
+      if ((model.lq_in_use(
+              t
+          ) != LQ_PER_THREAD) || ((model.sq_in_use(
+              t
+          ) == SQ_PER_THREAD) && (unreleased == 0))) begin
+        continue;
+      end
+      draw_inputs();
+      force_restore(t, LQ_PER_THREAD, unreleased);
+      finish_cycle();
+      if (model.lq_in_use(t) != 0) begin
+        fail($sformatf(
+             "thread %0d keeps %0d loads after a restore older than all", t, model.lq_in_use(t)));
+      end
+      drops++;
+    end
+    $display("INFO: %0d threads had their full LQ dropped", drops);
+    if (drops == 0) begin
+      fail("no thread filled its LQ");
+    end
+  endtask
+
   // A restored thread last in the order wins its first admissible cycle
   task automatic restore_priority_case();
     int t;
@@ -489,21 +551,16 @@ module tb_rks_disp;
     for (int round = 0; round < 20; round++) begin
       run_cycles(10);
       in.cfg.queue_cap = '1;
-      // Force the restore by hand in the next cycle
+      // Force the restore by hand in the next cycle, keeping what a full LQ
+      // or SQ allows
       draw_inputs();
-      in.squash          = '0;
-      in.squash.valid    = 1'b1;
-      in.squash.kind     = SQ_RESTORE;
-      in.squash.tid      = tid_t'(t);
-      in.restore         = '0;
-      in.restore.valid   = 1'b1;
-      in.restore.tid     = tid_t'(t);
-      in.restore.lq_tail = lq_idx_t'(model.lq_tail[t]);
-      in.restore.sq_tail = sq_idx_t'(model.sq_tail[t]);
-      in.br_res          = '0;
-      if (model.rn1_valid && (model.rn1_tid == t)) begin
-        in.rn1_sum = '0;
+      if ((model.sq_in_use(t) == SQ_PER_THREAD) && (model.sq_tail[t] == model.sq_rel[t])) begin
+        finish_cycle();
+        round--;
+        continue;
       end
+      force_restore(t, (model.lq_in_use(t) == LQ_PER_THREAD) ? 1 : 0, (model.sq_in_use(t
+                    ) == SQ_PER_THREAD) ? 1 : 0);
       finish_cycle();
 
       // Buffer is empty for a cycle, then the thread should be picked
@@ -599,6 +656,8 @@ module tb_rks_disp;
     hold_lsq    = 1;
     squash_rate = 0;
     run_cycles(400);
+    full_queue_case();
+    run_cycles(400);
     repartition(tmask_t'(1));
     run_cycles(400);
     hold_lsq    = 0;
@@ -643,8 +702,13 @@ module tb_rks_disp;
         fail($sformatf("no cycle ran with %0d active threads", i));
       end
     end
+    $display("INFO: %0d room checks cut by the queue reserve, %0d full-LQ thread cycles",
+             model.reserve_cuts, model.lq_full_cycles);
+    $display("INFO: %0d branches held behind a full LQ or SQ, %0d full-queue drops",
+             model.branch_held, model.full_drops);
     if ((model.restore_overrides == 0) || (model.squash_returns == 0) ||
-        (model.partial_groups == 0)) begin
+        (model.partial_groups == 0) || (model.reserve_cuts == 0) ||
+        (model.lq_full_cycles == 0) || (model.branch_held == 0) || (model.full_drops == 0)) begin
       fail("a planned case was never reached");
     end
     if (errors == 0) begin

@@ -6,6 +6,8 @@ package tb_rks_disp_model;
   localparam int NT = NUM_THREADS;
   localparam int NQ = NUM_IQ;
   localparam int GW = RENAME_WIDTH;
+  localparam int LQ_WRAP = 2 * LQ_PER_THREAD;
+  localparam int SQ_WRAP = 2 * SQ_PER_THREAD;
 
   // Inputs of one cycle, as the testbench drives them
   typedef struct {
@@ -30,7 +32,7 @@ package tb_rks_disp_model;
   } disp_in_t;
 
   class disp_model;
-    // Counters and pointers
+    // Counters, and LQ and SQ pointers counted modulo twice the queue size
     int rob_used[NT];
     int iq_thread[NQ][NT];
     int lq_head[NT];
@@ -77,6 +79,10 @@ package tb_rks_disp_model;
     int unsigned picks;
     int unsigned partial_groups;
     int unsigned squash_returns;
+    int unsigned reserve_cuts;
+    int unsigned lq_full_cycles;
+    int unsigned branch_held;
+    int unsigned full_drops;
 
     function new();
       reset();
@@ -101,10 +107,19 @@ package tb_rks_disp_model;
       lsu_squash = '0;
     endfunction
 
+    // Entries between head and tail
+    function int lq_in_use(int t);
+      return (lq_tail[t] - lq_head[t] + LQ_WRAP) % LQ_WRAP;
+    endfunction
+
+    function int sq_in_use(int t);
+      return (sq_tail[t] - sq_head[t] + SQ_WRAP) % SQ_WRAP;
+    endfunction
+
     // Entries held, including those of the group now at RN1
     function int lq_used(int t);
       int used;
-      used = (lq_tail[t] - lq_head[t] + LQ_PER_THREAD) % LQ_PER_THREAD;
+      used = lq_in_use(t);
       if (rn1_valid && (rn1_tid == t)) begin
         used += rn1_loads;
       end
@@ -113,7 +128,7 @@ package tb_rks_disp_model;
 
     function int sq_used(int t);
       int used;
-      used = (sq_tail[t] - sq_head[t] + SQ_PER_THREAD) % SQ_PER_THREAD;
+      used = sq_in_use(t);
       if (rn1_valid && (rn1_tid == t)) begin
         used += rn1_stores;
       end
@@ -154,14 +169,41 @@ package tb_rks_disp_model;
       return ROB_SIZE / p;
     endfunction
 
-    // Room of one thread for one queue at the start of this cycle
+    // Room of one thread for one queue at the start of this cycle: the free
+    // entries less the reserve still owed to the other active threads, and
+    // the cap while two or more threads are active
     function int queue_room(int q, int t);
       int room;
-      room = IQ_SIZE - iq_total(q);
-      if (prev_valid && ($countones(prev_active) >= 2)) begin
+      int owed;
+      if (!prev_valid) begin
+        return 0;
+      end
+      owed = 0;
+      for (int u = 0; u < NT; u++) begin
+        if ((u != t) && prev_active[u] && (iq_thread[q][u] < QUEUE_RESERVE)) begin
+          owed += QUEUE_RESERVE - iq_thread[q][u];
+        end
+      end
+      room = IQ_SIZE - iq_total(q) - owed;
+      if ((room < min2(GW, IQ_SIZE - iq_total(q))) && (room < GW)) begin
+        reserve_cuts++;
+      end
+      if ($countones(prev_active) >= 2) begin
         room = min2(room, prev_cap[q] - iq_thread[q][t]);
       end
       return (room < 0) ? 0 : room;
+    endfunction
+
+    function int lq_room(int t);
+      return prev_valid ? min2(GW, LQ_PER_THREAD - lq_used(t)) : 0;
+    endfunction
+
+    function int sq_room(int t);
+      return prev_valid ? min2(GW, SQ_PER_THREAD - sq_used(t)) : 0;
+    endfunction
+
+    function int rob_room(int t, int part);
+      return prev_valid ? min2(GW, part - 1 - rob_used[t]) : 0;
     endfunction
 
     // Admission of every thread's head group and the pick
@@ -259,10 +301,15 @@ package tb_rks_disp_model;
           if (q >= 0) begin
             need_q[q] += 1;
           end
-          fits = n.valid && (need_rob <= min2(GW, part - 1 - rob_used[t])) &&
-              (need_int <= in.int_limit[t]) && (need_fp <= in.fp_limit[t]) &&
-              (need_ld <= min2(GW, LQ_PER_THREAD - 1 - lq_used(t))) &&
-              (need_st <= min2(GW, SQ_PER_THREAD - 1 - sq_used(t)));
+          fits = n.valid && (need_rob <= rob_room(t, part)) && (need_int <= in.int_limit[t]) &&
+              (need_fp <= in.fp_limit[t]) && (need_ld <= lq_room(t)) && (need_st <= sq_room(t));
+          // A branch or jump needs a free LQ and SQ entry behind the older slots
+          if (n.steer == STEER_ALU0) begin
+            if (n.valid && ((need_ld >= lq_room(t)) || (need_st >= sq_room(t)))) begin
+              branch_held++;
+            end
+            fits = fits && (need_ld < lq_room(t)) && (need_st < sq_room(t));
+          end
           for (int qq = 0; qq < NQ; qq++) begin
             fits = fits && (need_q[qq] <= queue_room(qq, t));
           end
@@ -286,7 +333,7 @@ package tb_rks_disp_model;
         end
         elig[t] = in.active[t] && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
                   !ser_block[t] && (count[t] > 0) &&
-                  !(in.br_res.valid && in.br_res.mispredict && (int'(in.br_res.tid) == t));
+                  !(in.squash.valid && (int'(in.squash.tid) == t));
       end
 
       // First eligible in priority order, restored threads ahead
@@ -305,7 +352,7 @@ package tb_rks_disp_model;
       pick_valid      = first_order >= 0;
       pick_by_restore = first_restore >= 0;
       pick_tid        = pick_by_restore ? first_restore : first_order;
-      admitted        = pick_valid && !(in.squash.valid && (in.squash.tid == tid_t'(pick_tid)));
+      admitted        = pick_valid;
     endfunction
 
     // Apply the cycle's admission, releases and squash
@@ -351,35 +398,58 @@ package tb_rks_disp_model;
         end
       end
 
-      // LQ and SQ
-      for (int k = 0; k < COMMIT_WIDTH; k++) begin
-        if (in.commit[k].valid && in.commit[k].load && !in.commit[k].trap) begin
-          lq_head[in.commit[k].tid] = (lq_head[in.commit[k].tid] + 1) % LQ_PER_THREAD;
+      // LQ and SQ. A mispredict names the new tails by index only: the drop
+      // is the index distance back from the tail, and a distance of zero on a
+      // full queue drops every entry.
+      for (int t = 0; t < NT; t++) begin
+        if (lq_in_use(t) == LQ_PER_THREAD) begin
+          lq_full_cycles++;
         end
       end
       for (int t = 0; t < NT; t++) begin
-        sq_rel[t] = (sq_rel[t] + in.st_release[t]) % SQ_PER_THREAD;
-        sq_head[t] = (sq_head[t] + in.st_drain[t]) % SQ_PER_THREAD;
+        int lq_full;
+        int sq_full;
+        lq_full = lq_in_use(t) == LQ_PER_THREAD;
+        sq_full = sq_in_use(t) == SQ_PER_THREAD;
         new_lq_tail[t] = lq_tail[t];
         new_sq_tail[t] = sq_tail[t];
+        if (in.squash.valid && (in.squash.tid == tid_t'(t)) && (in.squash.kind != SQ_TRAP)) begin
+          int lq_mark;
+          int sq_mark;
+          int lq_drop;
+          int sq_drop;
+          lq_mark = (in.squash.kind == SQ_RESTORE) ? in.restore.lq_tail : in.br_res.lq_tail;
+          sq_mark = (in.squash.kind == SQ_RESTORE) ? in.restore.sq_tail : in.br_res.sq_tail;
+          lq_drop = (lq_tail[t] - lq_mark + LQ_WRAP) % LQ_PER_THREAD;
+          sq_drop = (sq_tail[t] - sq_mark + SQ_WRAP) % SQ_PER_THREAD;
+          if ((lq_drop == 0) && lq_full) begin
+            lq_drop = LQ_PER_THREAD;
+            full_drops++;
+          end
+          if ((sq_drop == 0) && sq_full) begin
+            sq_drop = SQ_PER_THREAD;
+            full_drops++;
+          end
+          new_lq_tail[t] = (lq_tail[t] - lq_drop + LQ_WRAP) % LQ_WRAP;
+          new_sq_tail[t] = (sq_tail[t] - sq_drop + SQ_WRAP) % SQ_WRAP;
+        end
+      end
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        if (in.commit[k].valid && in.commit[k].load && !in.commit[k].trap) begin
+          lq_head[in.commit[k].tid] = (lq_head[in.commit[k].tid] + 1) % LQ_WRAP;
+        end
+      end
+      for (int t = 0; t < NT; t++) begin
+        sq_rel[t]  = (sq_rel[t] + in.st_release[t]) % SQ_WRAP;
+        sq_head[t] = (sq_head[t] + in.st_drain[t]) % SQ_WRAP;
         if (in.squash.valid && (in.squash.tid == tid_t'(t))) begin
-          case (in.squash.kind)
-            SQ_RESTORE: begin
-              new_lq_tail[t] = in.restore.lq_tail;
-              new_sq_tail[t] = in.restore.sq_tail;
-            end
-            SQ_WALK: begin
-              new_lq_tail[t] = in.br_res.lq_tail;
-              new_sq_tail[t] = in.br_res.sq_tail;
-            end
-            default: begin
-              new_lq_tail[t] = lq_head[t];
-              new_sq_tail[t] = sq_rel[t];
-            end
-          endcase
+          if (in.squash.kind == SQ_TRAP) begin
+            new_lq_tail[t] = lq_head[t];
+            new_sq_tail[t] = sq_rel[t];
+          end
         end else if (in.rn1_sum.valid && (in.rn1_sum.tid == tid_t'(t))) begin
-          new_lq_tail[t] = (lq_tail[t] + in.rn1_sum.loads) % LQ_PER_THREAD;
-          new_sq_tail[t] = (sq_tail[t] + in.rn1_sum.stores) % SQ_PER_THREAD;
+          new_lq_tail[t] = (lq_tail[t] + in.rn1_sum.loads) % LQ_WRAP;
+          new_sq_tail[t] = (sq_tail[t] + in.rn1_sum.stores) % SQ_WRAP;
         end
       end
 
@@ -389,9 +459,9 @@ package tb_rks_disp_model;
         t                   = in.squash.tid;
         next_squash.valid   = 1'b1;
         next_squash.tid     = in.squash.tid;
-        next_squash.lq_tail = lq_idx_t'(new_lq_tail[t]);
+        next_squash.lq_tail = lq_idx_t'(new_lq_tail[t] % LQ_PER_THREAD);
         next_squash.lq_none = new_lq_tail[t] == lq_tail[t];
-        next_squash.sq_tail = sq_idx_t'(new_sq_tail[t]);
+        next_squash.sq_tail = sq_idx_t'(new_sq_tail[t] % SQ_PER_THREAD);
         next_squash.sq_none = new_sq_tail[t] == sq_tail[t];
       end
       lsu_squash = next_squash;
