@@ -193,7 +193,7 @@ registered release counts of the unit that owns the resource.
    * - ROB entries of the thread's partition
      - rks_disp
      - ``release_o`` of rks_rob: commits, squashed entries once reusable
-   * - Issue-queue entries, per queue and per thread (cap)
+   * - Issue-queue entries, per queue and per thread (cap and reserve)
      - rks_disp
      - ``iq_release_o`` of rks_iq: issued, confirmed or squashed entries
    * - LQ entries of the thread
@@ -207,10 +207,10 @@ registered release counts of the unit that owns the resource.
      - commit, walk, restore
 
 Release counts are registered by the owner, so a release in cycle *c* is
-visible to admission in *c* + 2 at the latest. A group that is admitted and then
-discarded (its thread is squashed in the cycle of its RN0 or RN1) gives its
-reservations back. rks_disp keeps a copy of what it admitted in the previous
-cycle for this.
+visible to admission in *c* + 2 at the latest. The RN0 pick never takes the
+thread of the squash of its cycle, but a group already at RN1 in the squash
+cycle is ignored by every unit at the edge and gives its reservations back.
+rks_disp keeps a copy of what it admitted in the previous cycle for this.
 
 A group is cut at the first uop that does not fit, at a second uop that takes
 a checkpoint, after a serializing uop, and never spans more than four uops.
@@ -230,9 +230,12 @@ is the smaller of:
   max(0, 4 - occupancy[u])``, where ``free`` excludes the registers promised
   to the previous group.
 
-Both are computed from flops. The pickers move at least one register a cycle
-from the bitmap into the queue while any is free, so a thread whose need fits
-its reserve is admitted within a bounded number of cycles.
+Both are computed from flops. Registers freed in a cycle (by commit, walk or
+restore) enter ``free`` and leave the occupancy of their thread in this rule
+one cycle later than in the counts themselves, which can only lower a limit.
+The pickers move at least one register a cycle from the bitmap into the queue
+while any is free, so a thread whose need fits its reserve is admitted within
+a bounded number of cycles.
 
 Occupancy of a thread and class is its number of in-flight destinations. It
 rises at the RN1 pop and falls at commit (the destination becomes committed),
@@ -293,7 +296,10 @@ Every register the owner allocates after the branch sets its bit in every live
 checkpoint of that owner and raises its count.
 
 On a mispredict with a checkpoint, ``restore_o`` is driven in the cycle after
-resolution from the checkpoint named by ``br_res_i``. In that cycle rks_rename
+resolution from the checkpoint named by ``br_res_i``. rks_ckpt copies the
+checkpoint named by ``br_ex_i`` in the resolution cycle, with that cycle's
+allocations, walk frees and restores applied, so that every field of
+``restore_o`` except ``valid`` comes from a flop. In the squash cycle rks_rename
 copies the maps back, rks_free ORs the vectors into its bitmap and lowers the
 owner's occupancy by the counts, rks_rob moves the tail, rks_disp moves the LQ
 and SQ tails, and rks_ckpt releases the checkpoint and every younger checkpoint
@@ -306,28 +312,108 @@ vector's population.
 Recovery and squash
 -------------------
 
-A branch resolves in ALU0 in cycle *R*. ``br_res_o`` is registered and valid in
-*R* + 1, which is the squash cycle. rks_rob turns it into the squash broadcast
-``squash_o``, which every unit applies to everything it holds in that same
-cycle, including uops on its inputs from another unit's stage register.
-``squash_hit()`` in ``rks_pkg`` gives the test.
+A branch resolves in ALU0 in cycle *R*. ALU0 drives its resolution to rks_rob
+in that cycle as ``br_ex_o``, combinationally from its EX stage, and also
+registers it as ``br_res_o`` for *R* + 1. rks_rob forms the squash record in
+*R* and registers it, so ``squash_o`` is a flop and *R* + 1 is the squash
+cycle. A trap is chosen in the cycle before its squash from the head flops and
+the interrupt lines. ``squash_hit()`` in ``rks_pkg`` gives the kill test.
 
-At most one squash is broadcast a cycle. A mispredict always wins the cycle. A
+The record names the thread and the range of ROB ids it kills,
+``[first, stop)`` circularly within the thread's partition, where ``first`` is
+the entry after the branch and ``stop`` is the thread's head when the record
+is formed. A trap sets ``all`` and kills the whole thread. Every live uop of
+the thread younger than the branch lies in that range, including a group that
+is given its ROB ids at RN1 in the squash cycle, because one entry of each
+partition is always kept free. ``wrap`` is precomputed, so a holder of a uop
+pays two 7-bit compares and a mux.
+
+At most one squash is registered a cycle. A mispredict always wins the cycle. A
 trap (exception, interrupt, mret, fence.i or memory-order refetch at a ROB head)
-starts only in a cycle with no mispredict, at most one a cycle. Other traps
-wait at their heads.
+is registered only in a cycle with no mispredict, at most one a cycle. Other
+traps wait at their heads. ``br_ex_o`` of a branch that the squash of the same
+cycle kills forms no record, so a younger wrong-path branch in EX in *R* + 1
+never resolves.
+
+Timing rules
+~~~~~~~~~~~~
+
+The squash acts on state at the clock edge that ends the squash cycle. No unit
+gates an output with the squash in the cycle it arrives. A uop that is on a
+stage register's output in the squash cycle still drives that output, and the
+next holder, which sees the same squash, drops it at the edge. Every stage
+register, queue entry and tracking pipe therefore applies ``squash_hit()`` to
+its own next state only. The following outputs are driven for killed uops in
+the squash cycle, and the table says why no live state is hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output in the squash cycle
+     - Why it is harmless
+   * - Selects of killed queue entries (rks_iq)
+     - rks_iq's issue register and wakeup pipes drop them at the edge, so they
+       never reach RR. A killed entry leaves the queue once, counted once in
+       ``iq_release_o``. A write slot it claims on ALU2 or FP port 1 and the
+       divider time it books stay unused.
+   * - Speculative load wakeup and ``shadow_alloc_o`` of a killed load
+       (rks_iq)
+     - rks_replay takes the slot and clears it in the next cycle, as it does
+       for every slot of a killed load, because no response will come. The
+       wakeup reaches only the load's own consumers, which are killed at the
+       same edge, and the scoreboard entry of the load's destination, which DS
+       clears before the register has a new reader.
+   * - Wakeups from killed producers
+     - Only younger uops of the same thread depend on them, and those are
+       killed at the same edge.
+   * - WB of a killed uop that was in EX in *R* (register write, ready bit,
+       completion)
+     - Its destination is still its own in-flight register. The register is
+       freed at the end of the squash cycle and can be popped by RN1 no earlier
+       than two cycles later, when DS clears its ready bit again. rks_rob
+       ignores a completion of an entry the same cycle's squash kills.
+   * - Load and store parts issued to the LSU in the squash cycle
+     - ``lsu_squash_o`` follows in the next cycle and covers them. The LSU
+       drops them and returns no result for them.
+   * - Load result or fill of a killed load on the response port
+     - rks_prf does not register it into WB. Its hit or miss still reaches
+       rks_replay, whose clear or cancel touches only the load's own
+       dependency tree, which is killed at the same edge.
+   * - RR refusal of a killed uop
+     - The queue entry it would keep is killed at the same edge.
+   * - RN1 pop of a killed group
+     - rks_free, rks_ckpt, rks_rob and rks_disp ignore the group at the edge:
+       the pre-pick queue does not advance, occupancy and allocated-since
+       vectors are not updated, the ROB tail and LQ/SQ tails do not move and no
+       checkpoint is taken. The group does not enter DS, and its reservations
+       return.
+   * - CSR request of ALU0
+     - rks_rob applies a CSR write at the edge only if the squash does not kill
+       it.
+   * - ``br_ex_o`` of a branch that the squash kills
+     - rks_rob forms no record from it, and ``br_res_o`` is not valid for it in
+       the next cycle.
+   * - Shadow slot held or allocated by a killed load
+     - rks_replay clears it in the next cycle. Only the load's own dependency
+       tree carries its bit, and that tree is killed at the edge.
+
+The RN0 pick is the one place where the squash thread is read inside a path
+that crosses units: rks_disp leaves the thread of ``squash_i`` out of the pick
+in the squash cycle, reading rks_rob's flop at the start of admission, so that
+no other thread loses that rename cycle.
 
 In the squash cycle of thread *t*:
 
 - the rename buffer of *t* is emptied and the decode slots of *t* are dropped,
   with their credits returned,
-- a pick of *t* at RN0 and a group of *t* at RN1 are discarded; the RN1 group
-  does not pop and its reservations return,
+- a pick of *t* at RN0 is not made and a group of *t* at RN1 is ignored at the
+  edge, as above,
 - a group of *t* at DS still writes its ROB entries, marked killed, with their
   registers, so that a walk or trap flush that starts in the next cycle from
   the tail assigned at RN1 frees them; it writes no queue entry,
-- queue entries, RR, EX and WB stages, the multiplier and divider, the FP
-  tracking pipes and pending load results of killed uops are dropped,
+- queue entries, RR, EX and WB stage registers, the multiplier and divider, the
+  FP tracking pipes and pending load results of killed uops are dropped at the
+  edge,
 - rks_disp moves the LQ and SQ tails back and drives ``lsu_squash_o`` in the
   next cycle.
 
@@ -424,7 +510,7 @@ the uops selected. A cancel:
   including the load's own destination.
 
 The fill writes the register and wakes the consumers through the normal late
-wakeup. A squashed load's slot is cleared in the squash cycle.
+wakeup. A squashed load's slot is cleared in the cycle after the squash cycle.
 
 AMO, LR and SC results are not speculated: their consumers wake on the result.
 
@@ -438,10 +524,23 @@ operands come from rks_prf's bypass mux (``ex_opnd_i``). Results are written
 into the WB flops (``wb_o``), from which rks_prf writes the register file and
 rks_rob gets the completion.
 
+ALU0 resolves every branch and jump in EX and drives the result on
+``br_ex_o`` in that cycle, whether or not the squash of the cycle kills it.
+``br_res_o`` carries the same record from a flop in the next cycle, with valid
+dropped for a branch that the squash killed in EX. The taken target
+(``pc + imm``), the fall-through and their compares with the predicted next PC
+are formed in RR from ALU0's issue slot (``rr_uop_i``) and registered, so in EX
+the condition only selects between two flops. A JALR compares ``rs1 + imm``
+with the prediction bit by bit, using the identity that ``x + y == k`` exactly
+when ``x ^ y ^ k`` equals the carries that ``x``, ``y`` and ``k`` imply one bit
+lower, so no carry chain lies before the mispredict bit. The JALR target
+itself comes from an adder and is only registered by rks_rob.
+
 A CSR uop reads and writes the thread's CSR file in rks_rob through
 ``csr_req_o`` and ``csr_rsp_i`` in its EX cycle. It issues only at the head and
 the thread renames nothing after it until it commits, so the write in EX is
-safe.
+safe. ``csr_req_o`` is not gated by the squash, and rks_rob applies the write
+only if the squash of that cycle does not kill the uop.
 
 Commit
 ------
@@ -461,7 +560,8 @@ every released store of its thread has drained.
 
 Interrupts are taken at a thread's head, in the order external, software,
 timer, when the head uop is not a serializing uop. A disabled thread takes no
-interrupt.
+interrupt. Every trap is chosen at a head one cycle before its squash is
+broadcast, and its thread retires nothing in the cycle of the choice.
 
 The thread-enable register sets a target. While it differs from the active
 set, rks_rob asserts ``drain_o``: rks_disp renames nothing, and once every
@@ -496,10 +596,13 @@ Rename (rks_rename)
 ~~~~~~~~~~~~~~~~~~~
 
 Every squash of a thread, whatever its kind, empties its rename buffer, drops
-its decode slots and discards its RN0 pick and RN1 group, because every uop held
-there is younger than any uop in the ROB. In the next cycle ``dec_credit_o``
-returns the buffer count plus the dropped slots. Decode slots and picks are
-ignored while ``rst_ni`` is low.
+its decode slots and discards its RN0 pick and RN1 group at the edge, because
+every uop held there is younger than any uop in the ROB. In the next cycle
+``dec_credit_o`` returns the buffer count plus the dropped slots. Decode slots
+and picks are ignored while ``rst_ni`` is low. The squashed RN1 group still
+drives its pops, ``alloc_o``, ``ckpt_take_o`` and ``rn1_sum_o`` in the squash
+cycle, and rks_free, rks_ckpt, rks_rob and rks_disp ignore them. It does not
+enter DS and does not write the map.
 
 A uop whose destination is also written by an older uop of its group gets that
 uop's new register as ``pdst_old``. In a build without FP an FP source reads as
@@ -508,8 +611,9 @@ sees the same cycle's RN1 writes of that thread. RN1 reads the wide uop fields
 (PC, instruction bits, immediate, predicted target) straight from the rename
 buffer, which is safe because the credit of a picked entry returns only in the
 RN1 cycle. The pops, ``alloc_o``, ``ckpt_take_o`` and ``rn1_sum_o`` are
-combinational in the RN1 cycle, so the owners of the tails, the checkpoint
-availability and the queue heads update them at the end of that cycle.
+combinational in the RN1 cycle and are not gated by the squash, so the owners of the tails, the
+checkpoint availability and the queue heads update them at the end of that
+cycle.
 
 Admission and steering (rks_disp)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -517,11 +621,39 @@ Admission and steering (rks_disp)
 Admission reads room registers that are computed at the end of each cycle from
 that cycle's counters, after admission, releases and squash. A change of the
 active set or of the queue caps therefore reaches admission one cycle later.
-The ROB partition of a thread is the ROB size divided by the active thread
-count rounded up to a power of two, and one entry of it is kept free, because
-the squash names the first killed entry and the entry after a mispredicting
-branch must never be the head. The LQ and SQ tails carry no wrap bit, so a
-thread can hold 15 of its 16 LQ entries and 15 of its 16 SQ entries.
+The rooms are zero in the first cycle after reset, when the rename buffers are
+still empty. The ROB partition of a thread is the ROB size divided by the
+active thread count rounded up to a power of two, and one entry of it is kept
+free, because the squash names the first killed entry and the entry after a
+mispredicting branch must never be the head.
+
+Each room is held as a thermometer code of 0 to 4 entries. A slot of the head
+group is checked against the bit selected by its rank among the older slots
+that take the same resource, so admission needs no adder, and the pick is one
+AND-OR level over the eligible threads with a precedence matrix decoded from
+``prio_i`` and the restore marks. The next rooms are formed from the counts
+before the pick, saturated to eight, less what the pick takes, so the pick
+reaches only a 4-bit compare ahead of the room flops.
+
+The LQ and SQ head and tail pointers carry a wrap bit, so a thread can hold all
+16 LQ and 16 SQ entries. ``lq_tail_o``, ``sq_tail_o`` and the LSU squash carry
+the index only. A checkpoint or a walk names the tail after the branch by its
+index, and the new tail is found by stepping back from the current tail by the
+index distance. On a full queue a distance of zero means that every entry is
+dropped, never that none is. This holds because a uop steered to ALU0
+(branches, jumps, CSR and system uops) is admitted only while an LQ and an SQ
+entry are free behind the older slots of its group, so no squash point is ever
+younger than a full LQ or SQ.
+
+The issue-queue room of thread *t* in queue *q* is the smaller of its cap room
+(``QUEUE_CAP`` less the entries it holds, while two or more threads are active)
+and its share of the free entries. A group of thread *t* taking *k* entries of
+queue *q* is admitted only if ``free - k >= sum over other active threads u of
+max(0, QUEUE_RESERVE - held[u])``, where ``QUEUE_RESERVE`` is 2 (1 in the
+formal build). Every active thread can therefore always obtain ``QUEUE_RESERVE`` entries of
+every queue (or its cap, if that is smaller), however the other threads'
+missing loads fill the queues under their caps. The reserve is not
+programmable.
 
 A plain ALU uop is bound by its position among the group's plain ALU uops,
 taken modulo 3, to ALU2, ALU1, ALU0 in that order when twice the INT1
@@ -530,14 +662,15 @@ otherwise. Stores go to the store port, loads and AMOs to the load port.
 Uops steered nowhere take no queue entry.
 
 A thread is blocked once a group with a serializing uop is admitted, until a
-commit slot shows that uop retired without a trap or the thread is squashed. A
-thread whose mispredict resolution (``br_res_i``) is valid is left out of the
-pick in that cycle, because its pick would be discarded by the squash. A
-restore marks the thread as waiting: the first waiting thread in priority
-order that is eligible wins the pick, and the mark clears when the thread is
-admitted, squashed again or made inactive. ICOUNT is the thread's queue
-reservations. ``lsu_squash_o`` carries ``lq_none`` or ``sq_none`` when the new
-tail equals the tail before the squash.
+commit slot shows that uop retired without a trap or the thread is squashed.
+The thread of ``squash_i``, of any kind, is left out of the pick in the squash
+cycle, and ``elig_o``, from which rks_alloc counts starvation, leaves it out as
+well. A suspended thread (``susp_i``) is left out in every cycle in which the
+input is high. A restore marks the thread as waiting: the first waiting thread
+in priority order that is eligible wins the pick, and the mark clears when the
+thread is admitted, squashed again or made inactive. ICOUNT is the thread's
+queue reservations. ``lsu_squash_o`` carries ``lq_none`` or ``sq_none`` when
+the new tail, wrap bit included, equals the tail before the squash.
 
 Every thread that stays active, outside a drain and a walk, not behind a
 serializing uop and with an admissible head group, is picked within
@@ -558,12 +691,13 @@ Every window lasts exactly W cycles and adds each cycle's integer occupancy to
 the thread's accumulator. The window length and both thresholds are latched
 at the window start, so a register write takes effect at the next window. The
 first window after reset is ``WINDOW_RESET`` cycles long. The two products are
-formed by shift and add, two threshold bits a cycle, and the decision is taken
-in cycle 4 of the next window (counted from 0) with that cycle's enable and
-active set. It shows on ``susp_o`` from cycle 5 of that window through cycle 4
-of the window after, so the decision latency is 6 cycles after the window's
-last cycle. With suspension disabled the suspension clears in the next cycle.
-No thread is suspended unless at least two threads are active.
+formed by shift and add, two threshold bits a cycle, in window cycles 0 to 3,
+and the decision is registered at the end of window cycle 4 with that cycle's
+enable and active set. ``susp_o`` is that flop, and rks_disp reads it in the
+same cycle, so the first blocked pick is in window cycle 5, the cycle in which
+STATUS first shows the suspension. The cycle numbering seen at the ports is
+given in :doc:`interface`, section Thread suspension. No thread is suspended
+unless at least two threads are active.
 
 Free lists (rks_free)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -574,12 +708,19 @@ order up to the room left after the cycle's pops, so a register freed in a
 cycle can be picked from the next cycle. After reset the queue holds the eight
 registers that follow the committed ones, in ascending order.
 
-The limits are registered. They are computed at the end of each cycle from the
-next-state queue count, free count and occupancy, with the promise of that
-cycle's pick as the last mux level. rks_free does not see squashes, so the
-promise of a discarded pick is still subtracted for one cycle, which is
-conservative. In the cycle after the active set changes both limits are zero.
-A commit slot that reports a trap frees nothing.
+The limits are registered. They are computed at the end of each cycle from
+the next-state queue count and from the free count and occupancy after that
+cycle's pops but before its frees, with the promise of that cycle's pick as
+the last mux level. The spare count of each thread is formed from the flops,
+and the cycle's pops then lower it: fully for the popping thread, and for every
+other thread only by the pops beyond the reserve the popping thread still
+needed. In the cycle after the active set changes both limits are zero. A
+commit slot that reports a trap frees nothing.
+
+An RN1 group whose thread is squashed in that cycle (``squash_i``, with the
+group's thread from ``rn1_tid_i``) is ignored: the queue does not advance and
+the occupancy does not change. Its registers stay at the queue head, so the
+promise made for the group is dropped at the edge.
 
 Checkpoints (rks_ckpt)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -587,8 +728,10 @@ Checkpoints (rks_ckpt)
 ``next_id_o`` is the lowest-numbered free checkpoint. It and ``avail_o`` are
 registered from the state after the cycle's takes and releases, so a
 checkpoint released in one cycle can be taken in the next. A restore releases
-the restored checkpoint, every younger checkpoint of the owner and every
-checkpoint whose branch the squash kills. Only the allocations of uops after
+the restored checkpoint and every checkpoint whose branch the squash kills,
+which includes every younger checkpoint of the owner. The take and the
+allocations of an RN1 group whose thread is squashed in that cycle are
+ignored. Only the allocations of uops after
 the branch in its own group enter the new checkpoint's vector. A walk frees
 only registers allocated after every live checkpoint of its thread, so each
 walk free clears one bit and lowers the count of every live checkpoint of that
@@ -599,7 +742,11 @@ Issue queues (rks_iq)
 
 A uop with a queue port that reaches DS but writes no entry, because it
 carries a front-end exception or is squashed in that cycle, is counted in the
-next cycle's ``iq_release_o``. A divide selected in
+next cycle's ``iq_release_o``. A killed entry still requests in the squash
+cycle and can be selected. The select then drives its single-cycle wakeup, but
+the issue register and the multiply, divide and load wakeup pipes do not take
+it. Each pipe stage drops a killed uop from its next state, while a wakeup
+already on the last stage in the squash cycle is still sent. A divide selected in
 *n* blocks the next divide until *n* + ``DIV_LATENCY``, and an FP divide or
 square root the next one until *n* + ``FPDIV_LATENCY``, even when squashed. A
 cancelled multiply keeps the ALU2 write slot it claimed, and its reissue claims
@@ -609,16 +756,27 @@ When ``rr_starve_i`` is high, ALU1 selects nothing in that cycle, so that its
 two read ports are idle in the next RR cycle for a memory or FP uop that has
 been refused twice.
 
+An entry with a part in RR leaves the queue only if rks_prf takes that part,
+and ``rr_refuse_i`` arrives late in the cycle. The queues therefore count the
+entries that leave for other reasons apart and report, per port and thread,
+the RR entry that leaves if taken. rks_iq adds those after the refusal, just
+ahead of the ``iq_release_o`` register.
+
 Load-hit speculation (rks_replay)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A hit or miss is matched to its slot in its arrival cycle, leaving out slots a
-squash clears in that cycle, because the slot may be reused in the next cycle
-and a stale response would clear another load's slot. A squash in the
-resolution cycle wins: only ``ld_clear_o`` is driven. rks_replay offers the
-lowest free slot after the cycle's clears and allocation. A held queue entry
-returns to waiting when any source's load-dependency vector meets the cancel
-mask, and only those sources become not ready.
+``ld_clear_o`` and ``ld_cancel_o`` are driven from flops. A slot whose load
+the squash kills, including a slot allocated in the squash cycle to a killed
+load, is cleared in the next cycle and offered again one cycle later. A hit or
+miss is matched to its slot in its arrival cycle, leaving out slots of loads
+squashed in that cycle or the one before, because such a slot may be reused
+before the resolution and a stale response would clear another load's slot. A
+hit or miss resolved in the squash cycle of its load is still driven as
+``ld_clear_o`` or ``ld_cancel_o``. The cancel then touches only the load's own
+dependency tree, which the squash kills at the same edge. rks_replay offers
+the lowest free slot after the cycle's clears and allocation. A held queue
+entry returns to waiting when any source's load-dependency vector meets the
+cancel mask, and only those sources become not ready.
 
 Commit, walk and traps (rks_rob)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -635,11 +793,31 @@ for stores only. Entries taken at RN1 cannot retire or trap before their DS
 write.
 
 Traps start only at a head. At one head the priority is interrupt, exception,
-refetch, mret, then fence.i. ``irq_i`` is registered, and mip shows the
-registered lines. An interrupt needs a written, live head that is not a
-serializing uop, so a thread with no uops takes none until one reaches its
-head. mtval for a load or store fault is the tval of the thread's oldest such
-completion.
+refetch, mret, then fence.i, and among threads the lowest-numbered thread with
+a trap due is chosen. ``irq_i`` is registered, and mip shows the registered
+lines. An interrupt needs a written, live head that is not a serializing uop,
+so a thread with no uops takes none until one reaches its head. mtval for a
+load or store fault is the tval of the thread's oldest such completion.
+
+The trap is chosen in cycle *T* from the head entries and the registered
+interrupt lines. Its squash record, redirect, cause, PC and tval are
+registered at the end of *T*. A thread with a trap due retires nothing in *T*,
+so an interrupted head is still the head in *T* + 1. In *T* + 1 the squash and
+the redirect are broadcast, the trap takes commit slot 0, the CSRs take the
+trap or the mret, ``map_copy_o`` carries the committed map and the trap walk is
+requested. The thread of that trap is not chosen again in *T* + 1. When a
+mispredict resolves in *T*, nothing of the trap is registered and the head
+is chosen again from *T* + 1.
+
+The mispredict record is registered in cycle *R* from ``br_ex_i``, and a branch
+that ``squash_o`` of *R* kills forms nothing. Every field of the record and of
+the redirect comes from registers of rks_rob or of ALU0's EX stage, and the
+mispredict bit is the last select in front of the registers. All threads share
+one redirect PC register. In the squash cycle rks_rob ignores completions and
+refetch marks of killed entries and the RN1 group of the squashed thread,
+whose entries are neither cleared nor added to the tail. A CSR write is dropped
+when ``squash_o`` kills its thread in that cycle, and its read data is still
+returned. Only a trap can kill a CSR uop, because the uop runs at its head.
 
 Walk requests queue per thread and the lowest pending thread starts first. A
 walk starts in the cycle after its squash if the engine is free, and
@@ -671,8 +849,11 @@ The load, store and FP ports take read ports as follows. An ALU source from
 the bypass, x0 or an immediate needs no port. A refused port becomes waiting,
 waiting ports go first, oldest first, then the others in the order load,
 store, FP0, FP1, and a port gets all its read ports or none. A uop that needs
-no read port, or that is killed in RR, is never refused. With the ALU1 throttle
-above, a refused uop gets its ports at the latest on its fourth presentation.
+no read port is never refused. The refusal does not look at the squash, so a
+uop killed in RR can be refused in the squash cycle. Its queue entry is killed
+at the same edge, and the RR-to-EX register drops it whether it was refused or
+not. With the ALU1 throttle above, a refused uop gets its ports at the latest
+on its fourth presentation.
 
 A store completes in the cycle after its address response when its data part
 has already issued, or when the response carries an exception. Otherwise it
@@ -684,10 +865,22 @@ Execute (rks_exu)
 ~~~~~~~~~~~~~~~~~
 
 The load-shadow cancel applies to a uop in EX and to the two internal
-multiplier stages, not to the WB flop. A squash kills a uop in EX, in every
-multiplier stage, in the divider and in its WB cycle. A uop with an exception
-writes no register. The divider runs its EX cycle, 64 iterations and one
-sign-fix cycle, and accepts a new divide in the last cycle of the previous one.
+multiplier stages, not to the WB flop. A squash drops a uop in EX, in every
+multiplier stage and in the divider from the next state, so the uop writes
+nothing afterwards. A uop already in its WB flop in the squash cycle is still
+written and completed. A divide killed in EX still starts the divider, which
+runs its full latency without a result, as rks_iq expects. A uop with an
+exception writes no register. The divider runs its EX cycle, 64 iterations and
+one sign-fix cycle, and accepts a new divide in the last cycle of the previous
+one. EX only registers the operands. A negative divisor is added instead of
+subtracted, and a negative dividend is negated in the first iteration, so that
+no carry chain follows the operand bypass.
+
+The multiplier has three stages with at most one 64-bit add each. In EX it
+forms the sixteen 16 x 16 digit products, each reduced to a sum and a carry row
+with no final add. The second stage compresses those rows and the sign
+corrections to two and adds the low half. The third adds the high half and
+selects the result into the WB flop.
 
 Replay models
 ~~~~~~~~~~~~~

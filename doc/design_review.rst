@@ -173,3 +173,116 @@ the plan.
        after a mispredicting branch is never the head.
      - rks_rob unit test, assertion ``a_mispredict_not_at_head``, rks_disp
        unit test of the partition room
+
+Review of the registered squash
+-------------------------------
+
+The squash was moved to a register formed in the resolution cycle, and units
+stopped gating their outputs with it (see "Recovery and squash" in the
+microarchitecture document). That change was reviewed in the same way, by a
+reviewer given only the requirements and the microarchitecture document, who
+worked concurrent mispredicts and traps, kills in every pipeline position,
+restores during walks, drains and the recovery target through it. The rows
+below are the faults shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - Two checkpoints of one thread are restored one after the other, the
+       younger first. The document did not say that a restore clears its
+       vector from the owner's older live checkpoints, so the older restore
+       would free the younger one's registers a second time.
+     - high
+     - The design already clears the restored vector and count from every
+       older live checkpoint of the owner. The document now says so.
+     - rks_ckpt unit test (nested restores), assertion
+       ``a_restore_held_by_older``
+   * - R3-2
+     - A restore, a trap or an older uncheckpointed mispredict meets a walk
+       that is pending behind another thread's walk. The document gave the
+       rules only for a running walk, so a stale pending walk could write
+       live mappings or free live registers.
+     - high
+     - The rules apply to a pending walk too. A restore cancels it, a trap
+       turns it into a trap walk from the tail to the head, and an older
+       mispredict moves its stop point. The document now says so.
+     - rks_rob unit test (restore, trap and older mispredict during a
+       running walk). A walk pending behind another thread's walk is not
+       counted as a case of its own there.
+   * - R3-3
+     - The RN1 group of the squashed thread pops the free list in the squash
+       cycle. The free-list section still said that rks_free does not see
+       squashes, so the popped registers would be in no free list, ROB entry
+       or checkpoint.
+     - high
+     - rks_free takes the squash record and the RN1 thread, and drops the
+       pop and the occupancy rise at the edge.
+     - rks_free unit test (pop in a squash cycle), conservation assertion,
+       top-level mispredict tests
+   * - R3-4
+     - In a register-bound mix the squashed thread's RN1 group holds the last
+       pre-picked registers or queue entries. Limits and rooms read in the
+       squash cycle still count that reservation, so another thread with a
+       destination cannot rename in that cycle.
+     - low
+     - None yet. Computing each shared limit and room twice at the edge before
+       the squash cycle, with and without the discarded group, and choosing
+       with the squash register would fix it. Listed in the README's known
+       issues.
+     - ``recovery_rename_loss`` (all other threads within their reserves,
+       no loss seen); the register-bound case has no test yet
+   * - R3-5
+     - A killed load's miss arrives in the squash cycle, its slot is cleared
+       and reused by another thread's load in the next cycle, and a cancel
+       for the old response would hit the new load. Separately, the walk's
+       frees and map writes in a restore or trap cycle of the walking thread
+       are gated by that squash, against the general rule as written.
+     - medium
+     - rks_replay does not match a response whose slot the squash cleared.
+       The walk outputs are named exceptions, because the squash is
+       rks_rob's own flop there.
+     - rks_replay unit test, rks_rob unit test (restore during a walk)
+
+Review of the queue reserve and the LQ/SQ wrap bits
+---------------------------------------------------
+
+The per-thread issue-queue reserve and the wrap bits of the LQ and SQ tails
+were reviewed in the same way, from the requirements, the resource rules of
+the microarchitecture document and the LSU section of the interface
+document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - A thread's LQ holds a missing load and a hit, and a mispredict drops
+       one younger entry to which no load was issued. The interface said
+       that ``lq_tail`` equal to the thread's own LQ tail drops every entry,
+       but no port shows that tail, so an LSU that takes it from the issued
+       loads drops the missing load and the thread hangs.
+     - high
+     - The interface now defines the drop from the thread's LQ head, which
+       the LSU follows from the commit trace, and the SQ from its oldest
+       unreleased entry. Carrying drop counts in ``lsu_squash_t`` would make
+       the port self-contained and is listed in the README's known issues.
+     - Top-level LSU model (drops by distance from the head), all top-level
+       tests with mispredicts and traps
+   * - R4-2
+     - In the formal build the reserve is one entry, but the document
+       promised two entries of every queue to every active thread.
+     - low
+     - The document now promises ``QUEUE_RESERVE`` entries (or the cap).
+     - Document only

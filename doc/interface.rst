@@ -148,7 +148,7 @@ Redirect
      - threads x ``redirect_t``
      - Fetch of thread *t* restarts at ``pc``
 
-``redirect_o`` is combinational from flops. It is valid for one cycle, the
+``redirect_o`` is driven from flops. It is valid for one cycle, the
 squash cycle of the thread. The front end drops every uop of the thread it
 holds in that cycle and may present correct-path uops from the next cycle.
 Causes: ``RDR_MISPREDICT`` (correct target), ``RDR_TRAP`` (mtvec),
@@ -159,6 +159,11 @@ most one thread is redirected a cycle.
 A mispredicted branch resolves in cycle *R* and the redirect is valid in
 *R* + 1. A front end that presents correct-path uops in *R* + 2 gets them renamed
 in *R* + 4 if the thread has a free checkpoint.
+
+A trap is chosen at the thread's ROB head in cycle *T*, and its redirect is
+valid in *T* + 1. A completion with an exception reported in cycle *c* can be
+chosen in *c* + 1, so its redirect comes in *c* + 2 at the earliest. The same
+holds for a change of ``irq_i`` in *c*, because the lines are registered.
 
 Load-store unit
 ---------------
@@ -181,10 +186,21 @@ Squash
 
 It is valid in the cycle after the squash cycle, one thread a cycle. The LSU
 drops those entries, including a load or store part issued in the same cycle
-or earlier, and returns no result, fill or response for them afterwards.
-``lq_none`` or ``sq_none`` set means nothing of that queue is dropped. A
-released store is never dropped: after a trap ``sq_tail`` is the entry after
-the last released store.
+or earlier, and returns no result, fill or response for them afterwards. The
+block does not hold back a load or store part in the squash cycle itself, so a
+part of a killed uop can be issued in that cycle. ``lsu_squash_o`` of the next
+cycle covers it.
+``lq_none`` or ``sq_none`` set means nothing of that queue is dropped.
+Otherwise ``lq_tail`` is the thread's LQ tail after the squash, and the LSU
+drops every entry of the thread whose distance from the thread's LQ head is at
+least that of ``lq_tail``. The LQ head is the entry after the youngest load of
+the thread to commit (a commit-trace slot whose ROB id is that of a live LQ
+entry), or entry 0 after reset. A thread can hold all 16 entries of its LQ, so
+when ``lq_none`` is clear and ``lq_tail`` equals the LQ head, every LQ entry of
+the thread is dropped, including entries to which no load has been issued yet.
+The SQ works the same way from its oldest unreleased entry. A released store
+is never dropped: after a trap ``sq_tail`` is the entry after the last
+released store.
 
 Load issue and result
 ~~~~~~~~~~~~~~~~~~~~~
@@ -329,8 +345,9 @@ Interrupts
 and timer (bit 0) pending lines, level-sensitive. They are shown in mip. An
 interrupt that is pending and enabled (mstatus.MIE and the mie bit) is taken
 at the thread's ROB head when the head uop is not a serializing uop, in the
-order external, software, timer. mepc is the head uop's PC. A disabled thread
-takes no interrupt.
+order external, software, timer. mepc is the head uop's PC. The head does not
+retire in the cycle its interrupt is chosen. A disabled thread takes no
+interrupt.
 
 Thread CSRs
 -----------
@@ -415,6 +432,43 @@ APB
 The register bank is an APB4 completer on ``clk_i``. The registers are listed
 in :ref:`registers`.
 
+Thread suspension
+-----------------
+
+Windows are counted in cycles of ``clk_i``. Window cycle 0 of the first
+window is the first cycle after reset, in which CYCLE reads 0. Every window
+lasts the WINDOW value sampled in the last cycle of the window before it (the
+first lasts ``WINDOW_RESET`` cycles), and the next window starts in the cycle
+after its last cycle. TH_O and TH_IH are sampled in the same cycle. The
+integer occupancy of every cycle of window *n*, its last cycle included, goes
+into the decision taken for window *n* + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - What you see
+   * - Last cycle of window *n*
+     - Last occupancy accumulated. ACC_LAST shows window *n* from the next cycle
+   * - Window cycle 4 of window *n* + 1
+     - The decision is taken with CTRL.SUSP_EN and the active threads of this
+       cycle
+   * - Window cycle 5 of window *n* + 1
+     - STATUS.SUSP_VALID and SUSP_TID show the suspended thread, SUSP_COUNT
+       has counted it, and the thread is not picked for rename from this cycle
+   * - Window cycle 7 of window *n* + 1
+     - First cycle with no group of the thread on the rename trace
+   * - Window cycle 4 of window *n* + 2
+     - Last cycle of the suspension and of its blocked picks
+   * - Window cycle 6 of window *n* + 2
+     - Last cycle with no group of the thread on the rename trace
+
+A suspension therefore lasts exactly one window, from window cycle 5 to window
+cycle 4 of the next window, and STATUS shows it in exactly the cycles in which
+the thread's picks are blocked. The decision of window cycle 4 of window
+*n* + 2 never suspends the same thread again. A write that clears CTRL.SUSP_EN
+in an access phase in cycle *a* ends the suspension from cycle *a* + 2.
+
 Traces
 ------
 
@@ -478,8 +532,9 @@ Where requests meet
        the drain ends at that target
    * - Redirect of a thread and decode slots of that thread in one cycle
      - The slots are dropped and their credits returned
-   * - Mispredict and trap due in one cycle
-     - The mispredict is broadcast, the trap waits at its head
+   * - A mispredict resolves in the cycle a trap is chosen
+     - The mispredict is broadcast in the next cycle. The trap waits at its
+       head and is chosen again from that cycle
    * - Traps of two threads due in one cycle
      - The lower-numbered thread is taken first, the other one waits a cycle
    * - A store release and a drain of one thread in one cycle
