@@ -81,6 +81,7 @@ typedef struct {
   int starved_until;
   int held;               // fetch stopped after an injected mispredict
   uint64_t held_target;   // the redirect that mispredict will bring
+  uint64_t held_pc;       // the injected branch itself
 } fe_thread_t;
 
 // Load-queue entry as seen by the LSU
@@ -959,6 +960,7 @@ static void fe_fill(int t) {
       f->fetch_stopped = 1;
       f->held = 1;
       f->held_target = correct;
+      f->held_pc = pc;
       return;
     }
     if (u->exc_valid) {
@@ -1887,6 +1889,14 @@ void tb_commit(int valid, int tid, int robid, long long pc, int dst_valid, int r
     return;
   }
   flow_commit(tid, (uint64_t)pc);
+
+  // Release a hold whose injected branch turned out to be predicted right,
+  // because no redirect will come for it
+  if (fe[tid].held && (uint64_t)pc == fe[tid].held_pc && h->pc == fe[tid].fetch_pc) {
+    fe[tid].held = 0;
+    fe[tid].fetch_stopped = 0;
+    c->injected_seen = 0;
+  }
   if (step.rd != 0) {
     if (!dst_valid || rclass != RC_INT || areg != step.rd) {
       error("thread %d pc 0x%llx: destination %s x%d, expected x%d", tid,
