@@ -78,10 +78,14 @@ synth:
 # Units whose mutant rows have joined CI
 MUTANT_UNITS ?= rks_alloc rks_ckpt rks_disp rks_exu rks_free rks_iq rks_prf rks_regs rks_replay rks_rename rks_rob
 
+# Waived rows, at most two, each with its reason in dv/mutants/README.md
+MUTANT_WAIVED := M34
+
 # Run every mutant row on its own copy against its test
 mutants: tools-check
 	@command -v eqy >/dev/null || { echo "missing tool: eqy"; exit 1; }
-	@python3 scripts/mutants.py run -j $(JOBS) --build $(BUILD)/mutants --unit $(MUTANT_UNITS)
+	@python3 scripts/mutants.py run -j $(JOBS) --build $(BUILD)/mutants --unit $(MUTANT_UNITS) \
+	  --waive $(MUTANT_WAIVED)
 
 # Line, branch and cover-point coverage of every testbench (outside CI for now)
 coverage: tools-check

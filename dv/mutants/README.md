@@ -115,11 +115,10 @@ file as the top and proves each partition with SymbiYosys (smtbmc with bitwuzla,
 
 ## Results
 
-All 30 rows were run against their unit testbenches with `-j 3`, in two runs: the 24 rows of
-the nine units drawn first (18 minutes), then the six rows of rks_rename and rks_rob, which were
-drawn once those units' RTL was final (6 minutes). 29 rows were killed and one was proved
-equivalent, so no new test case was needed and no row is waived. The first failure that killed
-each row is listed.
+The table of 30 rows was run by `make -j4 mutants` beside other builds, in
+1,001 s, with each row against the unit bench in its `test` column. 29 rows
+were killed and M34 survived and is waived (see below). The first failure that
+killed each row is listed.
 
 | Row | Unit | Kind | Verdict | First failure |
 | --- | --- | --- | --- | --- |
@@ -128,48 +127,55 @@ each row is listed.
 | M03 | rks_ckpt | control | killed | Restored integer vector differs from the model |
 | M04 | rks_ckpt | data | killed | RTL assertion `a_count_is_population` |
 | M05 | rks_ckpt | data | killed | RTL assertion `a_count_is_population` |
-| M06 | rks_disp | control | equivalent | eqy proof, see below |
-| M07 | rks_disp | data | killed | Queue eligibility differs from the model |
-| M08 | rks_disp | data | killed | Admitted group differs from the model |
-| M09 | rks_exu | control | killed | Unexpected multiplier result |
-| M10 | rks_exu | data | killed | Link value differs from the model |
-| M11 | rks_exu | data | killed | Quotient differs from the model |
 | M12 | rks_free | control | killed | Allocation limit differs from the model |
 | M13 | rks_free | data | killed | Occupancy differs from the model |
-| M14 | rks_free | data | killed | Allocation limit differs from the model |
 | M15 | rks_iq | control | killed | RTL assertion `a_age_antisymmetric` |
-| M16 | rks_iq | control | killed | FP divide not issued when the model issues it |
-| M17 | rks_iq | data | killed | Released entry count differs from the model |
+| M16 | rks_iq | control | killed | Issue slot differs from the model |
 | M18 | rks_prf | control | killed | Ready bit differs from the model |
 | M19 | rks_prf | data | killed | ALU operand differs from the model |
 | M20 | rks_prf | data | killed | Store data differs from the model |
 | M21 | rks_regs | control | killed | Register read differs from the model |
-| M22 | rks_regs | data | killed | Commit counter read differs from the model |
-| M23 | rks_replay | control | killed | Cancel mask differs from the model |
+| M22 | rks_regs | data | killed | Register read differs from the model |
 | M24 | rks_replay | control | killed | Offered shadow slot is not free |
 | M25 | rks_rename | control | killed | Buffered need differs from the model |
-| M26 | rks_rename | control | killed | Source mapping differs from the model |
+| M26 | rks_rename | control | killed | Old destination mapping differs from the model |
 | M27 | rks_rename | data | killed | Source operand valid bit differs from the model |
 | M28 | rks_rob | control | killed | RTL assertion `a_walk_pending_not_running` |
-| M29 | rks_rob | control | killed | Registers left unfreed after a trap walk |
 | M30 | rks_rob | data | killed | Retired uop order differs from the model |
+| M31 | rks_disp | control | killed | Thread eligibility differs from the model |
+| M32 | rks_disp | data | killed | Thread eligibility differs from the model |
+| M33 | rks_exu | control | killed | Multiplier result differs from the model |
+| M34 | rks_exu | data | waived | Survived, not proved equivalent by eqy |
+| M35 | rks_replay | control | killed | Clear and cancel masks differ from the model |
+| M36 | rks_rob | control | killed | Walk slot differs from the model |
+| M37 | rks_disp | data | killed | Port steering differs from the model |
+| M38 | rks_exu | data | killed | Multiplier result differs from the model |
+| M39 | rks_free | data | killed | Allocation limit differs from the model |
+| M40 | rks_iq | data | killed | Released entry count differs from the model |
 
-The whole table was run again by `make mutants` in a clean-copy run of `.ci/run`, with each row
-against the test in its `test` column and the compiler cache in use. Every row gave the verdict
-above (29 killed, M06 equivalent) in 489 s on eight cores beside other builds, with rows taking
-10 to 308 s each. Each unit bench is still the shortest test of its rows, because a bench runs
-in under 20 s and its rebuild, not its run, takes most of a row's time, so no row names a part of
-a bench.
+Each unit bench is still the shortest test of its rows, because a bench runs
+in under 20 s and its rebuild, not its run, takes most of a row's time, so no
+row names a part of a bench.
 
 ## Equivalent rows
 
-| Row | Line | Reason |
-| --- | --- | --- |
-| M06 | `prefix_fits = 1'b1;` in rks_disp_admit | The initial value is never read. Iteration 0 of the admission loop reads `prefix_fits` only when `k > 0` and then overwrites it, so both values give the same outputs. |
+No row of the current table is proved equivalent. M06, which eqy proved
+equivalent, left the table with the other rows whose lines are gone.
+
+## Rows that left the table
+
+M06, M07, M08, M09, M10, M11, M14, M17, M23 and M29 left the table because
+their lines are gone from the RTL after the squash was moved to a register and
+admission was rebuilt. M31 to M40 were drawn to keep thirty rows, with the same
+split of control and data rows, and committed before they were run.
 
 ## Waivers
 
-No row is waived. At most two rows may be waived, each with a reason in this section.
+| Row | Line | Reason |
+| --- | --- | --- |
+| M34 | `count_q < COUNT_W'(ITERATIONS)` in rks_exu_div | The mutant adds one iteration step when the count reaches `ITERATIONS`, which is also the result cycle (`LAST_COUNT` equals `ITERATIONS`). The step lands at the edge that ends that cycle, after the result is taken, and changes only the quotient and remainder registers, which the next start overwrites before they are read. eqy cannot prove it, because those registers differ after the edge. |
+
+At most two rows may be waived, each with a reason in this section.
 
 ## Known weaknesses
 
