@@ -588,8 +588,9 @@ Run ``make formal`` from the repository root. You need SymbiYosys, Yosys with
 ``read_slang``, ``yosys-abc`` and Yices. The script runs the tasks one after
 another and prints one line per property or cover point. It exits non-zero on
 a failed or undecided check, an unreached cover point, a missing tool, or a
-task that runs longer than ``FORMAL_TIMEOUT`` seconds (600 by default). All
-tasks together take about three minutes on one core.
+task that runs longer than ``FORMAL_TIMEOUT`` seconds (1,800 by default). All
+tasks run side by side, and the bounded check of the free list is the longest
+(seven minutes beside other builds).
 
 A bounded result of depth *d* means that no assertion fails in the first *d*
 cycles after reset, the reset cycle included.

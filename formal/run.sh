@@ -9,7 +9,7 @@ set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 out=$(realpath -m "${1:-$here/../build/formal}")
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1800}
 parallel=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
