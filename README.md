@@ -54,8 +54,10 @@ These are built and covered by the tests below.
 - 16 shared branch checkpoints (six per thread) with one-cycle restore, and a
   four-entry-a-cycle ROB walk for branches that got none.
 - Admission from registered state, ICOUNT thread select with a starvation
-  guard, per-thread queue caps, ROB partitions of 32, 64 or 128 entries by the
-  number of active threads, and thread park and unpark by drain.
+  guard, per-thread queue caps with a reserve of two entries of every queue
+  for every active thread, all 16 LQ and SQ entries of a thread usable, ROB
+  partitions of 32, 64 or 128 entries by the number of active threads, and
+  thread park and unpark by drain.
 - Four 16-entry issue queues with age-matrix select and back-to-back
   single-cycle wakeup, load-hit speculation with selective replay of the
   dependency tree, a shared ALU2 write port scheduled by reservation.
@@ -63,6 +65,8 @@ These are built and covered by the tests below.
   66-cycle divider.
 - Four-wide commit across threads, precise exceptions and interrupts, mret,
   fence and fence.i, memory-order refetch, per-thread machine-mode CSRs.
+- A squash register formed in the resolution cycle, which every unit applies
+  to its own state at the clock edge, so no unit output is gated by it.
 - The window-based suspension policy in hardware (off at reset), and an APB4
   register bank with occupancy, accumulator, suspension and commit counters.
 - The management build: two threads, 96 integer registers, 64-entry ROB, no
@@ -161,57 +165,99 @@ missed slack or area limit is marked in the summary and does not fail it.
 
 ## Results
 
-Figures from the full build on seed 1 unless a row says otherwise.
+Figures from the full build on seed 1 unless a row says otherwise. Unit
+synthesis figures are from a unit synthesized alone at full size, with the
+unit port budgets of `syn/rks.sdc` at the time of the run.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Programs matching Spike commit by commit | every program, every thread | 13 programs on 4 thread bases | `make top` |
-| Top-level tests, full and management builds | all pass | all pass except `alumem_target` (known issue) | `make top` |
-| One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.44 (management build 2.65) | `make top` (`alumem_target`) |
+| Programs matching Spike commit by commit | every program, every thread | 18 programs on 4 thread bases | `make top` |
+| Top-level tests, full and management builds | all pass | all pass except the known failures below | `make top` |
+| One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.95 (management build 2.65) | `make top` (`alumem_target`) |
 | One thread alone, ALU-only work, for reference | none | 2.94 | `make top` (`alu_alone`) |
 | Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off | `make top` (`mispredict_latency`) |
-| Rename cycles lost by other threads in a recovery | none | 2.1% of recovery cycles show no rename, an upper bound (see known issues) | `make top` (`mispredict_latency`) |
-| Suspension on against off, summed IPC, window 1,024 | at least +10% | +119.6%, +31.7%, +194.9% on three mixes | `make top` (`susp_gain_*`) |
-| Suspension on against off, harmonic IPC | no lower | +8.4%, +0.5%, +9.0% | `make top` (`susp_gain_*`) |
-| Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 equivalent, none waived | `make mutants` |
-| Formal checks at two threads and 48 registers | proofs | bounded only: depth 7, 4, 4 and 132 | `make formal` |
-| Line and branch coverage of the RTL | 90% each | 100% of lines, 98.5% of branches after 19 exclusions | `make coverage` |
-| Clock, management build at full size, ASAP7 slow corner | 400 MHz (2.5 ns) | worst setup slack -1.70 ns, 616,872 cells, 74,754 um2 | `make synth` |
-| rks_alloc share of cell area | at most 3% of the full build | 0.55% of the management build; full build not synthesized whole | `make synth` |
+| Rename cycles lost by other threads in a recovery, wrong path held | none | 0 of 3,212 cycles in 803 recoveries (management build: 0 of 3,456) | `make top` (`recovery_rename_loss`) |
+| The same, wrong path presented | none | 137 lost of 3,140 cycles, all in the squash cycle (known issue) | `make top` (`recovery_rename_loss_wrong_path`) |
+| ALU stream beside three missing chases, against the same stream alone | at least half | 63.9% beside `ptrchase`, 21.9% beside `chase_deps` (known issue) | `make top` (`fair_alu_*`) |
+| Suspension on against off, register-bound mixes, window 1,024, TH_IH 103 | summed IPC at least +10%, harmonic no lower | `susp_bound_two` +45.1% summed and +0.8% harmonic, `susp_bound_mixed` +41.4% and +0.8% (smallest over seeds 1 to 3; free list at the reserve limit in 100% of samples with suspension off); `susp_bound_one` -0.2% (known issue) | `make top` (`susp_bound_*`) |
+| The same at the reset thresholds, for reference | none | +0.0% on every mix and seed 1 to 3 (no thread suspended) | `make top` (`susp_bound_*`) |
+| Suspension on against off, earlier mixes at TH_IH 0 | summed IPC at least +10%, harmonic no lower | +0.0%, +1.3%, +1.4% summed (known issue) | `make top` (`susp_gain_*`) |
+| Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, M34 waived (equivalent at the unit outputs, not proved by eqy) | `make mutants` |
+| Formal checks at two threads and 48 registers | proofs | bounded only: free list depth 7, free count and checkpoints depth 4, progress depth 132 | `make formal` |
+| Line and branch coverage of the RTL | 90% each | not measured on this RTL (last: 100% of lines, 98.5% of branches after 19 exclusions) | `make coverage` |
+| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | rks_free +145 ps, rks_ckpt +83 ps, rks_replay +739 ps, rks_alloc +350 ps, rks_disp -456 ps, rks_exu -1,248 ps (see known issues) | `syn/synth.sh full rks_<unit>` |
+| Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | not measured: `make synth` did not finish (see known issues) | `make synth` |
+| rks_alloc share of cell area | at most 3% of the full build | not measured on the full build; 4,695 cells alone against 112,299 for rks_ckpt alone | `make synth` |
 
-The suspension figures use TH_O = 184 (72%) and TH_IH = 0, and the mixes are
-described in `doc/verification.rst`.
+The suspension mixes, thresholds and the register-bound share are described
+in `doc/verification.rst`.
 
 ## Known issues
 
-- The single-thread throughput target is missed: 3.44 commits a cycle against
-  3.5 in the full build and 2.65 in the management build (`alumem_target`,
-  kept in the suite as a known failure). The LQ and SQ tails carry no wrap
-  bit, so a thread uses 15 of its 16 LQ entries, which bounds this four-loads-
-  in-sixteen program near 3.5. A wrap bit would lift that bound.
-- The rename-loss check during recoveries is an upper bound: the ports do not
-  show whether another thread's group was admissible. A probe of every idle
-  cycle in the recovery window found no admissible other thread, but that
-  probe is not part of the suite.
-- `susp_gain_three` passes its harmonic target narrowly: +0.5% on seed 1,
-  -0.1% on seed 2, +0.3% on seed 3. Suspended chase threads lose about 1% IPC.
-  With the reset TH_IH (60%) no thread is suspended in these mixes.
-- With suspension off, an ALU stream beside two missing pointer chases runs
-  near 0.15 commits a cycle while 17 to 36 integer registers are free, which
-  points at queue occupancy (caps of 10 of 16 per queue) rather than the
-  register pool. Not analysed further.
-- A suspended thread is still picked in the first cycle in which the
-  suspension shows, as seen at the ports. The specification's cycle numbering
-  of the decision and the pick differ by one here.
+- Timing is not closed. The squash is now a register formed in the resolution
+  cycle and no unit gates an output with it, which removes the paths that
+  failed before. Alone at full size, rks_free (+145 ps), rks_ckpt (+83 ps),
+  rks_replay (+739 ps) and rks_alloc (+350 ps) meet setup. rks_disp misses by
+  456 ps, only on the RN0 pick to `pick_o`, which the unit budgets give 0.4 ns
+  after its inputs arrive. rks_exu misses by 1,248 ps on `br_ex_o` and the CSR
+  request, which run from its inputs to its outputs with no flop by design
+  (operand to rks_rob's squash register), so the unit run gives them no time.
+  rks_rename missed by 225 ps before the change (free-list heads to
+  `alloc_o` and `ckpt_take_o`), rks_rob, rks_iq and rks_prf have no figure
+  after the change, and hold misses by up to 15 ps at unit input ports.
+- `make synth` did not complete this time: rks_iq's ABC mapping ran for more
+  than two hours on a loaded machine and rks_prf was never reached, so the
+  linked timing of both builds, their areas and rks_alloc's share of the full
+  build are not measured. The linked flow itself was checked on the
+  management build with three units left as black boxes (that result is not
+  a timing figure).
+- `fair_alu_deps` fails: an ALU stream beside three missing pointer chases
+  whose loads each hold many dependents keeps 21.9% of its commits a cycle,
+  against at least half. The per-thread reserve of two entries of every queue
+  lifted it from 6.4%. Beside `ptrchase` the same stream keeps 63.9%.
+- `susp_gain_chase`, `susp_gain_three` and `susp_gain_mixed` passed before and
+  now fail (+0.0%, +1.3% and +1.4% summed IPC against +10%). Their gain came
+  from relieving the queue stall that the issue-queue reserve now prevents,
+  and these mixes are not register-bound (`chase_regs` keeps the free list at
+  the reserve limit in about 5% of samples). The register-bound `susp_bound_two` and
+  `susp_bound_mixed` meet the target with TH_IH at 103 of 256.
+- `susp_bound_one` fails: beside one chase the three other threads already
+  keep the three ALUs busy, so suspending the chase gains nothing (-0.2%).
+- `recovery_rename_loss_wrong_path` fails: the RN0 pick in the resolution
+  cycle can take the recovering thread's wrong-path group, which is dropped in
+  the squash cycle, so another thread loses that RN1 cycle in about a fifth of
+  recoveries. Leaving that thread out of the pick would put ALU0's compare in
+  front of the pick. A related case found in review has no test yet: the
+  dropped group's reservation still counts in the squash cycle's limits, so
+  in a register-bound mix another thread with a destination can lose that
+  cycle.
+- The suspension cycle numbering (decision at window cycle 4, first blocked
+  pick at cycle 5) is in the interface specification and is checked by the
+  rks_alloc policy model and an rks_disp assertion. The top-level watcher labels
+  renames one cycle later, so it reports the last rename before a suspension
+  at window cycle 7. That offset was reasoned from the logs, not checked in a
+  waveform.
+- The single-thread target is met in the full build (3.95) but not in the
+  management build (2.65, `alumem_target_mgmt`), whose 34 shared registers
+  look like the limit. Not analysed further.
+- The LSU squash port names the new tail and a none flag, and the LSU finds
+  the dropped range from its own LQ head and oldest unreleased SQ entry.
+  Carrying drop counts in `lsu_squash_t` would make the port self-contained.
+- A refused uop's read-port wait flag belongs to the port, not the uop, so a
+  younger uop on the same port can take its priority. By reasoning, steady FP
+  traffic can refuse the same FP uop every other presentation without limit.
+  No test shows it yet. A retry bit in the issue record would fix it.
 - FP is not verified end to end: the reference model, decoder and programs
-  cover RV64IMAC only, the dynamic rounding mode (frm) is not passed to the FP
-  ports, and the rks_prf bench reports an FP read-port wait past its bound
-  when built with coverage (it passes without).
-- `make coverage` fails today and is not in CI: the rks_ckpt bench misses one
-  of its stimulus classes in the coverage build, the rks_prf bench fails as
-  above, and the full run takes about 75 minutes on a loaded machine. Three
-  cover points inside generate loops are summed by Verilator and cannot be
-  decided per thread.
+  cover RV64IMAC only, and the dynamic rounding mode (frm) is not passed to the
+  FP ports.
+- `make coverage` is not in CI and was not run on this RTL. It failed before
+  on the rks_ckpt bench's stimulus classes in the coverage build, and the full
+  run took about 75 minutes on a loaded machine. Three cover points inside
+  generate loops are summed by Verilator and cannot be decided per thread.
+- In one `make formal` run beside other builds, the free-list check (depth 7)
+  and the progress check (depth 132) ran past the 600 s limit of the time and
+  were reported undecided. Run alone with sby they passed in 5 and 6 minutes,
+  and the limit is now 30 minutes a task.
 - Formal results are bounded, not proofs: conservation to depth 7, the free
   count and checkpoint counts to depth 4 (too shallow to catch a missed count
   update on a walk), progress to depth 132 from reset. No double free is an
@@ -219,8 +265,9 @@ described in `doc/verification.rst`.
 - The unit benches build the full configuration in CI. Run by hand in the
   formal build, the rks_ckpt bench fails, because its nested-restore case needs
   a larger ROB partition than the formal build's eight entries.
-- The mutant rows were run before the commits that added them to the table.
-  The committed rows are the ones that were run.
+- The earlier mutant rows were run before the commits that added them to the
+  table. Ten rows left the table because their lines were gone after the
+  squash change, and ten rows were drawn to replace them before any run.
 - Interrupts wait while any serializing uop is at the head, including ecall,
   so the interrupt boundary can differ from Spike's. The reference model takes
   the interrupt where the design took it, after checking that it was pending
@@ -228,24 +275,10 @@ described in `doc/verification.rst`.
 - The reference models of the unit benches were written by the designers of
   the units, so a misreading shared by unit and model is not caught there. The
   top-level model and tests were written from the specification alone.
-- Timing is missed by a wide margin: the management build at full size has a
-  worst setup slack of -1.70 ns against 2.5 ns. Nearly every failing path
-  starts at the squash broadcast, which is combinational from rks_rob's flops
-  and is then used to gate outputs of rks_exu (write-back, CSR request),
-  rks_replay (cancel), rks_rename (RN1 allocation) and rks_prf (refusal) in the
-  same cycle, against the rule that cross-unit paths start or end at a flop.
-  The fix is to build the squash one cycle early and drive it from flops, and
-  to stop gating unit outputs with the same-cycle squash. rks_iq's release
-  count after the RR refusal is near-critical (+85 ps) on its own.
-- The full build has not been synthesized whole: two attempts ran out of time
-  and memory on this machine. Its rks_alloc share is estimated at most 0.84%
-  from the unit run. Full-build units synthesized alone miss setup in
-  rks_disp, rks_ckpt, rks_free, rks_exu and rks_replay, partly from the same
-  cross-unit paths and partly from port budgets that double-count.
+- rks_rob is about 800 lines, past the split size of the house style.
 - The CI wall-time targets have not been shown. The one clean-copy run of
-  `.ci/run` took 95 minutes beside other builds at a load average of 14 to 40.
-  Its 130 minutes of CPU spread over eight idle cores would take no less than
-  16 minutes, but no run on an idle machine has been made, and `make coverage`
-  is not in CI.
-- `make pnr` does not exist yet. Hold at input ports (-15 ps) and the reset
-  recovery checks are left to layout.
+  `.ci/run` after the job-slot and compiler-cache changes took 95 minutes
+  beside other builds at a load average of 14 to 40. No run on an idle
+  machine has been made, and `make coverage` is not in CI.
+- `make pnr` does not exist yet. Hold at input ports and the reset recovery
+  checks are left to layout.
