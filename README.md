@@ -185,7 +185,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, M34 waived (equivalent at the unit outputs, not proved by eqy) | `make mutants` |
 | Formal checks at two threads and 48 registers | proofs | bounded only: free list depth 7, free count and checkpoints depth 4, progress depth 132 | `make formal` |
 | Line and branch coverage of the RTL | 90% each | not measured on this RTL (last: 100% of lines, 98.5% of branches after 19 exclusions) | `make coverage` |
-| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | rks_free +145 ps, rks_ckpt +83 ps, rks_replay +739 ps, rks_alloc +350 ps, rks_disp -456 ps, rks_exu -1,248 ps (see known issues) | `syn/synth.sh full rks_<unit>` |
+| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | rks_free +145 ps, rks_ckpt +83 ps, rks_replay +739 ps, rks_alloc +350 ps, rks_disp -456 ps, rks_rename -719 ps, rks_exu -1,248 ps (see known issues) | `syn/synth.sh full rks_<unit>` |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | not measured: `make synth` did not finish (see known issues) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | not measured on the full build; 4,695 cells alone against 112,299 for rks_ckpt alone | `make synth` |
 
@@ -202,8 +202,9 @@ in `doc/verification.rst`.
   after its inputs arrive. rks_exu misses by 1,248 ps on `br_ex_o` and the CSR
   request, which run from its inputs to its outputs with no flop by design
   (operand to rks_rob's squash register), so the unit run gives them no time.
-  rks_rename missed by 225 ps before the change (free-list heads to
-  `alloc_o` and `ckpt_take_o`), rks_rob, rks_iq and rks_prf have no figure
+  rks_rename misses by 719 ps, all on paths that run from the free-list heads
+  through one mux to `alloc_o` and `ckpt_take_o` with no flop, which the unit
+  budgets give no time either. rks_rob, rks_iq and rks_prf have no figure
   after the change, and hold misses by up to 15 ps at unit input ports.
 - `make synth` did not complete this time: rks_iq's ABC mapping ran for more
   than two hours on a loaded machine and rks_prf was never reached, so the
