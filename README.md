@@ -104,20 +104,17 @@ not changed. When ccache is installed, the C++ compile is cached in
 `build/ccache`, so a mutant row recompiles only the files that its fault
 changes.
 
-The CI wall time was measured once, with `CI=true nice -n 10 bash .ci/run` in
-a fresh clone on an eight-core machine that other builds kept at a load
-average of 14 to 40, so the figures below are far above those of the run
-alone. The packages were already installed, so their 13 s install is left out.
+The CI wall time below is from a clean-copy run of `CI=true bash .ci/run` on
+an eight-core machine, with two unit syntheses running beside it (load
+average 4 to 11). The packages were already installed, so their 19 s install
+is not a fresh-machine figure.
 
 | Stage | Target | Measured |
 | --- | --- | --- |
-| `make lint elab test` | 10 minutes | 81 minutes (4,869 s) |
-| `make formal` | none of its own | 6 minutes (355 s) |
-| `make mutants` | none of its own | 8 minutes (489 s) |
-| Whole run, `.ci/run` | 30 minutes, coverage included | 95 minutes (5,726 s), without coverage |
-
-The run's processes used 130 minutes of CPU in all, summed while it ran, where
-the run before these changes used 186.
+| `make lint elab test` | 10 minutes | 26 minutes (1,539 s) |
+| `make formal` | none of its own | 4 minutes (216 s) |
+| `make mutants` | none of its own | 10 minutes (599 s) |
+| Whole run, `.ci/run` | 30 minutes, coverage included | 40 minutes (2,373 s), without coverage |
 
 ## Synthesis
 
@@ -277,9 +274,10 @@ in `doc/verification.rst`.
   the units, so a misreading shared by unit and model is not caught there. The
   top-level model and tests were written from the specification alone.
 - rks_rob is about 800 lines, past the split size of the house style.
-- The CI wall-time targets have not been shown. The one clean-copy run of
-  `.ci/run` after the job-slot and compiler-cache changes took 95 minutes
-  beside other builds at a load average of 14 to 40. No run on an idle
-  machine has been made, and `make coverage` is not in CI.
+- The CI wall-time targets are missed: the last clean-copy run of `.ci/run`
+  took 40 minutes on eight cores (26 for lint, elab and test), against 30 with
+  coverage included and 10 for the test command. The register-bound
+  suspension tests run their nine simulations one after another and are the
+  longest path of the test stage. `make coverage` is not in CI.
 - `make pnr` does not exist yet. Hold at input ports and the reset recovery
   checks are left to layout.
