@@ -17,7 +17,7 @@ module rks_iq
     input  robid_t        [  NUM_THREADS-1:0]                                rob_head_i,
     output issue_t        [    NUM_PORTS-1:0]                                iss_o,
     input  logic          [    NUM_PORTS-1:0]                                rr_refuse_i,
-    input  logic                                                             rr_starve_i,
+    input  fp_csr_t       [  NUM_THREADS-1:0]                                fp_csr_i,
     output wakeup_t       [     NUM_WAKE-1:0]                                wakeup_o,
     input  wakeup_t       [NUM_LATE_WAKE-1:0]                                late_wakeup_i,
     input  shadow_free_t                                                     shadow_free_i,
@@ -73,6 +73,8 @@ module rks_iq
   logic       [   NUM_PORTS-1:0]                                    sel_kill;
   issue_t     [   NUM_PORTS-1:0]                                    sel_uop;
   issue_t     [   NUM_PORTS-1:0]                                    iss_q;
+  logic       [      NUM_IQ-1:0]                                    retry_pend;
+  logic                                                             retry_any_q;
 
   logic       [             2:0]                                    alu2_free;
   logic       [             1:0]                                    fp1_free;
@@ -151,20 +153,36 @@ module rks_iq
     end
   end
 
-  // Queue writes; a uop killed here or carrying an exception releases its
-  // reserved entry through iq_release_o instead
+  // Queue writes; a uop killed here, carrying an exception or raising the FP
+  // illegal-instruction check releases its reserved entry through
+  // iq_release_o instead. Without FP an FP uop reserved no entry.
   always_comb begin
     wr_valid = '0;
     ds_drop  = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (ds_uop_i[k].valid && (ds_uop_i[k].uclass != UC_NOP)) begin
-        if (ds_uop_i[k].exc_valid || squash_hit(squash_i, ds_uop_i[k].tid, ds_uop_i[k].robid)) begin
-          ds_drop[queue_of(ds_uop_i[k].port)][ds_uop_i[k].tid] =
-              ds_drop[queue_of(ds_uop_i[k].port)][ds_uop_i[k].tid] + 1'b1;
+      iq_e  queue;
+      logic drop;
+      queue = queue_of(ds_uop_i[k].port);
+      drop = ds_uop_i[k].exc_valid || fp_illegal(ds_uop_i[k], fp_csr_i[ds_uop_i[k].tid]) ||
+          squash_hit(squash_i, ds_uop_i[k].tid, ds_uop_i[k].robid);
+      if (ds_uop_i[k].valid && (ds_uop_i[k].uclass != UC_NOP) && (int'(queue) < NUM_IQ)) begin
+        if (drop) begin
+          ds_drop[int'(queue)%NUM_IQ][ds_uop_i[k].tid] =
+              ds_drop[int'(queue)%NUM_IQ][ds_uop_i[k].tid] + 1'b1;
         end else begin
-          wr_valid[queue_of(ds_uop_i[k].port)][k] = 1'b1;
+          wr_valid[int'(queue)%NUM_IQ][k] = 1'b1;
         end
       end
+    end
+  end
+
+  // Leave ALU1's read ports idle while a refused part waits, so that the
+  // part finds two free integer read ports whenever it is presented again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_any_q <= 1'b0;
+    end else begin
+      retry_any_q <= |retry_pend;
     end
   end
 
@@ -187,7 +205,7 @@ module rks_iq
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
       .fill_pending_i(fill_pending_i),
-      .rr_starve_i   (rr_starve_i),
+      .retry_any_i   (retry_any_q),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
       .rr_refuse_i   (rr_refuse_i[PORT_ALU1:PORT_ALU0]),
@@ -195,7 +213,8 @@ module rks_iq
       .sel_uop_o     (sel_uop[PORT_ALU1:PORT_ALU0]),
       .sel_kill_o    (sel_kill[PORT_ALU1:PORT_ALU0]),
       .freed_o       (freed[IQ_INT0]),
-      .rr_leave_o    (rr_leave[IQ_INT0])
+      .rr_leave_o    (rr_leave[IQ_INT0]),
+      .retry_pend_o  (retry_pend[IQ_INT0])
   );
 
   rks_iq_queue #(
@@ -214,7 +233,7 @@ module rks_iq
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
       .fill_pending_i(fill_pending_i),
-      .rr_starve_i   (rr_starve_i),
+      .retry_any_i   (retry_any_q),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
       .rr_refuse_i   (rr_refuse_i[PORT_ALU2]),
@@ -222,7 +241,8 @@ module rks_iq
       .sel_uop_o     (sel_uop[PORT_ALU2]),
       .sel_kill_o    (sel_kill[PORT_ALU2]),
       .freed_o       (freed[IQ_INT1]),
-      .rr_leave_o    (rr_leave[IQ_INT1][0])
+      .rr_leave_o    (rr_leave[IQ_INT1][0]),
+      .retry_pend_o  (retry_pend[IQ_INT1])
   );
 
   assign rr_leave[IQ_INT1][1] = '0;
@@ -243,7 +263,7 @@ module rks_iq
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
       .fill_pending_i(fill_pending_i),
-      .rr_starve_i   (rr_starve_i),
+      .retry_any_i   (retry_any_q),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
       .rr_refuse_i   (rr_refuse_i[PORT_STORE:PORT_LOAD]),
@@ -251,7 +271,8 @@ module rks_iq
       .sel_uop_o     (sel_uop[PORT_STORE:PORT_LOAD]),
       .sel_kill_o    (sel_kill[PORT_STORE:PORT_LOAD]),
       .freed_o       (freed[IQ_MEM]),
-      .rr_leave_o    (rr_leave[IQ_MEM])
+      .rr_leave_o    (rr_leave[IQ_MEM]),
+      .retry_pend_o  (retry_pend[IQ_MEM])
   );
 
   if (HAS_FP) begin : g_fp
@@ -271,7 +292,7 @@ module rks_iq
         .ld_clear_i    (ld_clear_i),
         .ld_cancel_i   (ld_cancel_i),
         .fill_pending_i(fill_pending_i),
-        .rr_starve_i   (rr_starve_i),
+        .retry_any_i   (retry_any_q),
         .alu2_free_i   (alu2_free),
         .fp1_free_i    (fp1_free),
         .rr_refuse_i   (rr_refuse_i[NUM_PORTS-1:NUM_PORTS-2]),
@@ -279,7 +300,8 @@ module rks_iq
         .sel_uop_o     (sel_uop[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_kill_o    (sel_kill[NUM_PORTS-1:NUM_PORTS-2]),
         .freed_o       (freed[NUM_IQ-1]),
-        .rr_leave_o    (rr_leave[NUM_IQ-1])
+        .rr_leave_o    (rr_leave[NUM_IQ-1]),
+        .retry_pend_o  (retry_pend[NUM_IQ-1])
     );
   end
 

@@ -28,7 +28,7 @@ module rks_iq_queue
     input ldvec_t                    ld_clear_i,
     input ldvec_t                    ld_cancel_i,
     input logic                      fill_pending_i,
-    input logic                      rr_starve_i,
+    input logic                      retry_any_i,
 
     // Write-slot gates: ALU2 single-cycle, multiply, divide; FP1 short, divide
     input logic [2:0] alu2_free_i,
@@ -39,7 +39,8 @@ module rks_iq_queue
     output issue_t [ NUM_QPORTS-1:0]                  sel_uop_o,
     output logic   [ NUM_QPORTS-1:0]                  sel_kill_o,
     output logic   [NUM_THREADS-1:0][   IQ_CNT_W-1:0] freed_o,
-    output logic   [ NUM_QPORTS-1:0][NUM_THREADS-1:0] rr_leave_o
+    output logic   [ NUM_QPORTS-1:0][NUM_THREADS-1:0] rr_leave_o,
+    output logic                                      retry_pend_o
 );
 
   typedef enum logic [1:0] {
@@ -68,6 +69,12 @@ module rks_iq_queue
   ldvec_t                               vec_d          [     IQ_SIZE] [NumSrc];
   logic   [   IQ_SIZE-1:0]              older_q        [     IQ_SIZE];
   logic   [   IQ_SIZE-1:0]              older_d        [     IQ_SIZE];
+  logic   [   IQ_SIZE-1:0]              retry_a_q;
+  logic   [   IQ_SIZE-1:0]              retry_a_d;
+  logic   [   IQ_SIZE-1:0]              retry_b_q;
+  logic   [   IQ_SIZE-1:0]              retry_b_d;
+  logic   [NUM_QPORTS-1:0]              retry_wait_q;
+  logic   [NUM_QPORTS-1:0]              retry_wait_d;
 
   // Per-entry view of this cycle
   pr_t                                  src_pr         [     IQ_SIZE] [NumSrc];
@@ -83,6 +90,8 @@ module rks_iq_queue
   logic   [   IQ_SIZE-1:0]              b_req;
   logic   [   IQ_SIZE-1:0]              st_block;
   logic   [   IQ_SIZE-1:0]              st_pending;
+  logic   [   IQ_SIZE-1:0]              st_in_rr;
+  logic   [   IQ_SIZE-1:0]              after_store;
   logic   [NUM_QPORTS-1:0][IQ_SIZE-1:0] req;
   logic   [NUM_QPORTS-1:0][IQ_SIZE-1:0] grant;
   logic   [   IQ_SIZE-1:0]              grant_a;
@@ -160,18 +169,22 @@ module rks_iq_queue
   end
 
   // Stores whose address part is not yet selected, for load ordering. A part
-  // in RR no longer blocks, because rks_prf holds a load in RR in the cycle
-  // after a refusal of that part.
+  // in RR does not block a first try, because rks_prf holds a load in RR in
+  // the cycle after a refusal of that part. A retried load waits until the
+  // part has left RR, so that it is never held and its wait stays bounded.
   always_comb begin
     for (int j = 0; j < IQ_SIZE; j++) begin
       st_pending[j] = valid_q[j] && is_store[j] && (part_a_q[j] == PART_WAIT);
+      st_in_rr[j]   = valid_q[j] && is_store[j] && (part_a_q[j] == PART_RR);
     end
     for (int i = 0; i < IQ_SIZE; i++) begin
       logic [IQ_SIZE-1:0] same_thread;
       for (int j = 0; j < IQ_SIZE; j++) begin
         same_thread[j] = uop_q[j].tid == uop_q[i].tid;
       end
-      st_block[i] = (older_q[i] & st_pending & same_thread) != '0;
+      after_store[i] = (older_q[i] & st_in_rr & same_thread) != '0;
+      st_block[i]    = ((older_q[i] & st_pending & same_thread) != '0) ||
+                       (retry_a_q[i] && after_store[i]);
     end
   end
 
@@ -198,14 +211,17 @@ module rks_iq_queue
         end
         PORT_FP1:  gate = (uop_q[i].uclass == UC_FP_DIV) ? fp1_free_i[1] : fp1_free_i[0];
         PORT_LOAD: gate = !fill_pending_i && !st_block[i];
-        PORT_ALU1: gate = !rr_starve_i;
+        PORT_ALU1: gate = !retry_any_i;
         default:   gate = 1'b1;
       endcase
 
+      // While a refused part of the port waits, only refused parts go
       a_req[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
-                 (spec_ok || (a_vec[i] == '0)) && head_ok && gate;
+                 (spec_ok || (a_vec[i] == '0)) && head_ok && gate &&
+                 (retry_a_q[i] || !retry_wait_q[port_idx[i]]);
       b_req[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
-                 src_ok[i][1] && (src_vec[i][1] == '0);
+                 src_ok[i][1] && (src_vec[i][1] == '0) &&
+                 (retry_b_q[i] || !retry_wait_q[port_idx[i]]);
     end
 
     for (int p = 0; p < NUM_QPORTS; p++) begin
@@ -252,9 +268,11 @@ module rks_iq_queue
       sel_uop_o[p]   = '0;
       for (int i = 0; i < IQ_SIZE; i++) begin
         if (grant[p][i]) begin
-          sel_uop_o[p]            = sel_uop_o[p] | uop_q[i];
-          sel_uop_o[p].store_data = grant_b[i];
-          sel_uop_o[p].ldvec      = grant_b[i] ? '0 : a_vec[i];
+          sel_uop_o[p]             = sel_uop_o[p] | uop_q[i];
+          sel_uop_o[p].store_data  = grant_b[i];
+          sel_uop_o[p].ldvec       = grant_b[i] ? '0 : a_vec[i];
+          sel_uop_o[p].retry       = grant_b[i] ? retry_b_q[i] : retry_a_q[i];
+          sel_uop_o[p].after_store = after_store[i];
         end
       end
       sel_uop_o[p].valid = sel_valid_o[p];
@@ -297,6 +315,8 @@ module rks_iq_queue
     rdy_d       = rdy_q;
     vec_d       = vec_q;
     older_d     = older_q;
+    retry_a_d   = retry_a_q;
+    retry_b_d   = retry_b_q;
 
     for (int i = 0; i < IQ_SIZE; i++) begin
       // Apply the masks of this cycle, then the wakeups
@@ -332,7 +352,10 @@ module rks_iq_queue
             end
           end
         end
-        PART_RR: part_a_d[i] = rr_refuse_i[port_idx[i]] ? PART_WAIT : PART_DONE;
+        PART_RR: begin
+          part_a_d[i]  = rr_refuse_i[port_idx[i]] ? PART_WAIT : PART_DONE;
+          retry_a_d[i] = retry_a_q[i] || rr_refuse_i[port_idx[i]];
+        end
         PART_HELD: begin
           if ((a_vec_raw[i] & ld_cancel_i) != '0) begin
             part_a_d[i] = PART_WAIT;
@@ -346,7 +369,10 @@ module rks_iq_queue
       // Part B: the store data
       unique case (part_b_q[i])
         PART_WAIT: if (grant_b[i]) part_b_d[i] = PART_RR;
-        PART_RR:   part_b_d[i] = rr_refuse_i[port_idx[i]] ? PART_WAIT : PART_DONE;
+        PART_RR: begin
+          part_b_d[i]  = rr_refuse_i[port_idx[i]] ? PART_WAIT : PART_DONE;
+          retry_b_d[i] = retry_b_q[i] || rr_refuse_i[port_idx[i]];
+        end
         default:   part_b_d[i] = part_b_q[i];
       endcase
 
@@ -405,6 +431,8 @@ module rks_iq_queue
           valid_d[i]     = 1'b1;
           uop_d[i]       = wr_iss[k];
           serialize_d[i] = wr_uop_i[k].serialize;
+          retry_a_d[i]   = 1'b0;
+          retry_b_d[i]   = 1'b0;
           part_a_d[i]    = PART_WAIT;
           part_b_d[i]    = (wr_uop_i[k].uclass == UC_STORE) ? PART_WAIT : PART_DONE;
           for (int s = 0; s < NumSrc; s++) begin
@@ -418,23 +446,53 @@ module rks_iq_queue
     end
   end
 
+  // Refused parts still to go, per port. The late refusal only enters through
+  // the one part of each port in RR, so it passes a single AND-OR.
+  always_comb begin
+    logic [NUM_QPORTS-1:0] rr_live;
+    retry_wait_d = '0;
+    rr_live      = '0;
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      if (valid_q[i] && !kill[i]) begin
+        if ((retry_a_q[i] && (part_a_q[i] == PART_WAIT)) ||
+            (retry_b_q[i] && (part_b_q[i] == PART_WAIT))) begin
+          retry_wait_d[port_idx[i]] = 1'b1;
+        end
+        if (in_rr[i]) begin
+          rr_live[port_idx[i]] = 1'b1;
+        end
+      end
+    end
+    for (int p = 0; p < NUM_QPORTS; p++) begin
+      retry_wait_d[p] = retry_wait_d[p] || (rr_live[p] && rr_refuse_i[p]);
+    end
+  end
+
+  assign retry_pend_o = |retry_wait_d;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q     <= '0;
-      part_a_q    <= '{default: PART_DONE};
-      part_b_q    <= '{default: PART_DONE};
-      rdy_q       <= '{default: '0};
-      vec_q       <= '{default: '0};
-      older_q     <= '{default: '0};
-      serialize_q <= '0;
+      valid_q      <= '0;
+      part_a_q     <= '{default: PART_DONE};
+      part_b_q     <= '{default: PART_DONE};
+      rdy_q        <= '{default: '0};
+      vec_q        <= '{default: '0};
+      older_q      <= '{default: '0};
+      serialize_q  <= '0;
+      retry_a_q    <= '0;
+      retry_b_q    <= '0;
+      retry_wait_q <= '0;
     end else begin
-      valid_q     <= valid_d;
-      part_a_q    <= part_a_d;
-      part_b_q    <= part_b_d;
-      rdy_q       <= rdy_d;
-      vec_q       <= vec_d;
-      older_q     <= older_d;
-      serialize_q <= serialize_d;
+      valid_q      <= valid_d;
+      part_a_q     <= part_a_d;
+      part_b_q     <= part_b_d;
+      rdy_q        <= rdy_d;
+      vec_q        <= vec_d;
+      older_q      <= older_d;
+      serialize_q  <= serialize_d;
+      retry_a_q    <= retry_a_d;
+      retry_b_q    <= retry_b_d;
+      retry_wait_q <= retry_wait_d;
     end
   end
 
@@ -464,6 +522,39 @@ module rks_iq_queue
     for (int i = 0; i < IQ_SIZE; i++) begin
       free_count = free_count + !valid_q[i];
     end
+  end
+
+  // Count the refusals of each part for the read-port wait bound
+  logic [3:0] refusals_a[IQ_SIZE];
+  logic [3:0] refusals_b[IQ_SIZE];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refusals_a <= '{default: '0};
+      refusals_b <= '{default: '0};
+    end else begin
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        if (wr_any[i]) begin
+          refusals_a[i] <= '0;
+          refusals_b[i] <= '0;
+        end else begin
+          if (valid_q[i] && !kill[i] && (part_a_q[i] == PART_RR) && rr_refuse_i[port_idx[i]] &&
+              (refusals_a[i] != '1)) begin
+            refusals_a[i] <= refusals_a[i] + 1'b1;
+          end
+          if (valid_q[i] && !kill[i] && (part_b_q[i] == PART_RR) && rr_refuse_i[port_idx[i]] &&
+              (refusals_b[i] != '1)) begin
+            refusals_b[i] <= refusals_b[i] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < IQ_SIZE; i++) begin : g_refuse_assert
+    `RKS_ASSERT_INV(a_read_port_wait_bounded,
+                    !valid_q[i] || ((32'(refusals_a[i]) <= RR_REFUSE_MAX) &&
+                                    (32'(refusals_b[i]) <= RR_REFUSE_MAX)))
   end
 
   `RKS_ASSERT_INV(a_age_antisymmetric, &age_ok)

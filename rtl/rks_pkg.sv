@@ -71,6 +71,8 @@ package rks_pkg;
   localparam int unsigned NUM_SHADOW = 8;
   localparam int unsigned QUEUE_CAP_RESET = 10;
   localparam int unsigned QUEUE_RESERVE = (IQ_SIZE >= 4 * NUM_THREADS) ? 2 : 1;  // per thread and queue
+  localparam int unsigned QUEUE_RESERVE_SHORT = IQ_SIZE / 4;  // per queue, after a cut by its room
+  localparam int unsigned SHORT_HOLD = 16;  // cycles the larger reserve lasts after a cut
   localparam int unsigned STARVE_LIMIT = 16;
   localparam int unsigned MUL_LATENCY = 3;
   localparam int unsigned FP0_LATENCY = 4;
@@ -89,6 +91,9 @@ package rks_pkg;
   localparam int unsigned NUM_FP_WR = 3;
   localparam int unsigned NUM_ALU = 3;
   localparam int unsigned NUM_PORTS = HAS_FP ? 7 : 5;  // indexed by port_e
+  // Most RR refusals of one load, store or FP part: its first, and one for
+  // each of the at most two refused parts of every other port that go first
+  localparam int unsigned RR_REFUSE_MAX = 2 * (NUM_PORTS - NUM_ALU) - 1;
   localparam int unsigned NUM_WAKE = 4;  // ALU0, ALU1, ALU2, load speculative
   localparam int unsigned NUM_LATE_WAKE = HAS_FP ? 3 : 1;  // load fill, FP0, FP1
   localparam int unsigned NUM_WB_TRACE = NUM_INT_WR + (HAS_FP ? NUM_FP_WR : 0);
@@ -97,6 +102,7 @@ package rks_pkg;
   // Derived widths
   // ---------------------------------------------------------------------------
   localparam int unsigned TID_W = (NUM_THREADS > 1) ? $clog2(NUM_THREADS) : 1;
+  localparam int unsigned TCNT_W = $clog2(NUM_THREADS + 1);
   localparam int unsigned NUM_PREG_MAX = (NUM_PREG_INT > NUM_PREG_FP) ? NUM_PREG_INT : NUM_PREG_FP;
   localparam int unsigned PREG_W = $clog2(NUM_PREG_MAX);
   localparam int unsigned PREG_CNT_W = $clog2(NUM_PREG_MAX + 1);
@@ -621,6 +627,8 @@ package rks_pkg;
     logic        sq_any;
     logic        store_data;  // store data part (else address part)
     ldvec_t      ldvec;       // load shadow slots the uop depends on
+    logic        retry;       // this part was refused in RR before
+    logic        after_store; // an older store address part of the thread was in RR
   } issue_t;
 
   // Operands at the EX inputs, after the bypass select
@@ -700,6 +708,12 @@ package rks_pkg;
     logic  illegal;
     xlen_t rdata;
   } csr_rsp_t;
+
+  // FP state of a thread, from the CSR flops
+  typedef struct packed {
+    logic       off;  // mstatus.FS is off
+    logic [2:0] frm;
+  } fp_csr_t;
 
   // ---------------------------------------------------------------------------
   // Top-level interface structs
@@ -840,6 +854,16 @@ package rks_pkg;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+  // Number of threads in a mask
+  function automatic logic [TCNT_W-1:0] thread_count(tmask_t mask);
+    logic [TCNT_W-1:0] count;
+    count = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      count = count + TCNT_W'(mask[t]);
+    end
+    return count;
+  endfunction
+
   // Age of a ROB id within its thread's partition, counted from the head
   function automatic robid_t rob_age(robid_t robid, robid_t head, robid_t mask);
     return (robid - head) & mask;
@@ -857,6 +881,43 @@ package rks_pkg;
         (sq.all || (sq.wrap ? (above_first || below_stop) : (above_first && below_stop)));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // FP instruction: an FP class or any FP register. Registers are tested by
+  // class alone, because rename clears their valid bits in a build without FP.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic fp_insn(rn_uop_t uop);
+    return (uop.uclass == UC_FP_FMA) || (uop.uclass == UC_FP_MISC) ||
+        (uop.uclass == UC_FP_DIV) || (uop.psrc1.rclass == RC_FP) ||
+        (uop.psrc2.rclass == RC_FP) || (uop.psrc3.rclass == RC_FP) ||
+        (uop.pdst.rclass == RC_FP);
+  endfunction
+
+  // FP operation that reads a rounding mode
+  function automatic logic fp_rounds(fp_op_e op);
+    unique case (op)
+      FP_ADD, FP_SUB, FP_MUL, FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD, FP_DIV, FP_SQRT, FP_CVT_F_F,
+      FP_CVT_X_F, FP_CVT_F_X:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // FP instruction that raises illegal instruction at DS: FS off, or a
+  // reserved static or dynamic rounding mode
+  function automatic logic fp_illegal(rn_uop_t uop, fp_csr_t csr);
+    logic fp_class;
+    logic rm_bad;
+    fp_class = (uop.uclass == UC_FP_FMA) || (uop.uclass == UC_FP_MISC) ||
+               (uop.uclass == UC_FP_DIV);
+    rm_bad = (uop.rm == 3'd5) || (uop.rm == 3'd6) || ((uop.rm == 3'd7) && (csr.frm > 3'd4));
+    return fp_insn(uop) && (csr.off || (fp_class && fp_rounds(fp_op_e'(uop.op)) && rm_bad));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Rounding mode sent to an FP port: the field, or frm for the dynamic mode
+  function automatic logic [2:0] fp_rm(logic [2:0] field, logic [2:0] frm);
+    return (field == 3'd7) ? frm : field;
+  endfunction
 
   // Squash record of a mispredict or trap, formed in the cycle before it is
   // broadcast

@@ -20,7 +20,6 @@ module rks_prf
     input  ldvec_t                                  ld_cancel_i,
     input  issue_t     [        NUM_PORTS-1:0]      iss_i,
     output logic       [        NUM_PORTS-1:0]      rr_refuse_o,
-    output logic                                    rr_starve_o,
     output issue_t     [          NUM_ALU-1:0]      ex_uop_o,
     output operands_t  [          NUM_ALU-1:0]      ex_opnd_o,
     input  wb_t        [          NUM_ALU-1:0]      exu_wb_i,
@@ -35,6 +34,7 @@ module rks_prf
     input  logic                                    st_rsp_valid_i,
     input  store_rsp_t                              st_rsp_i,
 `ifdef RKS_FP
+    input  fp_csr_t    [      NUM_THREADS-1:0]      fp_csr_i,
     output logic       [                  1:0]      fp_valid_o,
     output fp_req_t    [                  1:0]      fp_req_o,
     input  logic       [                  1:0]      fp_rsp_valid_i,
@@ -58,8 +58,6 @@ module rks_prf
   localparam int unsigned FP_WR_LD = 2;
   localparam int unsigned REQ_LOAD = 0;
   localparam int unsigned REQ_STORE = 1;
-  // Consecutive refusals of a uop that needs no integer read port
-  localparam int unsigned FP_WAIT_BOUND = 3;
 
   // ---------------------------------------------------------------------------
   // Write ports
@@ -282,16 +280,17 @@ module rks_prf
   // ---------------------------------------------------------------------------
   // RR: read-port arbitration for the load, store and FP ports
   // ---------------------------------------------------------------------------
-  // The ALU ports own integer read ports 2k and 2k+1. A refused port becomes
-  // waiting; waiting ports go first, oldest first, and a refused waiting port
-  // keeps later ports off the class it lacked, so it is not overtaken.
+  // The ALU ports own integer read ports 2k and 2k+1. A part refused before
+  // carries retry and goes first, in the order in which the ports last had a
+  // first refusal. A refused retry part keeps later ports off the class it
+  // lacked, so it is not overtaken.
   logic [NUM_IQ_INT_RD-1:0]              idle_int;
   logic [NUM_IQ_INT_RD-1:0][  CNT_W-1:0] idle_prefix;
   logic [        CNT_W-1:0]              free_int;
   logic [      NUM_REQ-1:0]              req;
   logic [      NUM_REQ-1:0][  CNT_W-1:0] cnt_int;
   logic [      NUM_REQ-1:0][  CNT_W-1:0] cnt_fp;
-  logic [      NUM_REQ-1:0]              waiting_q;
+  logic [      NUM_REQ-1:0]              retry;
   logic [      NUM_REQ-1:0][NUM_REQ-1:0] older_q;
   logic [      NUM_REQ-1:0][  CNT_W-1:0] order;
   logic [      NUM_REQ-1:0]              grant;
@@ -313,6 +312,7 @@ module rks_prf
 
     for (int q = 0; q < NUM_REQ; q++) begin
       req[q]     = iss_i[NUM_ALU+q].valid && !((q == LoadReq) && load_hold);
+      retry[q]   = iss_i[NUM_ALU+q].retry;
       cnt_int[q] = '0;
       cnt_fp[q]  = '0;
       for (int s = 0; s < NUM_SRC; s++) begin
@@ -326,9 +326,8 @@ module rks_prf
       order[q] = '0;
       for (int r = 0; r < NUM_REQ; r++) begin
         if (r != q) begin
-          if ((waiting_q[r] && !waiting_q[q]) ||
-              (waiting_q[r] && waiting_q[q] && older_q[r][q]) ||
-              (!waiting_q[r] && !waiting_q[q] && (r < q))) begin
+          if ((retry[r] && !retry[q]) || (retry[r] && retry[q] && older_q[r][q]) ||
+              (!retry[r] && !retry[q] && (r < q))) begin
             order[q] = order[q] + 1'b1;
           end
         end
@@ -366,7 +365,7 @@ module rks_prf
             fp_base[q]  = fp_used;
             int_used    = int_used + cnt_int[q];
             fp_used     = fp_used + cnt_fp[q];
-          end else if (waiting_q[q]) begin
+          end else if (retry[q]) begin
             block_int = block_int || !fit_int;
             block_fp  = block_fp || !fit_fp;
           end
@@ -387,52 +386,41 @@ module rks_prf
     rr_refuse_o[PORT_LOAD] = refuse[LoadReq] || load_hold;
   end
 
-  // Hold a load of the thread whose store address part was refused in the
-  // previous cycle. rks_iq may select a load while an older address part is in
-  // RR, so the load must not reach the LSU ahead of that part.
+  // Hold a load selected while an older address part of its thread was in RR
+  // when that part was refused, so that the load never reaches the LSU ahead
+  // of it. rks_iq marks such a load with after_store.
   logic st_addr_refused_q;
-  tid_t st_addr_tid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       st_addr_refused_q <= 1'b0;
-      st_addr_tid_q     <= '0;
     end else begin
       st_addr_refused_q <= refuse[StoreReq] && !iss_i[PORT_STORE].store_data;
-      st_addr_tid_q     <= iss_i[PORT_STORE].tid;
     end
   end
 
-  assign load_hold = st_addr_refused_q && iss_i[PORT_LOAD].valid &&
-                     (iss_i[PORT_LOAD].tid == st_addr_tid_q);
+  assign load_hold = st_addr_refused_q && iss_i[PORT_LOAD].valid && iss_i[PORT_LOAD].after_store;
 
-  // Ask rks_iq to leave ALU1's read ports idle for one select when a waiting
-  // port is refused again, so that the ALU uops cannot starve it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_starve_o <= 1'b0;
-    end else begin
-      rr_starve_o <= |(refuse & waiting_q);
+  // Age order among ports by their last first refusal; ties go to the lower
+  // port. A held load counts as refused.
+  logic [NUM_REQ-1:0] refused;
+
+  always_comb begin
+    for (int q = 0; q < NUM_REQ; q++) begin
+      refused[q] = rr_refuse_o[NUM_ALU+q] && !retry[q];
     end
   end
 
-  // Age order among waiting ports; ties go to the lower port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q <= '0;
-      older_q   <= '0;
+      older_q <= '0;
     end else begin
       for (int a = 0; a < NUM_REQ; a++) begin
         logic newly_a;
-        newly_a = refuse[a] && !waiting_q[a];
-        if (refuse[a]) begin
-          waiting_q[a] <= 1'b1;
-        end else if (req[a] && grant[a]) begin
-          waiting_q[a] <= 1'b0;
-        end
+        newly_a = refused[a];
         for (int b = 0; b < NUM_REQ; b++) begin
           logic newly_b;
-          newly_b = refuse[b] && !waiting_q[b];
+          newly_b = refused[b];
           if (newly_a) begin
             older_q[a][b] <= newly_b && (a < b);
           end else if (newly_b) begin
@@ -690,6 +678,7 @@ module rks_prf
       .rst_ni        (rst_ni),
       .squash_i      (squash_i),
       .ld_cancel_i   (ld_cancel_i),
+      .fp_csr_i      (fp_csr_i),
       .ex_uop_i      (ex_uop[PORT_FP1:PORT_FP0]),
       .ex_opnd_i     (ex_opnd[PORT_FP1:PORT_FP0]),
       .fp_valid_o    (fp_valid_o),
@@ -735,39 +724,29 @@ module rks_prf
     `RKS_ASSERT_INV(AluNeverRefused, !rr_refuse_o[k])
   end
 
-  // The oldest waiting port is granted whenever its needs fit
+  // The first retry part in order is granted whenever its needs fit
   for (genvar q = 0; q < NUM_REQ; q++) begin : g_arb_chk
-    logic first_waiting;
-    logic [CNT_W-1:0] streak_q;
+    logic first_retry;
 
     always_comb begin
-      first_waiting = req[q] && waiting_q[q];
+      first_retry = req[q] && retry[q];
       for (int r = 0; r < NUM_REQ; r++) begin
-        if ((r != q) && req[r] && waiting_q[r] && older_q[r][q]) begin
-          first_waiting = 1'b0;
+        if ((r != q) && req[r] && retry[r] && older_q[r][q]) begin
+          first_retry = 1'b0;
         end
       end
     end
 
-    `RKS_ASSERT_INV(OldestWaitingGranted,
-                    !(first_waiting && (cnt_int[q] <= free_int) &&
+    `RKS_ASSERT_INV(OldestRetryGranted,
+                    !(first_retry && (cnt_int[q] <= free_int) &&
                       (cnt_fp[q] <= CNT_W'(NUM_IQ_FP_RD)) && !grant[q]))
-
-    // Count refusals in a row of uops that need no integer read port
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        streak_q <= '0;
-      end else if (req[q]) begin
-        if (refuse[q] && (cnt_int[q] == '0)) begin
-          streak_q <= (streak_q == '1) ? streak_q : streak_q + 1'b1;
-        end else begin
-          streak_q <= '0;
-        end
-      end
-    end
-
-    `RKS_ASSERT_INV(FpReadPortWaitBounded, streak_q <= CNT_W'(FP_WAIT_BOUND))
   end
+
+  // A retry part finds ALU1's read ports idle, and a retried load is never held
+  for (genvar q = 0; q < NUM_REQ; q++) begin : g_retry_chk
+    `RKS_ASSERT_INV(RetryFindsAlu1Idle, !(req[q] && retry[q]) || !iss_i[PORT_ALU1].valid)
+  end
+  `RKS_ASSERT_INV(RetriedLoadNotHeld, !(load_hold && iss_i[PORT_LOAD].retry))
 
   for (genvar a = 0; a < NUM_INT_WR; a++) begin : g_int_wr_chk
     for (genvar b = a + 1; b < NUM_INT_WR; b++) begin : g_pair

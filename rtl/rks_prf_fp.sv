@@ -6,22 +6,26 @@
 module rks_prf_fp
   import rks_pkg::*;
 (
-    input  logic            clk_i,
+    input  logic                        clk_i,
     // Assertions sample the asynchronous reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic            rst_ni,
+    input  logic                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  squash_t         squash_i,
-    input  ldvec_t          ld_cancel_i,
-    input  issue_t    [1:0] ex_uop_i,
-    input  operands_t [1:0] ex_opnd_i,
-    output logic      [1:0] fp_valid_o,
-    output fp_req_t   [1:0] fp_req_o,
-    input  logic      [1:0] fp_rsp_valid_i,
-    input  fp_rsp_t   [1:0] fp_rsp_i,
-    output wb_t       [1:0] wb_o,
-    output wakeup_t   [1:0] wake_o,
-    output complete_t [1:0] complete_o
+    input  squash_t                     squash_i,
+    input  ldvec_t                      ld_cancel_i,
+    // Only frm is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fp_csr_t   [NUM_THREADS-1:0] fp_csr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  issue_t    [            1:0] ex_uop_i,
+    input  operands_t [            1:0] ex_opnd_i,
+    output logic      [            1:0] fp_valid_o,
+    output fp_req_t   [            1:0] fp_req_o,
+    input  logic      [            1:0] fp_rsp_valid_i,
+    input  fp_rsp_t   [            1:0] fp_rsp_i,
+    output wb_t       [            1:0] wb_o,
+    output wakeup_t   [            1:0] wake_o,
+    output complete_t [            1:0] complete_o
 );
 
   localparam int unsigned DEPTH0 = FP0_LATENCY;
@@ -73,7 +77,7 @@ module rks_prf_fp
       req_q.robid <= ex_uop_i[p].robid;
       req_q.op    <= fp_op_e'(ex_uop_i[p].op);
       req_q.dbl   <= ex_uop_i[p].word;
-      req_q.rm    <= ex_uop_i[p].rm;
+      req_q.rm    <= fp_rm(ex_uop_i[p].rm, fp_csr_i[ex_uop_i[p].tid].frm);
       req_q.usign <= ex_uop_i[p].usign;
       req_q.word  <= (ex_uop_i[p].size == MEM_W);
       req_q.a     <= ex_opnd_i[p].a;

@@ -115,6 +115,7 @@ module rks_prf_mem
   robid_t [NUM_LQ-1:0] lq_robid_q;
   pr_t    [NUM_LQ-1:0] lq_pdst_q;
   logic   [NUM_LQ-1:0] lq_amo_q;
+  logic   [NUM_LQ-1:0] lq_box_q;
 
   logic   [  LQ_W-1:0] lq_issue_idx;
   logic   [  LQ_W-1:0] lq_rsp_idx;
@@ -163,6 +164,7 @@ module rks_prf_mem
         lq_robid_q[e] <= ld_req_q.robid;
         lq_pdst_q[e]  <= ld_req_q.pdst;
         lq_amo_q[e]   <= ld_req_q.amo;
+        lq_box_q[e]   <= (ld_req_q.pdst.rclass == RC_FP) && (ld_req_q.size == MEM_W);
       end
     end
   end
@@ -183,6 +185,10 @@ module rks_prf_mem
 
   logic     ld_wb_valid_q;
   load_wb_t ld_wb_q;
+  xlen_t    ld_data;
+
+  // NaN-box a single-precision FP load
+  assign ld_data = lq_box_q[lq_rsp_idx] ? {32'hFFFF_FFFF, ld_rsp_i.data[31:0]} : ld_rsp_i.data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,7 +202,7 @@ module rks_prf_mem
     ld_wb_q.tid       <= ld_rsp_i.tid;
     ld_wb_q.robid     <= lq_robid_q[lq_rsp_idx];
     ld_wb_q.pdst      <= lq_pdst_q[lq_rsp_idx];
-    ld_wb_q.data      <= ld_rsp_i.data;
+    ld_wb_q.data      <= ld_data;
     ld_wb_q.exc_valid <= ld_rsp_i.exc_valid;
     ld_wb_q.exc_cause <= ld_rsp_i.exc_cause;
     ld_wb_q.tval      <= ld_rsp_i.tval;

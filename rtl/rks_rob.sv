@@ -40,6 +40,7 @@ module rks_rob
     input  logic          [ NUM_THREADS-1:0][          2:0] irq_i,
     input  csr_req_t                                        csr_req_i,
     output csr_rsp_t                                        csr_rsp_o,
+    output fp_csr_t       [ NUM_THREADS-1:0]                fp_csr_o,
     output logic          [COMMIT_WIDTH-1:0]                cmt_valid_o,
     output commit_trace_t [COMMIT_WIDTH-1:0]                cmt_o
 );
@@ -128,6 +129,16 @@ module rks_rob
     read_mask[WALK_READ]  = part[walk_read_tid].mask;
   end
 
+  // FP instructions that trap at DS, from the thread's CSR flops
+  fp_csr_t [ NUM_THREADS-1:0] fp_csr;
+  logic    [RENAME_WIDTH-1:0] ds_illegal;
+
+  always_comb begin
+    for (int unsigned s = 0; s < RENAME_WIDTH; s++) begin
+      ds_illegal[s] = fp_illegal(ds_uop_i[s], fp_csr[ds_uop_i[s].tid]);
+    end
+  end
+
   rks_rob_entries #(
       .NUM_READ(NUM_READ)
   ) u_entries (
@@ -140,6 +151,7 @@ module rks_rob
       .alloc_mask_i (part[rn1_sum_i.tid].mask),
       .alloc_count_i(rn1_sum_i.count),
       .ds_uop_i     (ds_uop_i),
+      .ds_illegal_i (ds_illegal),
       .complete_i   (complete_i),
       .refetch_i    (refetch_i),
       .read_start_i (read_start),
@@ -673,6 +685,7 @@ module rks_rob
         .fp_dirty_i  (fp_dirty[t]),
         .mtvec_o     (mtvec[t]),
         .mepc_o      (mepc[t]),
+        .fp_csr_o    (fp_csr[t]),
         .irq_taken_o (irq_taken[t])
     );
   end
@@ -688,6 +701,7 @@ module rks_rob
   assign active_o  = active_q;
   assign drain_o   = drain_q;
   assign squash_o  = squash_q;
+  assign fp_csr_o  = fp_csr;
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin

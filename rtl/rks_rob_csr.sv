@@ -32,6 +32,7 @@ module rks_rob_csr
     input  logic                    fp_dirty_i,
     output xlen_t                   mtvec_o,
     output xlen_t                   mepc_o,
+    output fp_csr_t                 fp_csr_o,
     output logic    [          2:0] irq_taken_o
 );
 
@@ -247,6 +248,7 @@ module rks_rob_csr
 
   assign mtvec_o     = mtvec_q;
   assign mepc_o      = mepc_q;
+  assign fp_csr_o    = '{off: (fs_q == 2'b00), frm: frm_q};
   assign irq_taken_o = (irq_i & irq_en_q) & {3{mie_q}};
 
   // Check that a CSR write never meets a trap or mret of the thread

@@ -23,6 +23,7 @@ module rks_rob_entries
     // Only the DS fields kept in an entry are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  rn_uop_t     [RENAME_WIDTH-1:0]           ds_uop_i,
+    input  logic        [RENAME_WIDTH-1:0]           ds_illegal_i,
     input  complete_t   [   NUM_PORTS-1:0]           complete_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  refetch_t                                 refetch_i,
@@ -38,14 +39,24 @@ module rks_rob_entries
   localparam int unsigned ROW_W = ROB_ID_W - 2;
   localparam int unsigned FFLAGS_ENTRIES = HAS_FP ? ROB_SIZE : 1;
 
-  rob_info_t   info_q   [ROB_SIZE];
-  rob_status_t status_q [ROB_SIZE];
-  rob_status_t status_d [ROB_SIZE];
-  logic [4:0]  fflags_q [FFLAGS_ENTRIES];
-  logic [4:0]  fflags_d [FFLAGS_ENTRIES];
+  rob_info_t                      info_q   [      ROB_SIZE];
+  rob_status_t                    status_q [      ROB_SIZE];
+  rob_status_t                    status_d [      ROB_SIZE];
+  logic        [             4:0] fflags_q [FFLAGS_ENTRIES];
+  logic        [             4:0] fflags_d [FFLAGS_ENTRIES];
 
   // Entry payload at DS
-  rob_info_t [RENAME_WIDTH-1:0] ds_info;
+  rob_info_t   [RENAME_WIDTH-1:0] ds_info;
+  logic        [RENAME_WIDTH-1:0] ds_exc;
+  exc_cause_e  [RENAME_WIDTH-1:0] ds_cause;
+
+  // Front-end exception first, then the FP illegal-instruction check
+  always_comb begin
+    for (int unsigned s = 0; s < RENAME_WIDTH; s++) begin
+      ds_exc[s]   = ds_uop_i[s].exc_valid || ds_illegal_i[s];
+      ds_cause[s] = ds_uop_i[s].exc_valid ? ds_uop_i[s].exc_cause : EXC_ILLEGAL_INSN;
+    end
+  end
 
   always_comb begin
     for (int unsigned s = 0; s < RENAME_WIDTH; s++) begin
@@ -118,10 +129,10 @@ module rks_rob_entries
       for (int unsigned s = 0; s < RENAME_WIDTH; s++) begin
         if (ds_uop_i[s].valid && (ds_uop_i[s].robid == idx)) begin
           status_d[i].written        = 1'b1;
-          status_d[i].done           = ds_uop_i[s].exc_valid || (ds_uop_i[s].uclass == UC_NOP);
+          status_d[i].done           = ds_exc[s] || (ds_uop_i[s].uclass == UC_NOP);
           status_d[i].killed         = squash_hit(squash_i, ds_uop_i[s].tid, ds_uop_i[s].robid);
-          status_d[i].exc            = ds_uop_i[s].exc_valid;
-          status_d[i].cause          = ds_uop_i[s].exc_cause;
+          status_d[i].exc            = ds_exc[s];
+          status_d[i].cause          = ds_cause[s];
           status_d[i].refetch        = 1'b0;
           fflags_d[i%FFLAGS_ENTRIES] = '0;
         end

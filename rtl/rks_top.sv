@@ -116,7 +116,7 @@ module rks_top
   src_rdy_t      [ RENAME_WIDTH-1:0][             2:0]               ds_rdy;
   issue_t        [    NUM_PORTS-1:0]                                 iss;
   logic          [    NUM_PORTS-1:0]                                 rr_refuse;
-  logic                                                              rr_starve;
+  fp_csr_t       [  NUM_THREADS-1:0]                                 fp_csr;
   wakeup_t       [     NUM_WAKE-1:0]                                 wakeup;
   wakeup_t       [NUM_LATE_WAKE-1:0]                                 late_wakeup;
   shadow_alloc_t                                                     shadow_alloc;
@@ -250,6 +250,7 @@ module rks_top
       .icount_i    (icount),
       .elig_i      (elig),
       .pick_i      (pick),
+      .alu0_rr_i   (iss[PORT_ALU0]),
       .prio_o      (prio),
       .susp_o      (susp),
       .acc_last_o  (acc_last),
@@ -270,7 +271,7 @@ module rks_top
       .rob_head_i    (rob_head),
       .iss_o         (iss),
       .rr_refuse_i   (rr_refuse),
-      .rr_starve_i   (rr_starve),
+      .fp_csr_i      (fp_csr),
       .wakeup_o      (wakeup),
       .late_wakeup_i (late_wakeup),
       .shadow_free_i (shadow_free),
@@ -305,7 +306,6 @@ module rks_top
       .ld_cancel_i    (ld_cancel),
       .iss_i          (iss),
       .rr_refuse_o    (rr_refuse),
-      .rr_starve_o    (rr_starve),
       .ex_uop_o       (ex_uop),
       .ex_opnd_o      (ex_opnd),
       .exu_wb_i       (exu_wb),
@@ -320,6 +320,7 @@ module rks_top
       .st_rsp_valid_i (st_rsp_valid_i),
       .st_rsp_i       (st_rsp_i),
 `ifdef RKS_FP
+      .fp_csr_i       (fp_csr),
       .fp_valid_o     (fp_valid_o),
       .fp_req_o       (fp_req_o),
       .fp_rsp_valid_i (fp_rsp_valid_i),
@@ -376,6 +377,7 @@ module rks_top
       .irq_i             (irq_i),
       .csr_req_i         (csr_req),
       .csr_rsp_o         (csr_rsp),
+      .fp_csr_o          (fp_csr),
       .cmt_valid_o       (cmt_valid_o),
       .cmt_o             (cmt_o)
   );

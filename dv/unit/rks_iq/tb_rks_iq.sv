@@ -47,6 +47,7 @@ module tb_rks_iq;
   ldvec_t                                                           ld_cancel;
   logic                                                             fill_pending;
   logic          [       NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_release;
+  fp_csr_t       [  NUM_THREADS-1:0]                                fp_csr;
 
   rks_iq dut (
       .clk_i         (clk),
@@ -57,7 +58,7 @@ module tb_rks_iq;
       .rob_head_i    (rob_head),
       .iss_o         (iss),
       .rr_refuse_i   (rr_refuse),
-      .rr_starve_i   (1'b0),
+      .fp_csr_i      (fp_csr),
       .wakeup_o      (wakeup),
       .late_wakeup_i (late_wakeup),
       .shadow_free_i (shadow_free),
@@ -121,6 +122,9 @@ module tb_rks_iq;
   int           n_spec_sel;
   int           n_cancel_return;
   int           n_refuse;
+  int           n_retry_refuse;
+  int           n_fp_illegal;
+  int           refusals           [int];
   int           n_squash;
   int           n_killed_sel;
   int           n_store_data_first;
@@ -157,6 +161,15 @@ module tb_rks_iq;
     r.rclass = rc;
     r.preg   = preg_t'(t);
     return r;
+  endfunction
+
+  // Rounding-mode field: mostly static or dynamic, now and then reserved
+  function automatic logic [2:0] fp_rm_field();
+    int r;
+    r = $urandom_range(0, 39);
+    if (r == 0) return 3'($urandom_range(5, 6));
+    if (r < 12) return 3'd7;
+    return 3'($urandom_range(0, 4));
   endfunction
 
   function automatic rn_uop_t make_uop(tid_t t);
@@ -200,9 +213,11 @@ module tb_rks_iq;
     end else if (r < 86 && allow_fp && HAS_FP) begin
       u.uclass = UC_FP_FMA;
       u.port   = port_e'(NUM_PORTS - 2);
+      u.rm     = fp_rm_field();
     end else if (r < 92 && allow_fp && HAS_FP) begin
       u.uclass = ($urandom_range(0, 5) == 0) ? UC_FP_DIV : UC_FP_MISC;
       u.port   = port_e'(NUM_PORTS - 1);
+      u.rm     = fp_rm_field();
     end else if (r < 94) begin
       u.uclass = UC_NOP;
       u.port   = PORT_ALU0;
@@ -283,6 +298,14 @@ module tb_rks_iq;
       end
     end
 
+    // FP state of the threads, changed now and then
+    if ($urandom_range(0, 99) == 0) begin
+      t = $urandom_range(0, NUM_THREADS - 1);
+      in.fp_csr[t].off = $urandom_range(0, 9) == 0;
+      in.fp_csr[t].frm = ($urandom_range(0, 7) == 0) ? 3'($urandom_range(5, 7)) :
+                                                       3'($urandom_range(0, 4));
+    end
+
     // Dispatch group of one thread, within queue room and ROB window
     foreach (in.ds_uop[k]) in.ds_uop[k] = '0;
     foreach (need[q]) need[q] = 0;
@@ -303,6 +326,12 @@ module tb_rks_iq;
         need[q]++;
       end
       u.tid = tid_t'(t);
+      // An FP uop that traps at DS writes nothing, so nothing may wait for it.
+      // Its register keeps its class, which the check reads.
+      if (fp_illegal(u, in.fp_csr[t]) && u.pdst.valid) begin
+        free_regs[u.pdst.rclass].push_back(int'(u.pdst.preg));
+        u.pdst.valid = 1'b0;
+      end
       u.robid = robid_t'(t * PART + next_robid[t]);
       next_robid[t] = (next_robid[t] + 1) % PART;
       // Sources written by an older uop of the group
@@ -332,13 +361,22 @@ module tb_rks_iq;
 
     for (int i = 0; i < NUM_THREADS; i++) in.rob_head[i] = head_of(i);
 
-    // Refusals in RR of the ports that arbitrate
+    // Refusals in RR of the ports that arbitrate, at most RR_REFUSE_MAX of a
+    // part as rks_prf guarantees
     foreach (in.rr_refuse[p]) begin
       in.rr_refuse[p] = 1'b0;
       if (p >= int'(PORT_LOAD) && iss[p].valid && $urandom_range(0, 99) < p_refuse) begin
-        in.rr_refuse[p] = 1'b1;
+        int key;
+        key = (int'(iss[p].tid) * ROB_SIZE + int'(iss[p].robid)) * 2 + int'(iss[p].store_data);
+        if (!iss[p].retry) refusals[key] = 0;
+        if (refusals[key] < RR_REFUSE_MAX) begin
+          in.rr_refuse[p] = 1'b1;
+          refusals[key]++;
+          if (iss[p].retry) n_retry_refuse++;
+        end
       end
     end
+
 
     // Late wakeups due this cycle: load fills, AMO and FP results
     foreach (in.late[w]) in.late[w] = '0;
@@ -395,18 +433,21 @@ module tb_rks_iq;
     ld_clear     = in.clear;
     ld_cancel    = in.cancel;
     fill_pending = in.fill_pending;
+    for (int t = 0; t < NUM_THREADS; t++) fp_csr[t] = in.fp_csr[t];
   endtask
 
   function automatic string fmt_iss(issue_t x);
     return $sformatf(
-        "v%0b t%0d rob%0d cls%0d dst%0d sd%0b vec%b",
+        "v%0b t%0d rob%0d cls%0d dst%0d sd%0b vec%b retry%0b after%0b",
         x.valid,
         x.tid,
         x.robid,
         x.uclass,
         x.pdst.preg,
         x.store_data,
-        x.ldvec
+        x.ldvec,
+        x.retry,
+        x.after_store
     );
   endfunction
 
@@ -428,6 +469,7 @@ module tb_rks_iq;
                        iss[p].uclass !== e.uclass || iss[p].pdst !== e.pdst ||
                        iss[p].psrc1 !== e.psrc1 || iss[p].psrc2 !== e.psrc2 ||
                        iss[p].store_data !== e.store_data || iss[p].ldvec !== e.ldvec ||
+                       iss[p].retry !== e.retry || iss[p].after_store !== e.after_store ||
                        iss[p].lq_idx !== e.lq_idx || iss[p].imm !== e.imm))) begin
         fail($sformatf("iss_o[%0d] %s, expected %s", p, fmt_iss(iss[p]), fmt_iss(e)));
       end
@@ -506,7 +548,10 @@ module tb_rks_iq;
         tb_uop_c u = new();
         u.uop = in.ds_uop[k];
         u.ds_cycle = cycle;
-        u.done = (u.uop.uclass == UC_NOP) || u.uop.exc_valid;
+        u.done = (u.uop.uclass == UC_NOP) || u.uop.exc_valid ||
+                 fp_illegal(u.uop, in.fp_csr[u.uop.tid]);
+        if (u.uop.uclass != UC_NOP && !u.uop.exc_valid && fp_illegal(u.uop, in.fp_csr[u.uop.tid]))
+          n_fp_illegal++;
         u.deferred = u.uop.pdst.valid && (u.uop.uclass inside {UC_LOAD, UC_AMO, UC_FP_FMA,
                                                                UC_FP_MISC, UC_FP_DIV});
         open[u.uop.tid].push_back(u);
@@ -880,6 +925,7 @@ module tb_rks_iq;
     force_miss     = 1'b0;
     force_hit      = 1'b0;
     hold_ds        = 1'b0;
+    foreach (in.fp_csr[t]) in.fp_csr[t] = '0;
 
     do_reset();
     $display("INFO: reset done");
@@ -918,9 +964,11 @@ module tb_rks_iq;
     if (HAS_FP) $display("INFO: selects FP0 %0d FP1 %0d", n_sel[NUM_PORTS-2], n_sel[NUM_PORTS-1]);
     $display("INFO: %0d speculative selects, %0d refusals, %0d squashes, %0d store data parts",
              n_spec_sel, n_refuse, n_squash, n_store_data_first);
-    $display("INFO: %0d selects of killed entries", n_killed_sel);
+    $display("INFO: %0d selects of killed entries, %0d refusals of retried parts", n_killed_sel,
+             n_retry_refuse);
+    $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
     if (n_spec_sel == 0 || n_refuse == 0 || n_squash == 0 || n_store_data_first == 0 ||
-        n_killed_sel == 0) begin
+        n_killed_sel == 0 || n_retry_refuse == 0 || (HAS_FP && (n_fp_illegal == 0))) begin
       fail("a case class was never reached");
     end
     if (errors == 0) $display("PASS");

@@ -22,6 +22,7 @@ package tb_rks_iq_model;
     ldvec_t       clear;
     ldvec_t       cancel;
     bit           fill_pending;
+    fp_csr_t      fp_csr[NUM_THREADS];
   } in_t;
 
   // Expected outputs of one cycle
@@ -39,6 +40,8 @@ package tb_rks_iq_model;
     ldvec_t  vec [3];
     part_e   a;
     part_e   b;
+    bit      ra;   // part A was refused in RR
+    bit      rb;
   endclass
 
   // Delayed wakeup of a multiply, divide or load
@@ -72,6 +75,8 @@ package tb_rks_iq_model;
     issue_t   iss_reg             [NUM_PORTS];
     int       release_reg         [   NUM_IQ] [NUM_THREADS];
     leave_t   left                [        $];
+    bit       retry_wait          [NUM_PORTS];
+    bit       retry_any;
 
     // Selection of the current cycle
     entry_c   sel                 [NUM_PORTS];
@@ -94,6 +99,8 @@ package tb_rks_iq_model;
       fpdiv_free_at = 0;
       foreach (iss_reg[p]) iss_reg[p] = '0;
       foreach (release_reg[q, t]) release_reg[q][t] = 0;
+      foreach (retry_wait[p]) retry_wait[p] = 1'b0;
+      retry_any = 1'b0;
     endfunction
 
     static function int queue_of(port_e port);
@@ -144,10 +151,22 @@ package tb_rks_iq_model;
       return 1'b1;
     endfunction
 
-    // An older store blocks a load until its address part is selected
+    // An older store blocks a load until its address part is selected, and a
+    // retried load also while that part is in RR
     function bit store_blocks(entry_c ld, entry_c st);
       return st.seq < ld.seq && st.uop.uclass == UC_STORE && st.uop.tid == ld.uop.tid &&
-             st.a == PART_WAIT;
+             (st.a == PART_WAIT || (ld.ra && st.a == PART_RR));
+    endfunction
+
+    function bit after_store(entry_c ld);
+      if (queue_of(ld.uop.port) != queue_of(PORT_LOAD)) return 1'b0;
+      foreach (entries[j]) begin
+        entry_c st = entries[j];
+        if (st.seq < ld.seq && st.uop.uclass == UC_STORE && st.uop.tid == ld.uop.tid &&
+            st.a == PART_RR)
+          return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function bit eligible(entry_c e, int part, in_t in);
@@ -159,6 +178,8 @@ package tb_rks_iq_model;
       v    = part_vec(e, part, in.clear, 1'b0);
       spec = part == 0 && (e.uop.uclass == UC_ALU || e.uop.uclass == UC_MUL);
       if (!spec && v != '0) return 1'b0;
+      // While a refused part of the port waits, only refused parts go
+      if (retry_wait[int'(e.uop.port)] && !((part == 0) ? e.ra : e.rb)) return 1'b0;
       if (part == 1) return 1'b1;
       if (e.uop.serialize && e.uop.robid != in.rob_head[e.uop.tid]) return 1'b0;
       case (e.uop.port)
@@ -170,6 +191,7 @@ package tb_rks_iq_model;
           if (fp1_claim.exists(cycle + fp1_latency(e.uop.uclass))) return 1'b0;
           if (e.uop.uclass == UC_FP_DIV && cycle < fpdiv_free_at) return 1'b0;
         end
+        PORT_ALU1: if (retry_any) return 1'b0;
         PORT_LOAD: begin
           if (in.fill_pending) return 1'b0;
           foreach (entries[j]) if (store_blocks(e, entries[j])) return 1'b0;
@@ -273,10 +295,34 @@ package tb_rks_iq_model;
       int     freed   [   NUM_IQ] [NUM_THREADS];
       entry_c keep    [        $];
       bit     sel_kill[NUM_PORTS];
+      bit     sel_retry[NUM_PORTS];
+      bit     sel_after[NUM_PORTS];
       foreach (freed[q, t]) freed[q][t] = 0;
       left.delete();
       foreach (sel[p])
       sel_kill[p] = sel[p] != null && squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid);
+
+      // Refused parts still to go, from the state before this edge
+      foreach (retry_wait[p]) retry_wait[p] = 1'b0;
+      foreach (entries[i]) begin
+        entry_c e = entries[i];
+        int     p = int'(e.uop.port);
+        if (squash_hit(in.squash, e.uop.tid, e.uop.robid)) continue;
+        if ((e.ra && e.a == PART_WAIT) || (e.rb && e.b == PART_WAIT)) retry_wait[p] = 1'b1;
+        if ((e.a == PART_RR || e.b == PART_RR) && in.rr_refuse[p]) retry_wait[p] = 1'b1;
+      end
+      retry_any = 1'b0;
+      foreach (retry_wait[p]) retry_any |= retry_wait[p];
+
+      // Issue flags of this cycle's selects, read before the parts move
+      foreach (sel[p]) begin
+        sel_retry[p] = 1'b0;
+        sel_after[p] = 1'b0;
+        if (sel[p] != null) begin
+          sel_retry[p] = sel_b[p] ? sel[p].rb : sel[p].ra;
+          sel_after[p] = after_store(sel[p]);
+        end
+      end
 
       // Delayed wakeups: kill, mask, add this cycle's selects
       for (int i = pend.size() - 1; i >= 0; i--) begin
@@ -337,15 +383,19 @@ package tb_rks_iq_model;
         ldvec_t eff = part_vec(e, 0, in.clear, 1'b0);
         ldvec_t raw = part_vec(e, 0, in.clear, 1'b1);
 
-        if (e.a == PART_RR) e.a = in.rr_refuse[p] ? PART_WAIT : PART_DONE;
-        else if (selected_a)
+        if (e.a == PART_RR) begin
+          e.ra |= in.rr_refuse[p];
+          e.a = in.rr_refuse[p] ? PART_WAIT : PART_DONE;
+        end else if (selected_a)
           e.a = is_alu_port(e.uop.port) ? ((eff != '0) ? PART_HELD : PART_DONE) : PART_RR;
         else if (e.a == PART_HELD) begin
           if ((raw & in.cancel) != '0) e.a = PART_WAIT;
           else if (eff == '0) e.a = PART_DONE;
         end
-        if (e.b == PART_RR) e.b = in.rr_refuse[p] ? PART_WAIT : PART_DONE;
-        else if (selected_b) e.b = PART_RR;
+        if (e.b == PART_RR) begin
+          e.rb |= in.rr_refuse[p];
+          e.b = in.rr_refuse[p] ? PART_WAIT : PART_DONE;
+        end else if (selected_b) e.b = PART_RR;
 
         for (int s = 0; s < 3; s++) begin
           ldvec_t v;
@@ -378,7 +428,8 @@ package tb_rks_iq_model;
         rn_uop_t u = in.ds_uop[k];
         entry_c  e;
         if (!u.valid || u.uclass == UC_NOP) continue;
-        if (u.exc_valid || squash_hit(in.squash, u.tid, u.robid)) begin
+        if (u.exc_valid || fp_illegal(u, in.fp_csr[u.tid]) ||
+            squash_hit(in.squash, u.tid, u.robid)) begin
           freed[queue_of(u.port)][u.tid]++;
           continue;
         end
@@ -441,7 +492,9 @@ package tb_rks_iq_model;
               sq_idx: u.sq_idx,
               sq_any: u.sq_any,
               store_data: sel_b[p],
-              ldvec: sel_vec[p]
+              ldvec: sel_vec[p],
+              retry: sel_retry[p],
+              after_store: sel_after[p]
           };
         end
       end

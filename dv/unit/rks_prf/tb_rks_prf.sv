@@ -62,6 +62,7 @@ module tb_rks_prf;
     tb_store       st;
     int            lat;
     logic    [4:0] fflags;
+    int            refusals;
   endclass
 
   typedef struct {
@@ -110,6 +111,8 @@ module tb_rks_prf;
   store_req_t                              st_req;
   logic                                    st_rsp_valid;
   store_rsp_t                              st_rsp;
+  fp_csr_t    [      NUM_THREADS-1:0]      fp_csr;
+  fp_csr_t    [      NUM_THREADS-1:0]      fp_csr_prev;
   logic       [                  1:0]      fp_valid;
   fp_req_t    [                  1:0]      fp_req;
   logic       [                  1:0]      fp_rsp_valid;
@@ -144,6 +147,7 @@ module tb_rks_prf;
       .st_rsp_valid_i (st_rsp_valid),
       .st_rsp_i       (st_rsp),
 `ifdef RKS_FP
+      .fp_csr_i       (fp_csr),
       .fp_valid_o     (fp_valid),
       .fp_req_o       (fp_req),
       .fp_rsp_valid_i (fp_rsp_valid),
@@ -211,14 +215,13 @@ module tb_rks_prf;
   exp_cmp_t  exp_cmp          [            $];
   exp_wake_t exp_wake         [            $];
 
-  int        refuse_streak    [      NUM_REQ];
-  int        fp_streak        [      NUM_REQ];
   bit        st_addr_refused;
-  int        st_addr_tid;
   int        cnt_load_holds;
-  int        max_fp_streak;
-  int        max_int_streak;
+  int        max_refusals;
   int        cnt_refused;
+  int        cnt_retry_grants;
+  int        cnt_throttle;
+  int        cnt_frm_dyn;
   int        cnt_byp1;
   int        cnt_byp2;
   int        cnt_loads;
@@ -500,6 +503,12 @@ module tb_rks_prf;
     return null;
   endfunction
 
+  // Register value of a load: a single-precision FP load is NaN-boxed
+  function automatic xlen_t load_value(reg_class_e rclass, mem_size_e size, xlen_t data);
+    if ((rclass == RC_FP) && (size == MEM_W)) return {32'hFFFF_FFFF, data[31:0]};
+    return data;
+  endfunction
+
   function automatic tb_uop make_load();
     int     t;
     int     idx;
@@ -543,8 +552,9 @@ module tb_rks_prf;
     u.data = rand64();
     lq_busy[t][idx] = 1'b1;
     if (chance(85)) begin
-      give_dst(u, (HAS_FP && !u.amo && chance(25)) ? RC_FP : RC_INT, NEVER, NEVER, NEVER, u.data,
-               1'b0);
+      reg_class_e rclass;
+      rclass = (HAS_FP && !u.amo && chance(25)) ? RC_FP : RC_INT;
+      give_dst(u, rclass, NEVER, NEVER, NEVER, load_value(rclass, u.iss.size, u.data), 1'b0);
     end
     return u;
   endfunction
@@ -680,14 +690,37 @@ module tb_rks_prf;
     end
   endfunction
 
+  // True when store address part s is older than uop u of the same thread
+  function automatic bit store_older(tb_uop s, tb_uop u);
+    int age_s;
+    int age_u;
+    if ((s == null) || s.iss.store_data || (s.iss.tid != u.iss.tid)) return 1'b0;
+    age_s = (rob_next[u.iss.tid] - int'(s.iss.robid)) & (PART_SIZE - 1);
+    age_u = (rob_next[u.iss.tid] - int'(u.iss.robid)) & (PART_SIZE - 1);
+    return age_s > age_u;
+  endfunction
+
   function automatic void plan_select(bit hog, bit fp_heavy);
+    bit retry_pending[NUM_PORTS];
+    bit throttle;
     hog_now = hog;
     for (int p = 0; p < NUM_PORTS; p++) next_rr[p] = null;
+
+    // Refused parts still to go, as rks_iq sees them at the end of the last
+    // cycle: they keep new uops off their port and ALU1 idle
+    throttle = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      retry_pending[p] = (cur_rr[p] != null) && cur_rr[p].iss.retry;
+      foreach (retry[p][j]) if (!retry[p][j].killed) retry_pending[p] = 1'b1;
+      throttle |= retry_pending[p];
+    end
+    if (throttle) cnt_throttle++;
 
     // ALU ports
     for (int k = 0; k < NUM_ALU; k++) begin
       tb_uop u;
       u = null;
+      if ((k == int'(PORT_ALU1)) && throttle) continue;
       if (hog) u = make_alu(k, 1'b1);
       else if (chance(40)) u = make_load_consumer(k);
       if ((u == null) && !hog && chance(fp_heavy ? 20 : 65)) u = make_alu(k, 1'b0);
@@ -707,6 +740,12 @@ module tb_rks_prf;
           continue;
         end
         u = r;
+        // A retried load waits while an older address part of its thread is in RR
+        if ((p == int'(PORT_LOAD)) && store_older(cur_rr[PORT_STORE], u)) begin
+          retry[p].push_front(u);
+          u = null;
+          break;
+        end
         if (p == int'(PORT_FP1)) begin
           if (fp1_res_busy.exists(
                   cyc + 3 + u.lat
@@ -719,10 +758,13 @@ module tb_rks_prf;
           if (u.lat == FPDIV_LATENCY) fpdiv_free_at = cyc + u.lat + 4;
         end
       end
-      if (u == null) begin
+      if ((u == null) && !retry_pending[p]) begin
         if (p == int'(PORT_LOAD) && chance(fp_heavy ? 10 : 45)) u = make_load();
         if (p == int'(PORT_STORE) && chance(fp_heavy ? 70 : 35)) u = make_store_part();
         if (HAS_FP && (p >= int'(PORT_FP0)) && chance(fp_heavy ? 95 : 30)) u = make_fp(p, fp_heavy);
+      end
+      if ((u != null) && (p == int'(PORT_LOAD))) begin
+        u.iss.after_store = store_older(cur_rr[PORT_STORE], u);
       end
       next_rr[p] = u;
     end
@@ -848,6 +890,11 @@ module tb_rks_prf;
     tid_t       viol_tid;
 
     cyc++;
+
+    // Change a thread's frm now and then; requests registered at the last edge
+    // saw the previous value
+    fp_csr_prev = fp_csr;
+    if (chance(2)) fp_csr[urand(NUM_THREADS)].frm = 3'(urand(5));
 
     // Squash of the cycle
     sq = make_squash(squashes);
@@ -1267,6 +1314,8 @@ module tb_rks_prf;
     localparam int LOAD_REQ = int'(PORT_LOAD) - NUM_ALU;
     localparam int STORE_REQ = int'(PORT_STORE) - NUM_ALU;
     bit present[NUM_REQ];
+    bit retried[NUM_REQ];
+    bit refused[NUM_REQ];
     bit contend[NUM_REQ];
     bit hold;
     bit grant[NUM_REQ];
@@ -1285,6 +1334,7 @@ module tb_rks_prf;
       pr_t   s [3];
       u = cur_rr[NUM_ALU+q];
       present[q] = (u != null);
+      retried[q] = (u != null) && u.iss.retry;
       need_int[q] = 0;
       need_fp[q] = 0;
       if (u == null) continue;
@@ -1300,18 +1350,18 @@ module tb_rks_prf;
         else need_fp[q]++;
       end
     end
-    // A load of the thread whose store address part was refused in the
-    // previous cycle is refused and takes no part in the arbitration
+    // A load selected behind an older store address part in RR is refused
+    // when that part was refused in the previous cycle, and takes no part in
+    // the arbitration
     contend = present;
-    hold = st_addr_refused && present[LOAD_REQ] && (int'(cur_rr[PORT_LOAD].iss.tid) == st_addr_tid);
+    hold = st_addr_refused && present[LOAD_REQ] && cur_rr[PORT_LOAD].iss.after_store;
     if (hold) begin
       contend[LOAD_REQ] = 1'b0;
       cnt_load_holds++;
     end
-    arb.decide(contend, need_int, need_fp, idle_int, NUM_IQ_FP_RD, grant);
+    arb.decide(contend, retried, need_int, need_fp, idle_int, NUM_IQ_FP_RD, grant);
     st_addr_refused = present[STORE_REQ] && !grant[STORE_REQ] &&
                       !cur_rr[PORT_STORE].iss.store_data;
-    st_addr_tid = present[STORE_REQ] ? int'(cur_rr[PORT_STORE].iss.tid) : 0;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit exp_refuse;
@@ -1329,30 +1379,25 @@ module tb_rks_prf;
       end
     end
 
-    // Refusal streaks. The FP wait counts refusals in a row of uops that need
-    // no integer read port. A refusal with integer need ends it, and a held
-    // load does not arbitrate, so it neither adds to nor ends it.
+    // Count the refusals of each part against the read-port wait bound
     for (int q = 0; q < NUM_REQ; q++) begin
+      tb_uop u;
+      u = cur_rr[NUM_ALU+q];
+      refused[q] = present[q] && !grant[q];
       if (!present[q]) continue;
-      if (contend[q]) begin
-        if (grant[q] || (need_int[q] != 0)) begin
-          fp_streak[q] = 0;
-        end else begin
-          fp_streak[q]++;
-          if (fp_streak[q] > max_fp_streak) max_fp_streak = fp_streak[q];
-        end
+      if (grant[q]) begin
+        if (retried[q]) cnt_retry_grants++;
+        continue;
       end
-      if (!grant[q]) begin
-        refuse_streak[q]++;
-        cnt_refused++;
-        if ((need_int[q] != 0) && (refuse_streak[q] > max_int_streak)) begin
-          max_int_streak = refuse_streak[q];
-        end
-      end else begin
-        refuse_streak[q] = 0;
+      cnt_refused++;
+      u.refusals++;
+      if (u.refusals > max_refusals) max_refusals = u.refusals;
+      if (!u.killed && (u.refusals > RR_REFUSE_MAX)) begin
+        fail($sformatf("uop %0d on port %0d refused %0d times, bound %0d", u.id, NUM_ALU + q,
+                       u.refusals, RR_REFUSE_MAX));
       end
     end
-    arb.update(contend, grant, cyc);
+    arb.update(refused, retried, cyc);
 
     // Move RR uops on
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1362,6 +1407,7 @@ module tb_rks_prf;
       if (u.killed && (u.kill_cyc <= cyc)) continue;
       if ((p >= NUM_ALU) && !grant[(p-NUM_ALU)%NUM_REQ]) begin
         unreserve(u);
+        u.iss.retry = 1'b1;
         retry[p].push_back(u);
         continue;
       end
@@ -1383,9 +1429,11 @@ module tb_rks_prf;
       vm.set_owner(u.dst_key, u.id, hit ? u.sel + 8 : NEVER, hit ? u.sel + 9 : NEVER,
                    hit ? u.sel + 9 : NEVER, u.data, hit);
     end else if (hit) begin
-      vm.set_owner(u.dst_key, u.id, u.sel + 8, u.sel + 8, u.sel + 8, u.data, 1'b1);
+      vm.set_owner(u.dst_key, u.id, u.sel + 8, u.sel + 8, u.sel + 8,
+                   load_value(u.iss.pdst.rclass, u.iss.size, u.data), 1'b1);
     end else if (u.outcome != OUT_MISS) begin
-      vm.set_owner(u.dst_key, u.id, u.sel + 8, NEVER, NEVER, u.data, 1'b1);
+      vm.set_owner(u.dst_key, u.id, u.sel + 8, NEVER, NEVER,
+                   load_value(u.iss.pdst.rclass, u.iss.size, u.data), 1'b1);
     end
   endfunction
 
@@ -1558,9 +1606,11 @@ module tb_rks_prf;
         fail($sformatf("fp_valid[%0d] %0d, expected %0d", p, v, u != null));
       end else if (u != null) begin
         u.port_cyc = cyc;
+        if (u.iss.rm == 3'd7) cnt_frm_dyn++;
         if ((fp_req[p].tid != u.iss.tid) || (fp_req[p].robid != u.iss.robid) ||
             (fp_req[p].op != fp_op_e'(u.iss.op)) || (fp_req[p].dbl != u.iss.word) ||
-            (fp_req[p].rm != u.iss.rm) || (fp_req[p].pdst != u.iss.pdst) ||
+            (fp_req[p].rm != fp_rm(u.iss.rm, fp_csr_prev[u.iss.tid].frm)) ||
+            (fp_req[p].pdst != u.iss.pdst) ||
             (fp_req[p].word != (u.iss.size == MEM_W))) begin
           fail($sformatf("FP%0d request fields differ", p));
         end
@@ -1660,14 +1710,16 @@ module tb_rks_prf;
       bit exc;
       exc = lrsp.exc_valid;
       if ((lrsp.kind != LD_MISS) || exc) begin
-        push_wb(cyc + 1, (lu.iss.pdst.rclass == RC_FP) ? TR_LOAD_FP : TR_LOAD_INT, lu, lrsp.data,
+        push_wb(cyc + 1, (lu.iss.pdst.rclass == RC_FP) ? TR_LOAD_FP : TR_LOAD_INT, lu,
+                load_value(lu.iss.pdst.rclass, lu.iss.size, lrsp.data),
                 1'b1, 0, (lu.amo || (lrsp.kind == LD_FILL)) ? 0 : -1, exc, lrsp.exc_cause,
                 lrsp.tval);
         lu.finished = 1'b1;
         if (lrsp.kind == LD_FILL) begin
           cnt_fills++;
           if (lu.dst_key >= 0)
-            vm.set_owner(lu.dst_key, lu.id, cyc + 1, cyc + 2, cyc + 2, lu.data, 1'b1);
+            vm.set_owner(lu.dst_key, lu.id, cyc + 1, cyc + 2, cyc + 2,
+                         load_value(lu.iss.pdst.rclass, lu.iss.size, lu.data), 1'b1);
         end
       end
     end
@@ -1966,8 +2018,6 @@ module tb_rks_prf;
     foreach (lq_busy[t, e]) lq_busy[t][e] = 1'b0;
     foreach (sq_busy[t, e]) sq_busy[t][e] = 1'b0;
     foreach (lq_known[t, e]) lq_known[t][e] = 1'b0;
-    foreach (refuse_streak[q]) refuse_streak[q] = 0;
-    foreach (fp_streak[q]) fp_streak[q] = 0;
     st_addr_refused = 1'b0;
     prev_viol_expect = 1'b0;
     free_int.delete();
@@ -2011,9 +2061,9 @@ module tb_rks_prf;
     foreach (slot_owner[s]) slot_owner[s] = -1;
     foreach (trap_at[t]) trap_at[t] = 0;
     foreach (rob_next[t]) rob_next[t] = 0;
-    foreach (refuse_streak[q]) refuse_streak[q] = 0;
-    foreach (fp_streak[q]) fp_streak[q] = 0;
     st_addr_refused = 1'b0;
+    foreach (fp_csr[t]) fp_csr[t] = '{off: 1'b0, frm: 3'(t)};
+    fp_csr_prev = fp_csr;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cur_rr[p] = null;
       ex_now[p] = null;
@@ -2079,15 +2129,18 @@ module tb_rks_prf;
 
     $display("INFO %0d operands checked, level-1 matches %0d, level-2 matches %0d",
              cnt_checked_opnd, cnt_byp1, cnt_byp2);
-    $display("INFO %0d refusals, longest run %0d with integer need, %0d without (bound %0d)",
-             cnt_refused, max_int_streak, max_fp_streak, 3);
+    $display("INFO %0d refusals, at most %0d of one part (bound %0d), %0d retried parts granted",
+             cnt_refused, max_refusals, RR_REFUSE_MAX, cnt_retry_grants);
+    $display("INFO %0d selects with ALU1 left idle, %0d FP requests with the dynamic mode",
+             cnt_throttle, cnt_frm_dyn);
     $display("INFO %0d loads held behind a refused store address part", cnt_load_holds);
     $display(
         "INFO %0d squashes, %0d cancel cycles, %0d FP results dropped, %0d refetches, %0d DS races",
         cnt_squash, cnt_cancel, cnt_fp_killed, cnt_refetch, cnt_ds_race);
-    if (max_fp_streak > 3) fail("FP read-port wait exceeds its bound");
+    if (max_refusals > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
     if (cnt_fills == 0 || (HAS_FP && (cnt_fp_killed == 0)) || cnt_refused == 0 || cnt_byp1 == 0 ||
-        cnt_byp2 == 0 || cnt_refetch == 0 || cnt_load_holds == 0) begin
+        cnt_byp2 == 0 || cnt_refetch == 0 || cnt_load_holds == 0 || cnt_retry_grants == 0 ||
+        (HAS_FP && (cnt_frm_dyn == 0))) begin
       fail("a planned case did not occur");
     end
     foreach (stores[i]) begin

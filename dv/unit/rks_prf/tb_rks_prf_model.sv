@@ -81,25 +81,22 @@ package tb_rks_prf_model;
 
   // Read-port arbitration for the load, store and FP ports
   class arb_model;
-    bit     waiting[NUM_REQ];
-    longint since  [NUM_REQ];
+    longint since[NUM_REQ];
 
     function new();
-      foreach (waiting[q]) begin
-        waiting[q] = 1'b0;
-        since[q]   = 0;
-      end
+      foreach (since[q]) since[q] = 0;
     endfunction
 
-    // True when port a goes before port b in this cycle's order
-    function automatic bit ahead(int a, int b);
-      if (waiting[a] != waiting[b]) return waiting[a];
-      if (waiting[a] && (since[a] != since[b])) return since[a] < since[b];
+    // True when port a goes before port b in this cycle's order: retried
+    // parts first, by the last first refusal of their ports, then port order
+    function automatic bit ahead(int a, int b, bit retry[NUM_REQ]);
+      if (retry[a] != retry[b]) return retry[a];
+      if (retry[a] && (since[a] != since[b])) return since[a] < since[b];
       return a < b;
     endfunction
 
     // Grants of one RR cycle from the needs of each port and the idle ports
-    function automatic void decide(bit present[NUM_REQ], int need_int[NUM_REQ],
+    function automatic void decide(bit present[NUM_REQ], bit retry[NUM_REQ], int need_int[NUM_REQ],
                                    int need_fp[NUM_REQ], int idle_int, int idle_fp,
                                    output bit grant[NUM_REQ]);
       int order[$];
@@ -110,7 +107,7 @@ package tb_rks_prf_model;
       for (int q = 0; q < NUM_REQ; q++) begin
         int pos;
         pos = 0;
-        while ((pos < order.size()) && ahead(order[pos], q)) pos++;
+        while ((pos < order.size()) && ahead(order[pos], q, retry)) pos++;
         order.insert(pos, q);
       end
       used_int  = 0;
@@ -130,21 +127,17 @@ package tb_rks_prf_model;
           grant[q] = 1'b1;
           used_int += need_int[q];
           used_fp += need_fp[q];
-        end else if (waiting[q]) begin
+        end else if (retry[q]) begin
           block_int |= !fit_int;
           block_fp |= !fit_fp;
         end
       end
     endfunction
 
-    function automatic void update(bit present[NUM_REQ], bit grant[NUM_REQ], longint cycle);
+    // A first refusal, a held load included, makes the port the youngest
+    function automatic void update(bit refused[NUM_REQ], bit retry[NUM_REQ], longint cycle);
       for (int q = 0; q < NUM_REQ; q++) begin
-        if (present[q] && !grant[q]) begin
-          if (!waiting[q]) since[q] = cycle;
-          waiting[q] = 1'b1;
-        end else if (present[q] && grant[q]) begin
-          waiting[q] = 1'b0;
-        end
+        if (refused[q] && !retry[q]) since[q] = cycle;
       end
     endfunction
   endclass

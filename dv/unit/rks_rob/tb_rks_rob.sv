@@ -88,6 +88,8 @@ module tb_rks_rob;
     bit          csr_illegal;
     bit          force_exc;
     int          delay;
+    fp_op_e      fop;
+    logic [2:0]  rm;
   } uop_t;
 
   typedef struct {
@@ -128,6 +130,7 @@ module tb_rks_rob;
   logic          [          NT-1:0][          2:0] irq;
   csr_req_t                                        csr_req;
   csr_rsp_t                                        csr_rsp;
+  fp_csr_t       [          NT-1:0]                fp_csr;
   logic          [           W-1:0]                cmt_valid;
   commit_trace_t [           W-1:0]                cmt;
 
@@ -158,6 +161,7 @@ module tb_rks_rob;
       .irq_i             (irq),
       .csr_req_i         (csr_req),
       .csr_rsp_o         (csr_rsp),
+      .fp_csr_o          (fp_csr),
       .cmt_valid_o       (cmt_valid),
       .cmt_o             (cmt)
   );
@@ -264,6 +268,9 @@ module tb_rks_rob;
   int             cov_walk_slots;
   int             cov_full_commit;
   int             cov_ex_killed;
+  int             cov_fp_illegal;
+  int             cov_fp_rm_illegal;
+  int             cov_fp_retired;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -609,6 +616,7 @@ module tb_rks_rob;
       if (u.kind == K_STORE) stores[t]++;
       c_minstret[t] = c_minstret[t] + 1;
       if (HAS_FP) begin
+        if ((u.kind == K_FP) || (u.dst_valid && (u.rclass == RC_FP))) cov_fp_retired++;
         c_fflags[t] = c_fflags[t] | u.fflags;
         if ((u.dst_valid && (u.rclass == RC_FP)) || (u.fflags != '0)) c_fs[t] = 2'b11;
       end
@@ -1104,8 +1112,10 @@ module tb_rks_rob;
             K_MRET:    ds_uop[k].op = 5'(SYS_MRET);
             K_ECALL:   ds_uop[k].op = 5'(SYS_ECALL);
             K_EBREAK:  ds_uop[k].op = 5'(SYS_EBREAK);
+            K_FP:      ds_uop[k].op = 5'(u.fop);
             default:   ds_uop[k].op = 5'(ALU_ADD);
           endcase
+          ds_uop[k].rm = u.rm;
           k++;
         end
       end
@@ -1330,6 +1340,12 @@ module tb_rks_rob;
           rob_q[ds_tid][i].done  = 1'b1;
           rob_q[ds_tid][i].exc   = 1'b1;
           rob_q[ds_tid][i].cause = rob_q[ds_tid][i].fe_cause;
+        end else if (fp_illegal_at_ds(int'(ds_tid), rob_q[ds_tid][i])) begin
+          rob_q[ds_tid][i].done  = 1'b1;
+          rob_q[ds_tid][i].exc   = 1'b1;
+          rob_q[ds_tid][i].cause = EXC_ILLEGAL_INSN;
+          cov_fp_illegal++;
+          if (c_fs[ds_tid] != 2'b00) cov_fp_rm_illegal++;
         end else if (rob_q[ds_tid][i].kind == K_NOP) begin
           rob_q[ds_tid][i].done = 1'b1;
         end else if (rob_q[ds_tid][i].kind inside {K_BRANCH, K_JALR}) begin
@@ -1424,7 +1440,9 @@ module tb_rks_rob;
         sched: 0,
         csr_illegal: 0,
         force_exc: 0,
-        delay: 0
+        delay: 0,
+        fop: FP_ADD,
+        rm: '0
     };
     u.id = next_id++;
     u.pc = next_pc[t];
@@ -1509,7 +1527,29 @@ module tb_rks_rob;
       u.rclass    = RC_FP;
       u.areg      = areg_idx_t'($urandom_range(NUM_AREG_FP - 1));
     end
+
+    // FP loads, and the operation and rounding-mode field of FP uops
+    if (HAS_FP && (u.kind == K_LOAD) && u.dst_valid && pct(15)) begin
+      u.rclass = RC_FP;
+      u.areg   = areg_idx_t'($urandom_range(NUM_AREG_FP - 1));
+    end
+    if (u.kind == K_FP) begin
+      u.fop = pct(70) ? FP_ADD : FP_SGNJ;
+      if (pct(5)) u.rm = 3'($urandom_range(5, 6));
+      else if (pct(30)) u.rm = 3'd7;
+      else u.rm = 3'($urandom_range(4));
+    end
   endtask
+
+  // FP instruction that the ROB marks illegal at DS, from the model's CSRs
+  function automatic bit fp_illegal_at_ds(int t, uop_t u);
+    bit fp;
+    bit rm_bad;
+    fp     = (u.kind == K_FP) || (u.dst_valid && (u.rclass == RC_FP));
+    rm_bad = (u.kind == K_FP) && (u.fop == FP_ADD) &&
+             ((u.rm == 3'd5) || (u.rm == 3'd6) || ((u.rm == 3'd7) && (c_frm[t] > 3'd4)));
+    return fp && ((c_fs[t] == 2'b00) || rm_bad);
+  endfunction
 
   // Rename the next scripted group of thread 0, one group a cycle
   task automatic admit_script();
@@ -1693,9 +1733,20 @@ module tb_rks_rob;
     end
   endtask
 
+  // FP state seen by DS and the FP ports, against the model's CSRs
+  task automatic check_fp_csr();
+    for (int t = 0; t < NT; t++) begin
+      if ((fp_csr[t].off !== (c_fs[t] == 2'b00)) || (fp_csr[t].frm !== c_frm[t])) begin
+        fail($sformatf("thread %0d fp_csr_o off %0d frm %0d, expected FS %0d frm %0d", t,
+                       fp_csr[t].off, fp_csr[t].frm, c_fs[t], c_frm[t]));
+      end
+    end
+  endtask
+
   task automatic cycle_body();
     cyc++;
     observe();
+    check_fp_csr();
     drive_early();
     #1;
     check_squash();
@@ -1988,7 +2039,12 @@ module tb_rks_rob;
     $display("INFO repartitions %0d, busy thread parked %0d, resets %0d", cov_repartition,
              cov_park_busy, cov_reset);
 
+    $display("INFO FP uops retired %0d, illegal at DS %0d, of them by rounding mode %0d",
+             cov_fp_retired, cov_fp_illegal, cov_fp_rm_illegal);
+
     // Every listed scenario must have happened
+    if (HAS_FP && ((cov_fp_retired == 0) || (cov_fp_illegal == 0) || (cov_fp_rm_illegal == 0)))
+      fail("scenario not reached: FP uop retired, FP illegal at DS, or reserved rounding mode");
     if (cov_restore_in_walk == 0) fail("scenario not reached: restore during a walk");
     if (cov_walk_extend == 0) fail("scenario not reached: older mispredict during a walk");
     if (cov_trap_in_walk == 0) fail("scenario not reached: trap during a walk");
