@@ -22,7 +22,8 @@ module rks_progress_formal
     input restore_t                                                    restore_i,
     input br_res_t                                                     br_res_i,
     input rn1_sum_t                                                    rn1_sum_i,
-    input logic     [ NUM_THREADS-1:0][  PREG_CNT_W-1:0]               int_occ_i
+    input logic     [ NUM_THREADS-1:0][  PREG_CNT_W-1:0]               int_occ_i,
+    input issue_t                                                      alu0_rr_i
 );
 
   tid_t        [NUM_THREADS-1:0]                prio;
@@ -78,6 +79,7 @@ module rks_progress_formal
       .icount_i    (icount),
       .elig_i      (elig),
       .pick_i      (pick),
+      .alu0_rr_i   (alu0_rr_i),
       .prio_o      (prio),
       .susp_o      (susp),
       .acc_last_o  (acc_last),

@@ -22,6 +22,8 @@ module rks_alloc
     // Only the thread of the pick is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  pick_t                                    pick_i,
+    // Only the valid bit, thread and class of ALU0's register-read uop are read
+    input  issue_t                                   alu0_rr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output tid_t   [NUM_THREADS-1:0]                 prio_o,
     output tmask_t                                   susp_o,
@@ -37,7 +39,6 @@ module rks_alloc
   localparam int unsigned ProdW = ACC_W + 8;
   localparam int unsigned StarveW = $clog2(STARVE_LIMIT + 1);
   localparam int unsigned OccSumW = PREG_CNT_W + TID_W;
-  localparam int unsigned ActCntW = $clog2(NUM_THREADS + 1);
 
   // Multiply a window length by the shared pool size, one adder per set bit
   function automatic logic [ACC_W-1:0] pool_times(logic [WINDOW_W-1:0] window);
@@ -178,14 +179,7 @@ module rks_alloc
   logic                         over_single;
   logic                         shared;
 
-  always_comb begin
-    logic [ActCntW-1:0] active_count;
-    active_count = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      active_count = active_count + ActCntW'(active_i[t]);
-    end
-    shared = active_count >= ActCntW'(2);
-  end
+  assign shared      = thread_count(active_i) >= TCNT_W'(2);
 
   assign over_total  = {total_last_q, 8'b0} > prod_o_q;
   assign over_single = {max_q, 8'b0} > prod_ih_q;
@@ -218,6 +212,7 @@ module rks_alloc
   tmask_t                                    starve_next;
   logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ic_less;
   logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ic_same;
+  tmask_t                                    resolving;
   tid_t                                      rr_q;
   tid_t                                      rr_d;
   tid_t   [  NUM_THREADS:0][NUM_THREADS-1:0] order;
@@ -249,6 +244,20 @@ module rks_alloc
     end
   end
 
+  // A thread whose branch or jump reads its registers in this cycle resolves
+  // in the next one, which is the cycle of this order. Put it behind the
+  // others, so that a pick of its possibly wrong path, which a mispredict
+  // discards at RN1, is made only when no other thread can rename. A thread
+  // at its starvation limit is left in place, which keeps the progress bound.
+  always_comb begin
+    resolving = '0;
+    if (alu0_rr_i.valid && ((alu0_rr_i.uclass == UC_BRANCH) || (alu0_rr_i.uclass == UC_JAL) ||
+                            (alu0_rr_i.uclass == UC_JALR))) begin
+      resolving[alu0_rr_i.tid] = 1'b1;
+    end
+    resolving = resolving & ~starve_next;
+  end
+
   // Rank every thread for each possible pick
   for (genvar v = 0; v <= NUM_THREADS; v++) begin : g_order
     tid_t                                rr_next;
@@ -278,6 +287,8 @@ module rks_alloc
             ahead = active_i[u];
           end else if (starved[u] != starved[t]) begin
             ahead = starved[u];
+          end else if (resolving[u] != resolving[t]) begin
+            ahead = resolving[t];
           end else if (cfg_i.icount_en && !ic_same[u][t]) begin
             ahead = ic_less[u][t];
           end else begin

@@ -44,12 +44,12 @@ module rks_disp
     output lsu_squash_t                                                    lsu_squash_o
 );
 
-  localparam int unsigned ActCntW = $clog2(NUM_THREADS + 1);
   localparam int unsigned ProgressBound = WINDOW_MAX + 4 * STARVE_LIMIT;
   localparam int unsigned ProgressW = $clog2(ProgressBound + 2);
   localparam int unsigned AvailMax = 2 * RENAME_WIDTH;
   localparam int unsigned AvailW = $clog2(AvailMax + 1);
   localparam int unsigned LeftW = ((ROB_CNT_W > IQ_CNT_W) ? ROB_CNT_W : IQ_CNT_W) + 2;
+  localparam int unsigned HoldW = $clog2(SHORT_HOLD + 1);
 
   typedef logic [RENAME_WIDTH-1:0] room_t;
   typedef logic [GRP_CNT_W-1:0] count_t;
@@ -106,15 +106,12 @@ module rks_disp
 
   // ROB partition size for an active set
   function automatic int unsigned part_size(tmask_t active);
-    int unsigned n;
-    n = 0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      n = n + 32'(active[t]);
-    end
-    if (n <= 1) begin
+    logic [TCNT_W-1:0] count;
+    count = thread_count(active);
+    if (count <= TCNT_W'(1)) begin
       return ROB_SIZE;
     end
-    if (n == 2) begin
+    if (count == TCNT_W'(2)) begin
       return ROB_SIZE / 2;
     end
     return ROB_SIZE / 4;
@@ -158,6 +155,8 @@ module rks_disp
   tmask_t                                                        ser_block_d;
   tmask_t                                                        restore_wait_q;
   tmask_t                                                        restore_wait_d;
+  logic        [NUM_THREADS-1:0][      NUM_IQ-1:0][   HoldW-1:0] short_q;
+  logic        [NUM_THREADS-1:0][      NUM_IQ-1:0][   HoldW-1:0] short_d;
 
   // Copy of the group now at RN1
   logic                                                          rn1_valid_q;
@@ -183,6 +182,7 @@ module rks_disp
   count_t      [NUM_THREADS-1:0]                                 grp_loads;
   count_t      [NUM_THREADS-1:0]                                 grp_stores;
   tmask_t                                                        grp_serialize;
+  logic        [NUM_THREADS-1:0][      NUM_IQ-1:0]               grp_short;
   port_e       [NUM_THREADS-1:0][RENAME_WIDTH-1:0]               grp_port;
   tmask_t                                                        squash_thread;
   tmask_t                                                        ready;
@@ -209,6 +209,7 @@ module rks_disp
         .loads_o     (grp_loads[t]),
         .stores_o    (grp_stores[t]),
         .serialize_o (grp_serialize[t]),
+        .short_o     (grp_short[t]),
         .port_o      (grp_port[t])
     );
 
@@ -403,12 +404,7 @@ module rks_disp
   logic  capped;
 
   always_comb begin
-    logic [ActCntW-1:0] active_count;
-    active_count = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      active_count = active_count + ActCntW'(active_i[t]);
-    end
-    capped     = active_count >= ActCntW'(2);
+    capped     = thread_count(active_i) >= TCNT_W'(2);
     // Keep one entry of each partition free so that the entry after a
     // mispredicting branch is never the head, which the squash encodes
     part_limit = left_t'(part_size(active_i) - 1);
@@ -432,23 +428,43 @@ module rks_disp
 
   // Issue queues: the per-thread cap, and the entry reserve of the other
   // active threads. A group of thread t may take k entries of queue q only if
-  // free - k >= sum over other active threads u of max(0, QUEUE_RESERVE -
-  // held[u]). With deficit[u] = max(0, QUEUE_RESERVE - held[u]) and
+  // free - k >= sum over other active threads u of max(0, reserve[u] -
+  // held[u]). With deficit[u] = max(0, reserve[u] - held[u]) and
   // spare = free - sum of every deficit, the room of t is spare + deficit[t].
   // A pick of p taking a entries lowers the room of p by a and that of every
   // other thread by max(0, a - deficit[p]).
-  typedef logic [$clog2(QUEUE_RESERVE + 1)-1:0] deficit_t;
+  typedef logic [$clog2(QUEUE_RESERVE_SHORT + 1)-1:0] deficit_t;
 
+  deficit_t [NUM_THREADS-1:0][NUM_IQ-1:0] reserve;
   deficit_t [NUM_THREADS-1:0][NUM_IQ-1:0] deficit;
   count_t   [NUM_THREADS-1:0][NUM_IQ-1:0] beyond;
   count_t   [     NUM_IQ-1:0]             pick_beyond;
+
+  // A thread whose head group was cut by its room in a queue keeps the larger
+  // reserve of that queue for the next SHORT_HOLD cycles, unless it is suspended
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int q = 0; q < NUM_IQ; q++) begin
+        short_d[t][q] = short_q[t][q];
+        if (active_i[t] && grp_short[t][q]) begin
+          short_d[t][q] = HoldW'(SHORT_HOLD);
+        end else if (short_q[t][q] != '0) begin
+          short_d[t][q] = short_q[t][q] - 1'b1;
+        end
+        reserve[t][q] = deficit_t'(QUEUE_RESERVE);
+        if ((short_q[t][q] != '0) && !susp_i[t]) begin
+          reserve[t][q] = deficit_t'(QUEUE_RESERVE_SHORT);
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int q = 0; q < NUM_IQ; q++) begin
         deficit[t][q] = '0;
-        if (active_i[t] && (iq_base[q][t] < IQ_CNT_W'(QUEUE_RESERVE))) begin
-          deficit[t][q] = deficit_t'(IQ_CNT_W'(QUEUE_RESERVE) - iq_base[q][t]);
+        if (active_i[t] && (iq_base[q][t] < IQ_CNT_W'(reserve[t][q]))) begin
+          deficit[t][q] = deficit_t'(IQ_CNT_W'(reserve[t][q]) - iq_base[q][t]);
         end
         beyond[t][q] = '0;
         if (grp_iq[t][q] > count_t'(deficit[t][q])) begin
@@ -548,6 +564,7 @@ module rks_disp
       int1_first_q   <= 1'b0;
       ser_block_q    <= '0;
       restore_wait_q <= '0;
+      short_q        <= '0;
       rn1_valid_q    <= 1'b0;
       rn1_tid_q      <= '0;
       rn1_count_q    <= '0;
@@ -573,6 +590,7 @@ module rks_disp
       int1_first_q   <= int1_first_d;
       ser_block_q    <= ser_block_d;
       restore_wait_q <= restore_wait_d;
+      short_q        <= short_d;
       rn1_valid_q    <= pick_any;
       rn1_tid_q      <= pick_tid;
       rn1_count_q    <= pick_count;

@@ -28,6 +28,7 @@ module rks_disp_admit
     output logic     [   GRP_CNT_W-1:0]                   loads_o,
     output logic     [   GRP_CNT_W-1:0]                   stores_o,
     output logic                                          serialize_o,
+    output logic     [      NUM_IQ-1:0]                   short_o,
     output port_e    [RENAME_WIDTH-1:0]                   port_o
 );
 
@@ -49,6 +50,7 @@ module rks_disp_admit
   logic   [RENAME_WIDTH-1:0]             int_room;
   logic   [RENAME_WIDTH-1:0]             fp_room;
   logic   [RENAME_WIDTH-1:0]             branch;
+  logic                                  int1_first;
   logic   [RENAME_WIDTH-1:0][NUM_IQ-1:0] uses_queue;
   port_e  [ NumAnyPorts-1:0]             any_order;
 
@@ -74,9 +76,33 @@ module rks_disp_admit
   assign int_room = therm_of(int_limit_i);
   assign fp_room  = therm_of(fp_limit_i);
 
-  // Order of the three ALU ports for plain ALU uops
+  // Order of the three ALU ports for plain ALU uops. While the thread has room
+  // for a whole group in both integer queues, the queue occupancy of all
+  // threads decides. Otherwise the thread's own rooms decide, so that a
+  // thread held to a few entries of a queue is not cut short by its own
+  // steering while the other queue has room.
   always_comb begin
-    if (int1_first_i) begin
+    logic int0_none;
+    logic int1_none;
+    logic int1_more;
+    int0_none = !iq_room_i[IQ_INT0][0];
+    int1_none = !iq_room_i[IQ_INT1][0];
+    int1_more = |(iq_room_i[IQ_INT1] & ~iq_room_i[IQ_INT0]);
+    if (iq_room_i[IQ_INT0][RENAME_WIDTH-1] && iq_room_i[IQ_INT1][RENAME_WIDTH-1]) begin
+      int1_first = int1_first_i;
+    end else begin
+      int1_first = int1_more;
+    end
+
+    if (int0_none) begin
+      any_order[0] = PORT_ALU2;
+      any_order[1] = PORT_ALU2;
+      any_order[2] = PORT_ALU2;
+    end else if (int1_none) begin
+      any_order[0] = PORT_ALU1;
+      any_order[1] = PORT_ALU0;
+      any_order[2] = PORT_ALU1;
+    end else if (int1_first) begin
       any_order[0] = PORT_ALU2;
       any_order[1] = PORT_ALU1;
       any_order[2] = PORT_ALU0;
@@ -239,6 +265,23 @@ module rks_disp_admit
   end
 
   assign fit_o = fit;
+
+  // Queues whose room refused the first slot left out of the group
+  always_comb begin
+    logic older_fit;
+    older_fit = 1'b1;
+    short_o   = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (older_fit && !fit[k] && need_i[k].valid) begin
+        for (int q = 0; q < NUM_IQ; q++) begin
+          if (uses_queue[k][q] && !iq_room_i[q][queue_rank[k][q]]) begin
+            short_o[q] = 1'b1;
+          end
+        end
+      end
+      older_fit = fit[k];
+    end
+  end
 
   // Check the prefix against its own limits
   `RKS_ASSERT_INV(a_admit_prefix, fit == RENAME_WIDTH'((1 << count_o) - 1))

@@ -24,6 +24,7 @@ module tb_rks_alloc;
   logic   [NUM_THREADS-1:0][  ICOUNT_W-1:0] icount;
   tmask_t                                   elig;
   pick_t                                    pick;
+  issue_t                                   alu0_rr;
   tid_t   [NUM_THREADS-1:0]                 prio;
   tmask_t                                   susp;
   logic   [NUM_THREADS-1:0][     ACC_W-1:0] acc_last;
@@ -40,6 +41,7 @@ module tb_rks_alloc;
       .icount_i    (icount),
       .elig_i      (elig),
       .pick_i      (pick),
+      .alu0_rr_i   (alu0_rr),
       .prio_o      (prio),
       .susp_o      (susp),
       .acc_last_o  (acc_last),
@@ -53,12 +55,14 @@ module tb_rks_alloc;
   longint      cycles;
   occ_mode_e   occ_mode;
   int unsigned dominant;
-  int unsigned fixed_occ     [NUM_THREADS];
+  int unsigned fixed_occ      [NUM_THREADS];
   int unsigned icount_range;
   int unsigned starve_victim;
   bit          starve_test;
   int unsigned starve_wins;
   int unsigned starve_cycles;
+  int unsigned resolving_tid;
+  int unsigned resolving_seen;
   int unsigned order_checks;
 
   initial begin
@@ -117,6 +121,7 @@ module tb_rks_alloc;
   // Draw ICOUNT, eligibility and a pick among the eligible threads
   function automatic void draw_select();
     int unsigned candidates[$];
+    int unsigned kind;
     for (int t = 0; t < NUM_THREADS; t++) begin
       icount[t] = ICOUNT_W'($urandom_range(icount_range));
       elig[t]   = active[t] && ($urandom_range(99) < 70);
@@ -124,7 +129,25 @@ module tb_rks_alloc;
         candidates.push_back(t);
       end
     end
-    pick = '0;
+    pick          = '0;
+
+    // Draw a uop in ALU0's register read, a branch or jump in most cycles
+    alu0_rr       = '0;
+    alu0_rr.valid = $urandom_range(99) < 60;
+    alu0_rr.tid   = tid_t'($urandom_range(NUM_THREADS - 1));
+    kind          = $urandom_range(3);
+    unique case (kind)
+      0: alu0_rr.uclass = UC_BRANCH;
+      1: alu0_rr.uclass = UC_JAL;
+      2: alu0_rr.uclass = UC_JALR;
+      default: alu0_rr.uclass = UC_ALU;
+    endcase
+    resolving_tid = NUM_THREADS;
+    if (alu0_rr.valid && (alu0_rr.uclass != UC_ALU)) begin
+      resolving_tid = alu0_rr.tid;
+      resolving_seen++;
+    end
+
     if (starve_test) begin
       // Pick the victim only when it leads the order
       if (elig[starve_victim] && (prio[0] == tid_t'(starve_victim))) begin
@@ -192,7 +215,7 @@ module tb_rks_alloc;
       ic[t]  = icount[t];
     end
     @(posedge clk);
-    model.step(cfg, active, occ, ic, elig, pick.valid, pick.tid);
+    model.step(cfg, active, occ, ic, elig, pick.valid, pick.tid, resolving_tid);
     #1;
     compare();
   endtask
@@ -302,29 +325,31 @@ module tb_rks_alloc;
     void'($value$plusargs("seed=%d", seed_value));
     $display("INFO: seed %0d", seed_value);
     void'($urandom(seed_value));
-    errors        = 0;
-    order_checks  = 0;
-    starve_wins   = 0;
-    starve_cycles = 0;
-    starve_test   = 0;
-    pending       = 0;
-    model         = new();
-    rst_n         = 1'b0;
-    cfg           = '0;
-    cfg.susp_en   = 1'b1;
-    cfg.icount_en = 1'b1;
-    cfg.thread_en = '1;
-    cfg.window    = WINDOW_W'(WINDOW_RESET);
-    cfg.th_o      = 8'(TH_O_RESET);
-    cfg.th_ih     = 8'(TH_IH_RESET);
-    active        = '1;
-    int_occ       = '0;
-    icount        = '0;
-    elig          = '0;
-    pick          = '0;
-    occ_mode      = OCC_RANDOM;
-    dominant      = 0;
-    icount_range  = 3;
+    errors         = 0;
+    order_checks   = 0;
+    starve_wins    = 0;
+    starve_cycles  = 0;
+    starve_test    = 0;
+    resolving_seen = 0;
+    pending        = 0;
+    model          = new();
+    rst_n          = 1'b0;
+    cfg            = '0;
+    cfg.susp_en    = 1'b1;
+    cfg.icount_en  = 1'b1;
+    cfg.thread_en  = '1;
+    cfg.window     = WINDOW_W'(WINDOW_RESET);
+    cfg.th_o       = 8'(TH_O_RESET);
+    cfg.th_ih      = 8'(TH_IH_RESET);
+    active         = '1;
+    int_occ        = '0;
+    icount         = '0;
+    elig           = '0;
+    pick           = '0;
+    alu0_rr        = '0;
+    occ_mode       = OCC_RANDOM;
+    dominant       = 0;
+    icount_range   = 3;
     repeat (3) @(posedge clk);
     #2;
     rst_n = 1'b1;
@@ -441,6 +466,10 @@ module tb_rks_alloc;
 
     $display("INFO: %0d cycles, %0d order checks, %0d decisions, %0d suspensions", cycles,
              order_checks, model.decisions, model.suspensions);
+    $display("INFO: %0d cycles with a branch or jump in ALU0's register read", resolving_seen);
+    if (resolving_seen == 0) begin
+      fail("no branch or jump was drawn in ALU0's register read");
+    end
     if (errors == 0) begin
       $display("PASS");
     end else begin

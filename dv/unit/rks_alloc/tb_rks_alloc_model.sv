@@ -105,7 +105,7 @@ package tb_rks_alloc_model;
     // Advance one clock with the inputs seen in that cycle
     function void step(cfg_t cfg, tmask_t active, int unsigned occ[NUM_THREADS],
                        int unsigned icount[NUM_THREADS], tmask_t elig, bit pick_valid,
-                       int unsigned pick_tid);
+                       int unsigned pick_tid, int resolving_tid);
       int unsigned this_cycle;
       this_cycle = cycle;
 
@@ -142,18 +142,23 @@ package tb_rks_alloc_model;
         cycle++;
       end
 
-      order(cfg, active, icount, elig, pick_valid, pick_tid);
+      order(cfg, active, icount, elig, pick_valid, pick_tid, resolving_tid);
     endfunction
 
     // Priority order for the next cycle
     function void order(cfg_t cfg, tmask_t active, int unsigned icount[NUM_THREADS], tmask_t elig,
-                        bit pick_valid, int unsigned pick_tid);
+                        bit pick_valid, int unsigned pick_tid, int resolving_tid);
       bit starved[NUM_THREADS];
+      bit demoted[NUM_THREADS];
       int unsigned key[NUM_THREADS];
       int unsigned list[$];
 
-      // Starvation counts, then the round-robin pointer
+      // Starvation counts, then the round-robin pointer. A thread with a
+      // branch in ALU0's register read goes behind the others unless its
+      // count reaches the limit in this cycle, pick or not.
       for (int t = 0; t < NUM_THREADS; t++) begin
+        demoted[t] = (resolving_tid == t) &&
+            !((starve[t] == STARVE_LIMIT) || ((starve[t] == STARVE_LIMIT - 1) && elig[t]));
         if (!active[t] || (pick_valid && (pick_tid == t))) begin
           starve[t] = 0;
         end else if (elig[t] && (starve[t] < STARVE_LIMIT)) begin
@@ -165,11 +170,12 @@ package tb_rks_alloc_model;
         rr = (pick_tid + 1) % NUM_THREADS;
       end
 
-      // Sort by active, starved, ICOUNT, then distance from the pointer
+      // Sort by active, starved, resolving, ICOUNT, then distance from the pointer
       for (int t = 0; t < NUM_THREADS; t++) begin
         int unsigned distance;
         distance = (t + NUM_THREADS - rr) % NUM_THREADS;
         key[t] = ((active[t] ? 0 : 1) << 24) | ((starved[t] ? 0 : 1) << 23) |
+                 ((demoted[t] ? 1 : 0) << 22) |
                  ((cfg.icount_en ? icount[t] : 0) << 8) | distance;
       end
       list.delete();

@@ -706,8 +706,9 @@ module tb_rks_disp;
              model.reserve_cuts, model.lq_full_cycles);
     $display("INFO: %0d branches held behind a full LQ or SQ, %0d full-queue drops",
              model.branch_held, model.full_drops);
+    $display("INFO: %0d thread and queue cycles with the larger reserve", model.short_cycles);
     if ((model.restore_overrides == 0) || (model.squash_returns == 0) ||
-        (model.partial_groups == 0) || (model.reserve_cuts == 0) ||
+        (model.partial_groups == 0) || (model.reserve_cuts == 0) || (model.short_cycles == 0) ||
         (model.lq_full_cycles == 0) || (model.branch_held == 0) || (model.full_drops == 0)) begin
       fail("a planned case was never reached");
     end

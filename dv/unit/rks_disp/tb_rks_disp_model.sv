@@ -51,10 +51,14 @@ package tb_rks_disp_model;
     int rn1_loads;
     int rn1_stores;
 
-    // Active set and caps of the previous cycle, which the rooms use
+    // Active set, caps and reserves of the previous cycle, which the rooms use
     bit prev_valid;
     tmask_t prev_active;
     int prev_cap[NQ];
+    int prev_reserve[NT][NQ];
+
+    // Cycles left of the larger reserve of each thread and queue
+    int short_left[NT][NQ];
 
     // LSU squash expected in this cycle
     lsu_squash_t lsu_squash;
@@ -67,6 +71,7 @@ package tb_rks_disp_model;
     int    stores[NT];
     int    iq_need[NT][NQ];
     bit    serialize[NT];
+    bit    cut_short[NT][NQ];
     port_e port[NT][GW];
     bit    elig[NT];
     bit    pick_valid;
@@ -80,6 +85,7 @@ package tb_rks_disp_model;
     int unsigned partial_groups;
     int unsigned squash_returns;
     int unsigned reserve_cuts;
+    int unsigned short_cycles;
     int unsigned lq_full_cycles;
     int unsigned branch_held;
     int unsigned full_drops;
@@ -98,6 +104,9 @@ package tb_rks_disp_model;
         sq_tail[t]      = 0;
         ser_block[t]    = 0;
         restore_wait[t] = 0;
+        for (int q = 0; q < NQ; q++) begin
+          short_left[t][q] = 0;
+        end
         for (int q = 0; q < NQ; q++) begin
           iq_thread[q][t] = 0;
         end
@@ -180,8 +189,8 @@ package tb_rks_disp_model;
       end
       owed = 0;
       for (int u = 0; u < NT; u++) begin
-        if ((u != t) && prev_active[u] && (iq_thread[q][u] < QUEUE_RESERVE)) begin
-          owed += QUEUE_RESERVE - iq_thread[q][u];
+        if ((u != t) && prev_active[u] && (iq_thread[q][u] < prev_reserve[u][q])) begin
+          owed += prev_reserve[u][q] - iq_thread[q][u];
         end
       end
       room = IQ_SIZE - iq_total(q) - owed;
@@ -212,11 +221,11 @@ package tb_rks_disp_model;
       int part;
       int first_order;
       int first_restore;
-      part       = prev_valid ? partition(prev_active) : ROB_SIZE / NT;
-      int1_first = 2 * iq_total(IQ_INT1) < iq_total(IQ_INT0);
-
+      part = prev_valid ? partition(prev_active) : ROB_SIZE / NT;
       for (int t = 0; t < NT; t++) begin
         int any_count;
+        int room0;
+        int room1;
         bit ckpt_seen;
         int need_rob;
         int need_int;
@@ -225,6 +234,18 @@ package tb_rks_disp_model;
         int need_st;
         int need_q[NQ];
         bit stop;
+
+        // Plain ALU order: by all threads' occupancy while the thread has room
+        // for a group in both integer queues, else INT1 first when it has more
+        // room there
+        room0 = min2(queue_room(IQ_INT0, t), GW);
+        room1 = min2(queue_room(IQ_INT1, t), GW);
+        if ((room0 == GW) && (room1 == GW)) begin
+          int1_first = 2 * iq_total(IQ_INT1) < iq_total(IQ_INT0);
+        end else begin
+          int1_first = room1 > room0;
+        end
+
         count[t]     = 0;
         int_regs[t]  = 0;
         fp_regs[t]   = 0;
@@ -232,8 +253,9 @@ package tb_rks_disp_model;
         stores[t]    = 0;
         serialize[t] = 0;
         for (int q = 0; q < NQ; q++) begin
-          iq_need[t][q] = 0;
-          need_q[q]     = 0;
+          cut_short[t][q] = 0;
+          iq_need[t][q]   = 0;
+          need_q[q]       = 0;
         end
         any_count = 0;
         ckpt_seen = 0;
@@ -264,7 +286,12 @@ package tb_rks_disp_model;
             STEER_ANY: begin
               int slot;
               slot = any_count % 3;
-              if (int1_first) begin
+              // No room in one integer queue sends every plain uop to the other
+              if (room0 == 0) begin
+                p = PORT_ALU2;
+              end else if (room1 == 0) begin
+                p = (slot == 1) ? PORT_ALU0 : PORT_ALU1;
+              end else if (int1_first) begin
                 p = (slot == 0) ? PORT_ALU2 : ((slot == 1) ? PORT_ALU1 : PORT_ALU0);
               end else begin
                 p = (slot == 0) ? PORT_ALU1 : ((slot == 1) ? PORT_ALU0 : PORT_ALU2);
@@ -318,6 +345,10 @@ package tb_rks_disp_model;
           end
           ckpt_seen = ckpt_seen || n.ckpt;
           if (!fits) begin
+            // Note a cut by the room of the slot's own queue
+            if (n.valid && (q >= 0) && (need_q[q] > queue_room(q, t))) begin
+              cut_short[t][q] = 1;
+            end
             stop = 1;
             continue;
           end
@@ -504,6 +535,22 @@ package tb_rks_disp_model;
         rn1_stores = stores[pick_tid];
         for (int q = 0; q < NQ; q++) begin
           rn1_iq[q] = iq_need[pick_tid][q];
+        end
+      end
+
+      // Reserves for the next cycle, from the cuts seen up to the previous cycle
+      for (int t = 0; t < NT; t++) begin
+        for (int q = 0; q < NQ; q++) begin
+          prev_reserve[t][q] = ((short_left[t][q] > 0) && !in.susp[t]) ? QUEUE_RESERVE_SHORT :
+              QUEUE_RESERVE;
+          if (in.active[t] && (prev_reserve[t][q] > QUEUE_RESERVE)) begin
+            short_cycles++;
+          end
+          if (in.active[t] && cut_short[t][q]) begin
+            short_left[t][q] = SHORT_HOLD;
+          end else if (short_left[t][q] > 0) begin
+            short_left[t][q]--;
+          end
         end
       end
 
