@@ -64,6 +64,8 @@ module rks_rename_buffer
   logic     [    RB_CNT_W-1:0]                count_d;
   logic     [    RB_CNT_W-1:0]                credit_q;
   logic     [    RB_CNT_W-1:0]                credit_d;
+  logic     [RENAME_WIDTH-1:0]                head_valid_q;
+  logic     [RENAME_WIDTH-1:0]                head_valid_d;
 
   logic     [RENAME_WIDTH-1:0]                mine;
   logic     [RENAME_WIDTH-1:0][GRP_CNT_W-1:0] rank;
@@ -140,15 +142,25 @@ module rks_rename_buffer
     end
   end
 
+  // Register the head slot valids, because count_q fans out too widely to
+  // reach admission early in RN0
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      head_valid_d[k] = count_d > RB_CNT_W'(k);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q   <= '0;
-      count_q  <= '0;
-      credit_q <= '0;
+      head_q       <= '0;
+      count_q      <= '0;
+      credit_q     <= '0;
+      head_valid_q <= '0;
     end else begin
-      head_q   <= head_d;
-      count_q  <= count_d;
-      credit_q <= credit_d;
+      head_q       <= head_d;
+      count_q      <= count_d;
+      credit_q     <= credit_d;
+      head_valid_q <= head_valid_d;
     end
   end
 
@@ -166,7 +178,7 @@ module rks_rename_buffer
       head_src_o[k][2]     = entry_uop_q[head_q+PtrW'(k)].src3;
       head_dst_o[k]        = entry_uop_q[head_q+PtrW'(k)].dst;
       head_need_o[k]       = entry_need_q[k];
-      head_need_o[k].valid = count_q > RB_CNT_W'(k);
+      head_need_o[k].valid = head_valid_q[k];
     end
   end
 
@@ -184,5 +196,9 @@ module rks_rename_buffer
   `RKS_ASSERT_INV(a_rb_no_overflow, drop_i || ((32)'(count_q) + (32)'(written) <= RB_DEPTH))
   `RKS_ASSERT_INV(a_rb_take_le_count, !take_i || (RB_CNT_W'(take_count_i) <= count_q))
   `RKS_ASSERT_INV(a_rb_count_range, (32)'(count_q) <= RB_DEPTH)
+
+  for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_chk_head
+    `RKS_ASSERT_INV(a_rb_head_valid, head_valid_q[k] == (count_q > RB_CNT_W'(k)))
+  end
 
 endmodule

@@ -56,9 +56,9 @@ if {[llength $pick_in] > 0} {
   set_input_delay -max $pick_split -clock clk $pick_in
 }
 
-# Unit runs: the rename buffers drive their needs from flops through one count
-# compare, so give rks_rename 15% and rks_disp the rest. Admission and the pick
-# in rks_disp then have 45% of the RN0 cycle, between the needs and the pick split.
+# Unit runs: the rename buffers drive their needs straight from flops, so give
+# rks_rename 15% and rks_disp the rest. Admission and the pick in rks_disp then
+# have 45% of the RN0 cycle, between the needs and the pick split.
 set need_split [expr {0.15 * $clk_period}]
 set need_out [get_ports -quiet rb_need_o*]
 set need_in  [get_ports -quiet rb_need_i*]
