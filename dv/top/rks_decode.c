@@ -2,6 +2,7 @@
 
 #include <string.h>
 
+#include "rks_fpu.h"
 #include "rks_model.h"
 
 // Instruction encoders for compressed expansion
@@ -206,9 +207,22 @@ static rks_areg_t xreg(uint32_t idx) {
   return r;
 }
 
+static rks_areg_t freg(uint32_t idx) {
+  rks_areg_t r;
+  r.valid = 1;
+  r.rclass = RC_FP;
+  r.idx = (int)idx;
+  r.named = 1;
+  return r;
+}
+
 static void illegal(rks_uop_t *u) {
   u->uclass = UC_NOP;
   u->op = 0;
+  u->word = 0;
+  u->size = 0;
+  u->usign = 0;
+  u->rm = 0;
   memset(&u->src1, 0, sizeof(u->src1));
   memset(&u->src2, 0, sizeof(u->src2));
   memset(&u->src3, 0, sizeof(u->src3));
@@ -219,6 +233,86 @@ static void illegal(rks_uop_t *u) {
   u->ckpt_req = 0;
   u->exc_valid = 1;
   u->exc_cause = EXC_ILLEGAL_INSN;
+}
+
+// Decode an instruction of the OP-FP major opcode; returns 0 when it is illegal
+static int decode_op_fp(uint32_t i, rks_uop_t *u) {
+  uint32_t rd = bits(i, 11, 7);
+  uint32_t f3 = bits(i, 14, 12);
+  uint32_t rs1 = bits(i, 19, 15);
+  uint32_t rs2 = bits(i, 24, 20);
+  uint32_t fmt = bits(i, 26, 25);
+  uint32_t group = bits(i, 31, 27);
+
+  if (fmt > 1) {
+    return 0;
+  }
+  u->word = (int)fmt;
+  u->rm = (int)f3;
+  u->uclass = UC_FP_MISC;
+  u->src1 = freg(rs1);
+  u->dst = freg(rd);
+
+  switch (group) {
+    case 0x00:
+    case 0x01:
+    case 0x02:
+      u->uclass = UC_FP_FMA;
+      u->op = group == 0x00 ? FP_ADD : group == 0x01 ? FP_SUB : FP_MUL;
+      u->src2 = freg(rs2);
+      return 1;
+    case 0x03:
+      u->uclass = UC_FP_DIV;
+      u->op = FP_DIV;
+      u->src2 = freg(rs2);
+      return 1;
+    case 0x0b:
+      u->uclass = UC_FP_DIV;
+      u->op = FP_SQRT;
+      return rs2 == 0;
+    case 0x04:
+      u->op = f3 == 0 ? FP_SGNJ : f3 == 1 ? FP_SGNJN : FP_SGNJX;
+      u->src2 = freg(rs2);
+      return f3 <= 2;
+    case 0x05:
+      u->op = f3 == 0 ? FP_MIN : FP_MAX;
+      u->src2 = freg(rs2);
+      return f3 <= 1;
+    case 0x08:
+      // fcvt.s.d (fmt S, rs2 1) and fcvt.d.s (fmt D, rs2 0); word is the destination format
+      u->op = FP_CVT_F_F;
+      return rs2 == (fmt ? 0u : 1u);
+    case 0x14:
+      u->op = f3 == 2 ? FP_EQ : f3 == 1 ? FP_LT : FP_LE;
+      u->src2 = freg(rs2);
+      u->dst = xreg(rd);
+      return f3 <= 2;
+    case 0x18:
+    case 0x1a:
+      if (rs2 > 3) {
+        return 0;
+      }
+      u->size = (rs2 & 2) ? MEM_D : MEM_W;
+      u->usign = (int)(rs2 & 1);
+      if (group == 0x18) {
+        u->op = FP_CVT_X_F;
+        u->dst = xreg(rd);
+      } else {
+        u->op = FP_CVT_F_X;
+        u->src1 = xreg(rs1);
+      }
+      return 1;
+    case 0x1c:
+      u->op = f3 == 0 ? FP_MV_X_F : FP_CLASS;
+      u->dst = xreg(rd);
+      return rs2 == 0 && f3 <= 1;
+    case 0x1e:
+      u->op = FP_MV_F_X;
+      u->src1 = xreg(rs1);
+      return rs2 == 0 && f3 == 0;
+    default:
+      return 0;
+  }
 }
 
 // Decode a 32-bit instruction word into u, which already holds pc and insn
@@ -289,6 +383,55 @@ static void decode32(uint32_t i, rks_uop_t *u) {
       u->imm_valid = 1;
       u->imm = (uint32_t)imm_i;
       return;
+
+    case 0x07:
+      if (f3 != 2 && f3 != 3) {
+        break;
+      }
+      u->uclass = UC_LOAD;
+      u->size = (int)f3;
+      u->src1 = xreg(rs1);
+      u->dst = freg(rd);
+      u->imm_valid = 1;
+      u->imm = (uint32_t)imm_i;
+      return;
+
+    case 0x27:
+      if (f3 != 2 && f3 != 3) {
+        break;
+      }
+      u->uclass = UC_STORE;
+      u->size = (int)f3;
+      u->src1 = xreg(rs1);
+      u->src2 = freg(rs2);
+      u->imm_valid = 1;
+      u->imm = (uint32_t)imm_s;
+      return;
+
+    case 0x43:
+    case 0x47:
+    case 0x4b:
+    case 0x4f: {
+      static const int fused[4] = {FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD};
+      if (bits(i, 26, 25) > 1) {
+        break;
+      }
+      u->uclass = UC_FP_FMA;
+      u->op = fused[(opc >> 2) & 3];
+      u->word = (int)bits(i, 26, 25);
+      u->rm = (int)f3;
+      u->src1 = freg(rs1);
+      u->src2 = freg(rs2);
+      u->src3 = freg(bits(i, 31, 27));
+      u->dst = freg(rd);
+      return;
+    }
+
+    case 0x53:
+      if (decode_op_fp(i, u)) {
+        return;
+      }
+      break;
 
     case 0x23:
       if (f3 > 3) {

@@ -2,12 +2,18 @@
 
 #include <string.h>
 
+#include "rks_fpu.h"
 #include "rks_model.h"
 
 #define MSTATUS_MIE  (1ULL << 3)
 #define MSTATUS_MPIE (1ULL << 7)
 #define MSTATUS_MPP  (3ULL << 11)
+#define MSTATUS_FS   (3ULL << 13)
+#define MSTATUS_SD   (1ULL << 63)
 #define MISA_RV64IMAC 0x8000000000001105ULL
+#define MISA_RV64IMAFDC 0x800000000000112DULL
+#define FS_OFF 0
+#define FS_DIRTY 3
 
 uint64_t rks_sext(uint64_t value, int width) {
   if (width >= 64) {
@@ -26,10 +32,17 @@ void rks_hart_reset(rks_hart_t *hart, rks_mem_t *mem, const rks_image_t *image,
   hart->hartid = hartid;
   hart->pc = image->entry;
   hart->mtimecmp = ~0ULL;
+  hart->has_fp = 1;
 }
 
 static uint64_t mstatus(const rks_hart_t *h) {
-  return MSTATUS_MPP | (h->mpie_bit ? MSTATUS_MPIE : 0) | (h->mie_bit ? MSTATUS_MIE : 0);
+  uint64_t fs = (uint64_t)h->fs << 13;
+  return MSTATUS_MPP | (h->fs == FS_DIRTY ? MSTATUS_SD : 0) | fs |
+         (h->mpie_bit ? MSTATUS_MPIE : 0) | (h->mie_bit ? MSTATUS_MIE : 0);
+}
+
+static int fp_csr(unsigned addr) {
+  return addr == CSR_FFLAGS || addr == CSR_FRM || addr == CSR_FCSR;
 }
 
 static void take_trap(rks_hart_t *h, uint64_t cause, uint64_t tval, rks_step_t *s) {
@@ -58,9 +71,15 @@ void rks_hart_interrupt(rks_hart_t *hart, int cause, rks_step_t *step) {
 // CSR file: returns 0 for an illegal access
 static int csr_read(rks_hart_t *h, unsigned addr, uint64_t *value, int *vol) {
   *vol = 0;
+  if (fp_csr(addr) && (!h->has_fp || h->fs == FS_OFF)) {
+    return 0;
+  }
   switch (addr) {
+    case CSR_FFLAGS: *value = (uint64_t)h->fflags; return 1;
+    case CSR_FRM: *value = (uint64_t)h->frm; return 1;
+    case CSR_FCSR: *value = (uint64_t)((h->frm << 5) | h->fflags); return 1;
     case CSR_MSTATUS: *value = mstatus(h); return 1;
-    case CSR_MISA: *value = MISA_RV64IMAC; return 1;
+    case CSR_MISA: *value = h->has_fp ? MISA_RV64IMAFDC : MISA_RV64IMAC; return 1;
     case CSR_MIE: *value = h->mie; return 1;
     case CSR_MTVEC: *value = h->mtvec; return 1;
     case CSR_MSCRATCH: *value = h->mscratch; return 1;
@@ -91,9 +110,25 @@ static int csr_write(rks_hart_t *h, unsigned addr, uint64_t value) {
     return 0;
   }
   switch (addr) {
+    case CSR_FFLAGS:
+      h->fflags = (int)(value & 0x1f);
+      h->fs = FS_DIRTY;
+      return 1;
+    case CSR_FRM:
+      h->frm = (int)(value & 7);
+      h->fs = FS_DIRTY;
+      return 1;
+    case CSR_FCSR:
+      h->fflags = (int)(value & 0x1f);
+      h->frm = (int)((value >> 5) & 7);
+      h->fs = FS_DIRTY;
+      return 1;
     case CSR_MSTATUS:
       h->mie_bit = (value & MSTATUS_MIE) != 0;
       h->mpie_bit = (value & MSTATUS_MPIE) != 0;
+      if (h->has_fp) {
+        h->fs = (int)((value & MSTATUS_FS) >> 13);
+      }
       return 1;
     case CSR_MISA: return 1;
     case CSR_MIE: h->mie = value & 0x888; return 1;
@@ -212,6 +247,13 @@ static int store_ok(const rks_hart_t *h, uint64_t addr, int bytes) {
          (rks_is_clint(addr) && rks_is_clint(addr + (uint64_t)bytes - 1));
 }
 
+static uint64_t read_reg(const rks_hart_t *h, const rks_areg_t *r) {
+  if (!r->valid) {
+    return 0;
+  }
+  return r->rclass == RC_FP ? h->f[r->idx] : h->x[r->idx];
+}
+
 void rks_hart_step(rks_hart_t *h, rks_step_t *s) {
   rks_uop_t u;
   uint32_t raw;
@@ -233,9 +275,21 @@ void rks_hart_step(rks_hart_t *h, rks_step_t *s) {
     return;
   }
 
+  // FP instructions need F and D and mstatus.FS on, and a valid rounding mode if they round
+  int fp_class = u.uclass == UC_FP_FMA || u.uclass == UC_FP_MISC || u.uclass == UC_FP_DIV;
+  int fp = fp_class || (u.src1.valid && u.src1.rclass == RC_FP) ||
+           (u.src2.valid && u.src2.rclass == RC_FP) || (u.dst.valid && u.dst.rclass == RC_FP);
+  int rm = u.rm == RM_DYN ? h->frm : u.rm;
+  if (fp && (!h->has_fp || h->fs == FS_OFF ||
+             (fp_class && rks_fpu_uses_rm(u.op) && rm > RM_RMM))) {
+    take_trap(h, EXC_ILLEGAL_INSN, u.insn, s);
+    return;
+  }
+
   uint64_t len = u.rvc ? 2 : 4;
-  uint64_t a = u.src1.valid ? h->x[u.src1.idx] : 0;
-  uint64_t b = u.src2.valid ? h->x[u.src2.idx] : 0;
+  uint64_t a = read_reg(h, &u.src1);
+  uint64_t b = read_reg(h, &u.src2);
+  uint64_t c = read_reg(h, &u.src3);
   uint64_t imm = rks_sext(u.imm, 32);
   uint64_t next = h->pc + len;
   uint64_t result = 0;
@@ -300,7 +354,9 @@ void rks_hart_step(rks_hart_t *h, rks_step_t *s) {
         return;
       }
       result = rks_mem_read(h->mem, addr, bytes);
-      if (!u.usign) {
+      if (u.dst.rclass == RC_FP) {
+        result = bytes == 8 ? result : (result | RKS_F32_BOX);
+      } else if (!u.usign) {
         result = rks_sext(result, 8 * bytes);
       }
       break;
@@ -401,11 +457,30 @@ void rks_hart_step(rks_hart_t *h, rks_step_t *s) {
       }
       break;
 
+    case UC_FP_FMA:
+    case UC_FP_MISC:
+    case UC_FP_DIV:
+      s->fflags = rks_fpu(u.op, u.word, rm, u.size == MEM_W, u.usign, a, b, c, &result);
+      s->fp_op = u.op;
+      s->fp_rm = rm;
+      break;
+
     default:
       break;
   }
 
-  if (write) {
+  // Flags accrue and FP writes dirty the FP state
+  if (s->fflags) {
+    h->fflags |= s->fflags;
+    h->fs = FS_DIRTY;
+  }
+  if (write && u.dst.rclass == RC_FP) {
+    h->f[u.dst.idx] = result;
+    h->fs = FS_DIRTY;
+    s->frd_valid = 1;
+    s->frd = u.dst.idx;
+    s->frd_value = result;
+  } else if (write) {
     h->x[u.dst.idx] = result;
     s->rd = u.dst.idx;
     s->rd_value = result;

@@ -55,7 +55,7 @@ enum { RC_INT = 0, RC_FP = 1 };
 
 // Machine-mode CSR addresses
 enum {
-  CSR_MSTATUS = 0x300, CSR_MISA = 0x301, CSR_MIE = 0x304, CSR_MTVEC = 0x305,
+  CSR_FFLAGS = 0x001, CSR_FRM = 0x002, CSR_FCSR = 0x003, CSR_MSTATUS = 0x300, CSR_MISA = 0x301, CSR_MIE = 0x304, CSR_MTVEC = 0x305,
   CSR_MSCRATCH = 0x340, CSR_MEPC = 0x341, CSR_MCAUSE = 0x342,
   CSR_MTVAL = 0x343, CSR_MIP = 0x344, CSR_MCYCLE = 0xB00,
   CSR_MINSTRET = 0xB02, CSR_CYCLE = 0xC00, CSR_INSTRET = 0xC02,
@@ -127,6 +127,12 @@ typedef struct {
   int rd;                  // 0 when no integer register is written
   uint64_t rd_value;
   int rd_volatile;         // value the model cannot know (counters, mip)
+  int frd_valid;           // an FP register is written
+  int frd;
+  uint64_t frd_value;
+  int fflags;              // flags this instruction accrues
+  int fp_op;               // FP operation and its resolved rounding mode
+  int fp_rm;
   int store;
   uint64_t store_addr;
   int store_size;
@@ -152,6 +158,11 @@ typedef struct {
   uint64_t reservation_addr;
   uint64_t msip;
   uint64_t mtimecmp;
+  uint64_t f[32];
+  int has_fp;              // F and D present; else every FP instruction is illegal
+  int fs;                  // mstatus.FS
+  int frm;
+  int fflags;
   int done;
   rks_mem_t *mem;
   const rks_image_t *image;

@@ -11,7 +11,7 @@
 #define MEM_SIZE 0x400000ULL
 
 static void usage(void) {
-  fprintf(stderr, "usage: rks_ref ELF HARTID SPIKE_EVENTS\n");
+  fprintf(stderr, "usage: rks_ref ELF HARTID SPIKE_EVENTS [nofp]\n");
   exit(2);
 }
 
@@ -29,13 +29,14 @@ int main(int argc, char **argv) {
   char buf[512];
   long line = 0, retired = 0, traps = 0;
 
-  if (argc != 4) {
+  if (argc != 4 && !(argc == 5 && strcmp(argv[4], "nofp") == 0)) {
     usage();
   }
   if (!rks_mem_init(&mem, MEM_BASE, MEM_SIZE) || !rks_elf_load(argv[1], &mem, &image)) {
     return 1;
   }
   rks_hart_reset(&hart, &mem, &image, strtoull(argv[2], NULL, 0));
+  hart.has_fp = argc == 4;
 
   FILE *events = fopen(argv[3], "r");
   if (!events) {
@@ -46,11 +47,13 @@ int main(int argc, char **argv) {
   // Step the model along the Spike events
   while (fgets(buf, sizeof(buf), events)) {
     char kind[16];
-    uint64_t f[6] = {0};
+    uint64_t f[8] = {0};
     int n;
     line++;
-    n = sscanf(buf, "%15s %" SCNx64 " %" SCNx64 " %" SCNx64 " %" SCNx64 " %" SCNx64 " %" SCNx64,
-               kind, &f[0], &f[1], &f[2], &f[3], &f[4], &f[5]);
+    n = sscanf(buf,
+               "%15s %" SCNx64 " %" SCNx64 " %" SCNx64 " %" SCNx64 " %" SCNx64 " %" SCNx64
+               " %" SCNx64 " %" SCNx64,
+               kind, &f[0], &f[1], &f[2], &f[3], &f[4], &f[5], &f[6], &f[7]);
     if (n < 2) {
       printf("FAIL: event %ld: unparsed line: %s", line, buf);
       return 1;
@@ -127,6 +130,14 @@ int main(int argc, char **argv) {
       } else if (step.rd_value != f[3]) {
         return fail(line, "destination value", f[3], step.rd_value);
       }
+    }
+    // FP destination: its number plus one, or 0
+    if ((uint64_t)(step.frd_valid ? step.frd + 1 : 0) != f[6]) {
+      return fail(line, "FP destination register plus one", f[6],
+                  (uint64_t)(step.frd_valid ? step.frd + 1 : 0));
+    }
+    if (step.frd_valid && step.frd_value != f[7]) {
+      return fail(line, "FP destination value", f[7], step.frd_value);
     }
     // AMO memory effects are checked through later loads
     if (step.uclass == UC_AMO) {

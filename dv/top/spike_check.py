@@ -25,9 +25,9 @@ CAUSES = {
 
 SPIKE_MEMORY = "0x80000000:0x400000"
 
-# CSR writes compared after each instruction: mstatus, mie, mtvec, mscratch,
-# mepc, mcause, mtval
-CHECKED_CSRS = {0x300, 0x304, 0x305, 0x340, 0x341, 0x342, 0x343}
+# CSR writes compared after each instruction: fflags, frm, fcsr, mstatus, mie,
+# mtvec, mscratch, mepc, mcause, mtval
+CHECKED_CSRS = {0x001, 0x002, 0x003, 0x300, 0x304, 0x305, 0x340, 0x341, 0x342, 0x343}
 
 
 def parse(log_lines):
@@ -46,6 +46,7 @@ def parse(log_lines):
                 continue
             pending_exc = None
             rd, value, st_addr, st_data = 0, 0, 0, 0
+            frd, fvalue = 0, 0
             csrs = []
             tokens = match.group(3).split()
             i = 0
@@ -53,6 +54,10 @@ def parse(log_lines):
                 tok = tokens[i]
                 if re.fullmatch(r"x\d+", tok):
                     rd, value = int(tok[1:]), int(tokens[i + 1], 16)
+                    i += 2
+                elif re.fullmatch(r"f\d+", tok):
+                    # FP destination, sent as its number plus one
+                    frd, fvalue = int(tok[1:]) + 1, int(tokens[i + 1], 16)
                     i += 2
                 elif tok == "mem":
                     addr = int(tokens[i + 1], 16)
@@ -67,7 +72,8 @@ def parse(log_lines):
                     i += 2
                 else:
                     raise ValueError(f"log line {number}: unparsed token {tok!r}: {line}")
-            events.append(f"ret {pc:x} {int(match.group(2), 16):x} {rd:x} {value:x} {st_addr:x} {st_data:x}")
+            events.append(f"ret {pc:x} {int(match.group(2), 16):x} {rd:x} {value:x} {st_addr:x} "
+                          f"{st_data:x} {frd:x} {fvalue:x}")
             events += [f"csr {text}" for text in csrs]
             continue
         match = TRAP.match(line)
@@ -104,10 +110,14 @@ def main():
     parser.add_argument("--ref", required=True, help="reference model runner")
     parser.add_argument("--out", required=True, help="prefix of the log and event files")
     parser.add_argument("--spike", default="spike")
+    parser.add_argument("--isa", default="rv64imac",
+                        help="Spike's ISA string; without F the model has no FP, as the"
+                             " management build")
     parser.add_argument("--timeout", type=int, default=120)
     args = parser.parse_args()
+    has_fp = "f" in args.isa.lower().split("_")[0][4:] or "g" in args.isa.lower()[4:5]
 
-    cmd = [args.spike, "--isa=rv64imac", "--priv=m", f"--hartids={args.hartid}",
+    cmd = [args.spike, f"--isa={args.isa}", "--priv=m", f"--hartids={args.hartid}",
            f"-m{SPIKE_MEMORY}", "-l", "--log-commits", args.elf]
     try:
         run = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -132,7 +142,8 @@ def main():
     with open(args.out + ".events", "w") as handle:
         handle.write("\n".join(events) + "\n")
 
-    check = subprocess.run([args.ref, args.elf, str(args.hartid), args.out + ".events"],
+    check = subprocess.run([args.ref, args.elf, str(args.hartid), args.out + ".events"] +
+                           ([] if has_fp else ["nofp"]),
                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     status = check.stdout.strip().splitlines()
     print(f"{status[-1] if status else 'FAIL: no output from the model'} ({args.elf}, hart {args.hartid})")
