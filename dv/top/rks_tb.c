@@ -6,6 +6,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "rks_fpu.h"
 #include "rks_model.h"
 
 #define MAX_THREADS 4
@@ -62,6 +63,7 @@ typedef struct {
   int sq_size;
   int ckpt_per_thread;
   int num_ckpt;
+  int has_fp;                  // the build has F and D
 } tb_cfg_t;
 
 // Front-end thread
@@ -729,6 +731,7 @@ void tb_config(const char *key, long long value) {
     {"sq_size", &cfg.sq_size},
     {"ckpt_per_thread", &cfg.ckpt_per_thread},
     {"num_ckpt", &cfg.num_ckpt},
+    {"has_fp", &cfg.has_fp},
   };
   if (strcmp(key, "seed") == 0) {
     cfg.seed = (uint64_t)value;
@@ -785,6 +788,138 @@ static int load_all(rks_mem_t *mem) {
   return 1;
 }
 
+// ---------------------------------------------------------------------------
+// FP pipes
+// ---------------------------------------------------------------------------
+
+#define FP_PORTS 2
+#define FP_RING 32
+#define FP0_LATENCY 4
+#define FP1_LATENCY 2
+#define FPDIV_LATENCY 20
+
+typedef struct {
+  int valid;
+  uint64_t data;
+  int fflags;
+} fp_result_t;
+
+static fp_result_t fp_pipe[FP_PORTS][FP_RING];
+static fp_result_t fp_out[FP_PORTS];
+static int64_t fp_div_cycle;
+static uint64_t fp_requests[FP_PORTS];
+
+// Latest request of each ROB id, for the commit check
+typedef struct {
+  int valid;
+  int op;
+  int rm;
+  int fflags;
+} fp_issued_t;
+
+static fp_issued_t fp_issued[MAX_THREADS][256];
+static uint64_t fp_divides;
+
+static void fp_reset(void) {
+  memset(fp_pipe, 0, sizeof(fp_pipe));
+  memset(fp_out, 0, sizeof(fp_out));
+  memset(fp_requests, 0, sizeof(fp_requests));
+  memset(fp_issued, 0, sizeof(fp_issued));
+  fp_div_cycle = -1;
+  fp_divides = 0;
+}
+
+static int fp_int_result(int op) {
+  return op == FP_EQ || op == FP_LT || op == FP_LE || op == FP_CLASS || op == FP_MV_X_F ||
+         op == FP_CVT_X_F;
+}
+
+// A request in cycle c is answered in c + latency, whatever the block does later
+void tb_fp_issue(int port, int valid, int tid, int robid, int op, int dbl, int rm, int usign,
+                 int word, long long a, long long b, long long c, int pdst_valid,
+                 int pdst_rclass, int pdst_preg) {
+  (void)pdst_preg;
+  if (!valid) {
+    return;
+  }
+  if (tid >= cfg.threads || !fe[tid].used) {
+    error("FP port %d issue of idle thread %d", port, tid);
+    return;
+  }
+  if (op < FP_ADD || op > FP_CVT_F_X) {
+    error("FP port %d issue of unknown operation %d", port, op);
+    return;
+  }
+
+  // Port rules: operations by port, resolved rounding mode, result class
+  if ((op <= FP_NMADD) != (port == 0)) {
+    error("FP operation %d issued to port %d", op, port);
+  }
+  if (rks_fpu_uses_rm(op) && rm > RM_RMM) {
+    error("FP port %d operation %d issued with rounding mode %d", port, op, rm);
+  }
+  if (pdst_valid && pdst_rclass != (fp_int_result(op) ? RC_INT : RC_FP)) {
+    error("FP port %d operation %d writes register class %d", port, op, pdst_rclass);
+  }
+  int divide = op == FP_DIV || op == FP_SQRT;
+  int latency = port == 0 ? FP0_LATENCY : divide ? FPDIV_LATENCY : FP1_LATENCY;
+  if (divide) {
+    if (fp_div_cycle >= 0 && (int64_t)cycle - fp_div_cycle < FPDIV_LATENCY) {
+      error("FP divide or square root issued %" PRId64 " cycles after the previous one",
+            (int64_t)cycle - fp_div_cycle);
+    }
+    fp_div_cycle = (int64_t)cycle;
+    fp_divides++;
+  }
+  fp_result_t *r = &fp_pipe[port][(cycle + (uint64_t)latency) % FP_RING];
+  if (r->valid) {
+    error("FP port %d: two results fall in cycle %" PRIu64, port, cycle + (uint64_t)latency);
+  }
+  r->valid = 1;
+  r->fflags = rks_fpu(op, dbl, rm, word, usign, (uint64_t)a, (uint64_t)b, (uint64_t)c, &r->data);
+  fp_issued_t issued = {1, op, rm, r->fflags};
+  fp_issued[tid][robid & 255] = issued;
+  fp_requests[port]++;
+}
+
+// A retiring FP operation must have been issued with the model's operation and
+// resolved rounding mode, and the pipe's flags for it must be the model's
+static void fp_commit(int tid, int robid, uint64_t pc, const rks_step_t *step) {
+  if (step->uclass != UC_FP_FMA && step->uclass != UC_FP_MISC && step->uclass != UC_FP_DIV) {
+    return;
+  }
+  fp_issued_t seen = fp_issued[tid][robid & 255];
+  fp_issued[tid][robid & 255].valid = 0;
+  if (!seen.valid) {
+    error("thread %d pc 0x%" PRIx64 ": FP operation retired without an FP port request", tid, pc);
+    return;
+  }
+  if (seen.op != step->fp_op) {
+    error("thread %d pc 0x%" PRIx64 ": FP port request of operation %d, expected %d", tid, pc,
+          seen.op, step->fp_op);
+  } else if (rks_fpu_uses_rm(seen.op) && seen.rm != step->fp_rm) {
+    error("thread %d pc 0x%" PRIx64 ": FP port request with rounding mode %d, expected %d", tid,
+          pc, seen.rm, step->fp_rm);
+  }
+  if (seen.fflags != step->fflags) {
+    error("thread %d pc 0x%" PRIx64 ": FP port returned fflags 0x%02x, expected 0x%02x", tid, pc,
+          seen.fflags, step->fflags);
+  }
+}
+
+void tb_fp_rsp(int port, int *valid, long long *data, int *fflags) {
+  *valid = fp_out[port].valid;
+  *data = (long long)fp_out[port].data;
+  *fflags = fp_out[port].fflags;
+}
+
+static void fp_cycle_end(uint64_t now) {
+  for (int p = 0; p < FP_PORTS; p++) {
+    fp_out[p] = fp_pipe[p][now % FP_RING];
+    memset(&fp_pipe[p][now % FP_RING], 0, sizeof(fp_result_t));
+  }
+}
+
 // Reset every model, as the block is reset
 int tb_reset(void) {
   static int allocated;
@@ -821,6 +956,7 @@ int tb_reset(void) {
   fill_pending_out = 0;
   gap_open = 0;
   viol_valid_out = 0;
+  fp_reset();
   cycle = 0;
   memset(measure_commits, 0, sizeof(measure_commits));
   free_samples = 0;
@@ -856,6 +992,7 @@ int tb_reset(void) {
     chk[t].redirect_cycle = -1;
     if (used) {
       rks_hart_reset(&chk[t].hart, &iss_mem, &images[t], (uint64_t)t);
+      chk[t].hart.has_fp = cfg.has_fp;
     }
   }
   return 1;
@@ -1889,6 +2026,7 @@ void tb_commit(int valid, int tid, int robid, long long pc, int dst_valid, int r
     return;
   }
   flow_commit(tid, (uint64_t)pc);
+  fp_commit(tid, robid, (uint64_t)pc, &step);
 
   // Release a hold whose injected branch turned out to be predicted right,
   // because no redirect will come for it
@@ -1897,7 +2035,15 @@ void tb_commit(int valid, int tid, int robid, long long pc, int dst_valid, int r
     fe[tid].fetch_stopped = 0;
     c->injected_seen = 0;
   }
-  if (step.rd != 0) {
+  if (step.frd_valid) {
+    if (!dst_valid || rclass != RC_FP || areg != step.frd) {
+      error("thread %d pc 0x%llx: destination %s class %d register %d, expected f%d", tid,
+            (unsigned long long)pc, dst_valid ? "valid" : "missing", rclass, areg, step.frd);
+    } else if (prf[RC_FP][preg] != step.frd_value) {
+      error("thread %d pc 0x%llx: f%d = 0x%016" PRIx64 ", expected 0x%016" PRIx64, tid,
+            (unsigned long long)pc, step.frd, prf[RC_FP][preg], step.frd_value);
+    }
+  } else if (step.rd != 0) {
     if (!dst_valid || rclass != RC_INT || areg != step.rd) {
       error("thread %d pc 0x%llx: destination %s x%d, expected x%d", tid,
             (unsigned long long)pc, dst_valid ? "valid" : "missing", areg, step.rd);
@@ -2015,6 +2161,7 @@ void tb_cycle_end(void) {
     chk[t].irq_history[now % IRQ_HISTORY] = (uint64_t)irq_out[t];
   }
 
+  fp_cycle_end(now);
   fe_slots();
   flow_snapshot();
   cycle = now + 1;
@@ -2104,6 +2251,10 @@ void tb_report(void) {
   }
   reported = 1;
   watch_report();
+  if (cfg.has_fp) {
+    printf("INFO: FP requests: %" PRIu64 " on port 0, %" PRIu64 " on port 1 (%" PRIu64
+           " divides and square roots)\n", fp_requests[0], fp_requests[1], fp_divides);
+  }
   for (int t = 0; t < cfg.threads; t++) {
     chk_thread_t *c = &chk[t];
     if (!c->used) {

@@ -74,6 +74,18 @@ module tb_top;
   import "DPI-C" function void tb_apb_read(input int addr, input int data, input longint setup);
   import "DPI-C" function int tb_coincidences(input int offset);
   import "DPI-C" function int tb_suspensions();
+  import "DPI-C" function void tb_fp_issue(input int port, input int valid, input int tid,
+                                           input int robid, input int op, input int dbl,
+                                           input int rm, input int usign, input int word,
+                                           input longint a, input longint b, input longint c,
+                                           input int pdst_valid, input int pdst_rclass,
+                                           input int pdst_preg);
+  import "DPI-C" function void tb_fp_rsp(input int port, output int valid, output longint data,
+                                         output int fflags);
+  import "DPI-C" function int rks_fpu_dpi(input int op, input int dbl, input int rm,
+                                          input int word, input int usign, input longint a,
+                                          input longint b, input longint c,
+                                          output longint result);
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -321,6 +333,17 @@ module tb_top;
       st_drain[t]         = tb_drain(t) != 0;
       irq[t]              = 3'(tb_irq(t));
     end
+
+    // FP results at the ports' fixed latencies
+`ifdef RKS_FP
+    for (int p = 0; p < 2; p++) begin
+      int fflags;
+      tb_fp_rsp(p, valid, data, fflags);
+      fp_rsp_valid[p]   = valid != 0;
+      fp_rsp[p].data   = data;
+      fp_rsp[p].fflags = fflags[4:0];
+    end
+`endif
   endtask
 
   // Hand the outputs of this cycle to the C models
@@ -351,6 +374,15 @@ module tb_top;
                    st_req.data);
     tb_lsu_squash(int'(lsu_squash.valid), int'(lsu_squash.tid), int'(lsu_squash.lq_tail),
                   int'(lsu_squash.lq_none), int'(lsu_squash.sq_tail), int'(lsu_squash.sq_none));
+`ifdef RKS_FP
+    for (int p = 0; p < 2; p++) begin
+      tb_fp_issue(p, int'(fp_valid[p]), int'(fp_req[p].tid), int'(fp_req[p].robid),
+                  int'(fp_req[p].op), int'(fp_req[p].dbl), int'(fp_req[p].rm),
+                  int'(fp_req[p].usign), int'(fp_req[p].word), fp_req[p].a, fp_req[p].b,
+                  fp_req[p].c, int'(fp_req[p].pdst.valid), int'(fp_req[p].pdst.rclass),
+                  int'(fp_req[p].pdst.preg));
+    end
+`endif
   endtask
 
   // Check that reset holds every valid output low
@@ -476,9 +508,8 @@ module tb_top;
   a_one_redirect: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(redirect_valid))
     else $error("more than one redirect in a cycle");
 `ifdef RKS_FP
-  // FP programs and the FP pipe model come later, so no FP uop may issue yet
-  a_no_fp_yet: assert property (@(posedge clk) disable iff (!rst_n) fp_valid == '0)
-    else $error("FP uop issued, but the FP pipe model is not written yet");
+  a_no_x_fp_valid: assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fp_valid))
+    else $error("unknown FP issue valid");
 `endif
 
   a_no_x_valid: assert property (@(posedge clk) disable iff (!rst_n)
@@ -557,6 +588,17 @@ module tb_top;
       (rename_trace.valid && rename_trace.tid != tid_t'(t)));
   end
 
+  // Call the FP arithmetic once over DPI: 1.0 + 2.0 in double
+  initial begin
+    longint sum;
+    int     fflags;
+    fflags = rks_fpu_dpi(int'(FP_ADD), 1, 0, 0, 0, 64'h3FF0_0000_0000_0000,
+                         64'h4000_0000_0000_0000, 0, sum);
+    if (sum != 64'h4008_0000_0000_0000 || fflags != 0) begin
+      $error("FP arithmetic over DPI: 1.0 + 2.0 gives 0x%016h with fflags 0x%02h", sum, fflags);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -598,6 +640,7 @@ module tb_top;
     tb_defaults();
     tb_config("threads", NUM_THREADS);
     tb_config("rb_depth", RB_DEPTH);
+    tb_config("has_fp", HAS_FP);
     foreach (keys[i]) begin
       if ($value$plusargs({keys[i], "=%d"}, value)) tb_config(keys[i], value);
     end
