@@ -24,9 +24,15 @@ THREAD_BASE = 0x80000000
 
 PROGRAMS = ["ptrchase.c", "ilp.c", "alu.S", "alumem.S", "trap.S", "irq.c", "ckpt.S",
             "chase_regs.c", "ilp_regs.c", "alu_regs.S", "alu_fair.S", "branchy.S",
-            "alumem_steady.S", "chase_deps.c", "chase_hold.c"]
+            "alumem_steady.S", "chase_deps.c", "chase_hold.c", "div_hold.S", "fp_illegal.S"]
+# FP programs are built for rv64gc and run on Spike with F and D. fp_illegal above is built
+# without them and checks that FP instructions trap in a build without FP.
+FP_PROGRAMS = ["fp_kernels.c", "fp_special.S", "fp_chase.c", "fp_hold.S", "fp_trap.S"]
+FP_CFLAGS = ["-march=rv64gc", "-mabi=lp64d"]
+FP_ISA = "rv64imafdc"
+FP_NAMES = {os.path.splitext(p)[0] for p in FP_PROGRAMS}
 RANDOM_SEEDS = [1, 2, 3]
-MODEL_SOURCES = ["rks_tb.c", "rks_iss.c", "rks_decode.c", "rks_elf.c"]
+MODEL_SOURCES = ["rks_tb.c", "rks_iss.c", "rks_decode.c", "rks_elf.c", "rks_fpu.c"]
 
 # Top-level tests: name, builds, programs per thread, plusargs
 FAST = ["+miss=0", "+mispredict=0", "+slot_empty=0", "+release_block=0", "+drain_delay=2"]
@@ -77,6 +83,31 @@ TESTS = [
      ["+mispredict=100", "+mispredict_threads=1", "+loss_check=1", "+min_recoveries=200",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2",
       "+target_recovery=4"]),
+    # The same beside two threads whose divides hold most of the shared registers, so
+    # that the free list sits at the reserve limit when a wrong-path group is discarded.
+    # The recovering thread may then wait for registers, so its latency is not judged. The
+    # share of FREE samples at the reserve limit is printed for cycles 4,096 to 36,864.
+    ("recovery_rename_loss_regs", ["full"],
+     ["branchy", "div_hold", "div_hold", "alumem_steady"],
+     ["+mispredict=100", "+mispredict_threads=1", "+loss_check=1", "+min_recoveries=200",
+      "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2",
+      "+measure_from=4096", "+measure_cycles=32768", "+free_sample=64"]),
+    # FP programs alone, on every thread base, beside integer programs, and in recovery
+    ("fp_kernels_alone", ["full"], ["fp_kernels"], []),
+    ("fp_special_alone", ["full"], ["fp_special"], []),
+    ("fp_chase_alone", ["full"], ["fp_chase"], []),
+    ("fp_trap_alone", ["full"], ["fp_trap"], []),
+    ("fp_mix_four", ["full"], ["fp_kernels", "fp_special", "fp_chase", "fp_trap"], []),
+    ("fp_mix_rotated", ["full"], ["fp_chase", "fp_trap", "fp_kernels", "fp_special"], []),
+    ("fp_chase_int", ["full"], ["ilp", "fp_chase", "alu", "ptrchase"], []),
+    ("fp_int_mix", ["full"], ["alumem", "fp_kernels", "random2", "fp_special"], []),
+    ("fp_mispredict", ["full"], ["fp_chase", "fp_kernels", "fp_special", "fp_chase"],
+     ["+mispredict=300"]),
+    ("fp_walk", ["full"], ["fp_chase", "ckpt", "fp_special", "ckpt"],
+     ["+jal_mispredict=200", "+mispredict=150"]),
+    ("fp_trap_mix", ["full"], ["fp_trap", "fp_chase", "trap", "fp_kernels"],
+     ["+mispredict=100"]),
+    ("fp_illegal_alone", ["mgmt"], ["fp_illegal"], []),
 ]
 
 # Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).
@@ -120,23 +151,28 @@ FAIR_TESTS = [
     ("fair_alu_deps", ["alu_fair", "chase_deps", "chase_deps", "chase_deps"]),
 ]
 
+# FP pool at its reserve: three threads keep FP destinations behind missing loads in groups
+# of four beside FP kernels. FREE is read every 64 cycles, and a sample is at the reserve
+# limit when its FP count is at most the reserves of the four threads. The test fails
+# unless FP_RESERVE_SAMPLES samples are.
+FP_RESERVE_RUN = ["+poll=01c", "+poll_every=64", "+progress_check=1"]
+FP_RESERVE_LIMIT = 16
+FP_RESERVE_SAMPLES = 10
+# A thread that has ended holds no FP destination, so from a few cycles after its tohost
+# store every sample must leave its reserve of four free
+FP_RESERVE_PER_THREAD = 4
+FP_RESERVE_SETTLE = 16
+FP_RESERVE_TESTS = [
+    ("fp_reserve", ["fp_hold", "fp_hold", "fp_hold", "fp_kernels"]),
+]
+
 # Failing tests kept in the suite, each listed in the README's known issues.
 # They are reported but do not fail the run; one that starts passing is said so.
 KNOWN_FAILING = {
     "alumem_target_mgmt": "single-thread throughput below the 3.5 commits a cycle target",
-    "fair_alu_deps_full": "an ALU stream beside three missing pointer chases with many"
-                          " dependents keeps about a fifth of its commits a cycle; the queue"
-                          " reserve lifted it from 6% but the target is half",
-    "susp_gain_chase_full": "the issue-queue reserve removed the queue stall that suspension"
-                            " relieved in this mix, which is not register-bound",
-    "susp_gain_three_full": "the issue-queue reserve removed the queue stall that suspension"
-                            " relieved in this mix, which is not register-bound",
-    "susp_gain_mixed_full": "the issue-queue reserve removed the queue stall that suspension"
-                            " relieved in this mix, which is not register-bound",
-    "recovery_rename_loss_wrong_path_full": "a pick in the resolution cycle can take the"
-                                            " recovering thread's wrong path, whose group is"
-                                            " discarded in the squash cycle, so another"
-                                            " thread loses that rename cycle",
+    "susp_gain_chase_full": "this mix is not register-bound, and suspension gains little in it",
+    "susp_gain_three_full": "this mix is not register-bound, and suspension gains little in it",
+    "susp_gain_mixed_full": "this mix is not register-bound, and suspension gains little in it",
     "susp_bound_one_full": "beside one chase the three other threads already keep the three"
                            " ALUs busy, so suspending the chase gains nothing",
 }
@@ -198,7 +234,7 @@ def check_tools(need_rtl):
 def build_programs(out):
     """Compile every program once per thread base; returns name -> [elf per thread]."""
     os.makedirs(out, exist_ok=True)
-    sources = {os.path.splitext(p)[0]: os.path.join(CASES, p) for p in PROGRAMS}
+    sources = {os.path.splitext(p)[0]: os.path.join(CASES, p) for p in PROGRAMS + FP_PROGRAMS}
     for seed in RANDOM_SEEDS:
         path = os.path.join(out, f"random{seed}.S")
         result = run([sys.executable, os.path.join(CASES, "gen_random.py"), "--seed", str(seed),
@@ -211,9 +247,10 @@ def build_programs(out):
     def compile_program(name, thread):
         elf = os.path.join(out, f"{name}_t{thread}.elf")
         base = THREAD_BASE + thread * THREAD_STRIDE
-        cmd = [CC] + CFLAGS + ["-T", os.path.join(CASES, "link.ld"),
-                               f"-Wl,--defsym,RKS_BASE={base:#x}", f"-I{CASES}",
-                               os.path.join(CASES, "crt0.S"), sources[name], "-o", elf]
+        flags = FP_CFLAGS + CFLAGS[2:] if name in FP_NAMES else CFLAGS
+        cmd = [CC] + flags + ["-T", os.path.join(CASES, "link.ld"),
+                              f"-Wl,--defsym,RKS_BASE={base:#x}", f"-I{CASES}",
+                              os.path.join(CASES, "crt0.S"), sources[name], "-o", elf]
         result = SLOTS.call(run, cmd)
         if result.returncode != 0:
             say(f"FAIL: build {name} for thread {thread}:\n{result.stdout}")
@@ -266,7 +303,8 @@ def spike_checks(images, ref, out, threads):
     def check(name, thread):
         result = SLOTS.call(run, [sys.executable, os.path.join(TOP, "spike_check.py"),
                                   images[name][thread], str(thread), "--ref", ref,
-                                  "--out", os.path.join(out, f"{name}_t{thread}")])
+                                  "--out", os.path.join(out, f"{name}_t{thread}")] +
+                                 (["--isa", FP_ISA] if name in FP_NAMES else []))
         line = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
         ok = result.returncode == 0 and line.startswith("PASS")
         say(f"{'PASS' if ok else 'FAIL'}: spike {name} thread {thread}: {line}")
@@ -434,7 +472,11 @@ def run_fair_test(binary, name, programs, images, seed, out):
         say(f"INFO: running {name}_full, {mode}")
         ok &= run_test(binary, "full", f"{name}_{mode}", progs, FAIR_RUN + extra, images,
                        seed, out)
-        figures, _ = measured_by_thread(os.path.join(out, f"{name}_{mode}_full.log"))
+        log = os.path.join(out, f"{name}_{mode}_full.log")
+        if not os.path.exists(log):
+            say(f"FAIL: {name}_full: no log of the {mode} run")
+            return False
+        figures, _ = measured_by_thread(log)
         if 0 not in figures:
             say(f"FAIL: {name}_full: no measurement of the ALU stream in the {mode} run")
             return False
@@ -457,19 +499,34 @@ def ipc_pair(ipc):
 
 def run_susp_bound_test(binary, name, programs, images, seed, out):
     """Suspension off against on, thresholds binding, on three seeds."""
+    modes = (("off", 2, SUSP_BOUND_THRESHOLDS), ("bound", 3, SUSP_BOUND_THRESHOLDS),
+             ("reset", 3, SUSP_RESET_THRESHOLDS))
+    runs = [(run_seed, mode, ctrl, thresholds) for run_seed in range(seed, seed + SUSP_SEEDS)
+            for mode, ctrl, thresholds in modes]
+
+    def one_run(run_seed, mode, ctrl, thresholds):
+        args = SUSP_RUN + [f"+th_o={thresholds[0]}", f"+th_ih={thresholds[1]}",
+                           f"+ctrl={ctrl}", "+free_sample=64"]
+        test = f"{name}_{mode}_s{run_seed}"
+        say(f"INFO: running {test}_full")
+        return run_test(binary, "full", test, programs, args, images, run_seed, out)
+
+    # Run every simulation as its own job, so the seeds share the job slots
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(runs)) as pool:
+        passed = dict(zip([run[:2] for run in runs], pool.map(lambda run: one_run(*run), runs)))
+
+    # Judge the runs in seed order
     ok = True
     gains = {"bound": [], "reset": []}
     for run_seed in range(seed, seed + SUSP_SEEDS):
         figures = {}
-        for mode, ctrl, thresholds in (("off", 2, SUSP_BOUND_THRESHOLDS),
-                                       ("bound", 3, SUSP_BOUND_THRESHOLDS),
-                                       ("reset", 3, SUSP_RESET_THRESHOLDS)):
-            args = SUSP_RUN + [f"+th_o={thresholds[0]}", f"+th_ih={thresholds[1]}",
-                               f"+ctrl={ctrl}", "+free_sample=64"]
+        for mode, _, _ in modes:
             test = f"{name}_{mode}_s{run_seed}"
-            say(f"INFO: running {test}_full")
-            run_ok = run_test(binary, "full", test, programs, args, images, run_seed, out)
+            run_ok = passed[(run_seed, mode)]
             log = os.path.join(out, f"{test}_full.log")
+            if not os.path.exists(log):
+                say(f"FAIL: {test}_full: no log")
+                return False
             ipc, share = measured_by_thread(log)
             if len(ipc) != len(programs) or min(ipc.values()) <= 0.0:
                 say(f"FAIL: {test}_full: no measurement for every thread")
@@ -511,6 +568,41 @@ def run_susp_bound_test(binary, name, programs, images, seed, out):
             say(f"ERROR: {name}_full: suspension target missed with both thresholds binding")
             ok = False
     say(f"{'PASS' if ok else 'FAIL'}: {name}_full")
+    return ok
+
+
+def run_fp_reserve_test(binary, name, programs, images, seed, out):
+    """A mix that must bring the FP free list down to the reserve limit."""
+    ok = run_test(binary, "full", name, programs, FP_RESERVE_RUN, images, seed, out)
+    samples = []
+    ends = []
+    with open(os.path.join(out, f"{name}_full.log")) as handle:
+        for line in handle:
+            match = re.match(r"INFO: cycle (\d+): APB read 0x01c = 0x([0-9a-f]{8})$", line)
+            if match:
+                samples.append((int(match.group(1)), int(match.group(2), 16) >> 16))
+            match = re.match(r"INFO: cycle (\d+): thread \d+ wrote tohost", line)
+            if match:
+                ends.append(int(match.group(1)))
+    if not samples:
+        say(f"FAIL: {name}_full: no FREE read in the log")
+        return False
+    free = [count for _, count in samples]
+    at_limit = sum(count <= FP_RESERVE_LIMIT for count in free)
+    say(f"INFO: measure: {name}: FP free list at the reserve limit (at most {FP_RESERVE_LIMIT} "
+        f"free) in {at_limit} of {len(free)} samples, fewest free {min(free)}")
+    if at_limit < FP_RESERVE_SAMPLES:
+        say(f"ERROR: {name}_full: the FP free list reached the reserve limit in fewer than "
+            f"{FP_RESERVE_SAMPLES} samples")
+        ok = False
+    for cycle, count in samples:
+        ended = sum(cycle > end + FP_RESERVE_SETTLE for end in ends)
+        if count < FP_RESERVE_PER_THREAD * ended:
+            say(f"ERROR: {name}_full: {count} FP registers free at cycle {cycle} with {ended} "
+                f"threads ended, fewer than their reserves")
+            ok = False
+            break
+    say(f"{'PASS' if ok else 'FAIL'}: {name}_full (FP reserve)")
     return ok
 
 
@@ -570,6 +662,15 @@ def main():
         say(result.stdout.strip() or "FAIL: decoder check printed nothing")
         tally(counts, "decoder", result.returncode == 0)
 
+        say("INFO: FP arithmetic against Spike")
+        result = SLOTS.call(run, [sys.executable, os.path.join(TOP, "fpu_check.py"), "--out",
+                                  os.path.join(args.out, "fpu")])
+        lines = result.stdout.strip().splitlines()
+        say("\n".join(line for line in lines if not line.startswith("INFO")) or
+            "FAIL: FP arithmetic check printed nothing")
+        tally(counts, "fpu", result.returncode == 0 and bool(lines) and
+              lines[-1].startswith("PASS"))
+
         say("INFO: reference model against Spike")
         p, f = spike_checks(images, ref, os.path.join(args.out, "prog"), range(4))
         counts["passed"] += p
@@ -605,6 +706,11 @@ def main():
                 if args.only and args.only not in name:
                     continue
                 tests[pool.submit(run_susp_bound_test, binary, name, programs, images,
+                                  args.seed, args.out)] = f"{name}_full"
+            for name, programs in FP_RESERVE_TESTS:
+                if args.only and args.only not in name:
+                    continue
+                tests[pool.submit(run_fp_reserve_test, binary, name, programs, images,
                                   args.seed, args.out)] = f"{name}_full"
         for future in concurrent.futures.as_completed(tests):
             tally(counts, tests[future], future.result())

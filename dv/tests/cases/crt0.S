@@ -36,6 +36,44 @@ _start:
   li x30, 0
   li x31, 0
 
+#ifdef __riscv_flen
+  # Turn FP on as dirty, so no FP write changes mstatus, and clear the FP registers
+  li t0, 0x6000
+  csrs mstatus, t0
+  fmv.d.x f0, zero
+  fmv.d.x f1, zero
+  fmv.d.x f2, zero
+  fmv.d.x f3, zero
+  fmv.d.x f4, zero
+  fmv.d.x f5, zero
+  fmv.d.x f6, zero
+  fmv.d.x f7, zero
+  fmv.d.x f8, zero
+  fmv.d.x f9, zero
+  fmv.d.x f10, zero
+  fmv.d.x f11, zero
+  fmv.d.x f12, zero
+  fmv.d.x f13, zero
+  fmv.d.x f14, zero
+  fmv.d.x f15, zero
+  fmv.d.x f16, zero
+  fmv.d.x f17, zero
+  fmv.d.x f18, zero
+  fmv.d.x f19, zero
+  fmv.d.x f20, zero
+  fmv.d.x f21, zero
+  fmv.d.x f22, zero
+  fmv.d.x f23, zero
+  fmv.d.x f24, zero
+  fmv.d.x f25, zero
+  fmv.d.x f26, zero
+  fmv.d.x f27, zero
+  fmv.d.x f28, zero
+  fmv.d.x f29, zero
+  fmv.d.x f30, zero
+  fmv.d.x f31, zero
+#endif
+
   # Set up the trap vector and stack
   la t0, trap_entry
   csrw mtvec, t0
