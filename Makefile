@@ -87,9 +87,10 @@ mutants: tools-check
 	@python3 scripts/mutants.py run -j $(JOBS) --build $(BUILD)/mutants --unit $(MUTANT_UNITS) \
 	  --waive $(MUTANT_WAIVED)
 
-# Line, branch and cover-point coverage of every testbench (outside CI for now)
+# Line, branch and cover-point coverage of every testbench (outside CI for now).
+# COVERAGE_ARGS narrows the run, for example to --part top --build full.
 coverage: tools-check
-	@python3 scripts/coverage.py --jobs $(JOBS) --out $(BUILD)/cov
+	@python3 scripts/coverage.py --jobs $(JOBS) --out $(BUILD)/cov $(COVERAGE_ARGS)
 
 # SymbiYosys checks of the formal build
 formal:

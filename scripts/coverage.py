@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import glob
 import os
+import re
 import subprocess
 import sys
 import time
@@ -16,6 +17,17 @@ import run as top  # noqa: E402  dv/top/run.py, the top-level test list and runn
 # Target of the requirements, in percent of lines and of branches
 TARGET = 90.0
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.txt")
+# Cover groups of the test plan, bound to rks_top in the coverage build only
+COVER_SOURCE = os.path.join(ROOT, "dv", "top", "rks_tb_cov.sv")
+# Cover points of the test plan that the ports cannot show, by the label of their RTL cover
+# property, as listed in the verification document
+RTL_COVER = ["c_walk_short", "c_walk_medium", "c_walk_long",
+             "c_replay_none", "c_replay_one", "c_replay_many", "c_replay_again",
+             "c_ckpt_thread_limit", "c_ckpt_pool_empty",
+             "c_shadow_hit_int0", "c_shadow_hit_int1", "c_shadow_hit_mem", "c_shadow_hit_fp",
+             "c_shadow_miss_int0", "c_shadow_miss_int1", "c_shadow_miss_mem", "c_shadow_miss_fp",
+             "c_corner_suspend_mispredict", "c_corner_miss_squashed", "c_corner_reserve_four",
+             "c_corner_exception_no_ckpt", "c_corner_park_repartition"]
 # Split the generated functions, because the one that registers every point
 # otherwise holds tens of thousands of statements and takes gcc most of an hour.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
@@ -103,19 +115,20 @@ def run_unit(unit, out, jobs):
     return keep_if_passed(data, ok)
 
 
-def run_top(out, builds, jobs):
+def run_top(out, builds, jobs, only):
+    top.SLOTS = top.Slots(jobs)
     images = top.build_programs(os.path.join(out, "prog"))
     models = top.build_model(os.path.join(out, "lib"))
     if images is None or models is None:
         return None
     library = models[0]
 
-    # Build the testbench with run.py's own command plus the coverage flags
+    # Build the testbench with run.py's own command plus the coverage flags and cover groups
     plain_run = top.run
 
     def run_with_coverage(cmd, **kwargs):
         if cmd and cmd[0] == "verilator":
-            cmd = cmd[:1] + COVERAGE_FLAGS + cmd[1:]
+            cmd = cmd[:1] + COVERAGE_FLAGS + cmd[1:] + [COVER_SOURCE]
         return plain_run(cmd, **kwargs)
 
     top.run = run_with_coverage
@@ -127,7 +140,8 @@ def run_top(out, builds, jobs):
                 return None
             threads = 4 if build == "full" else 2
             for name, test_builds, programs, plusargs in top.TESTS:
-                if build in test_builds:
+                if build in test_builds and (not only or any(part in name
+                                                             for part in only.split(","))):
                     data = os.path.join(out, f"{name}_{build}.dat")
                     jobs_list.append((binary, build, name, programs[:threads],
                                       plusargs + [f"+verilator+coverage+file+{data}"], data))
@@ -167,10 +181,19 @@ def summarize(merged, out, rules):
     sources = {}
     points = {}
     user = {}
+    bins = {}
     for keys, count in read_points(merged):
         path = keys.get("f", "")
         path = os.path.relpath(path, ROOT) if os.path.isabs(path) else path
         kind = keys.get("t")
+        if kind == "covergroup":
+            # Sum every bin under its cover group and cover point, skipping ignore bins
+            if keys.get("bin_type") in ("ignore", "illegal"):
+                continue
+            group, point, name = keys["h"].split(".", 2)
+            entry = bins.setdefault((group, point), {})
+            entry[name] = entry.get(name, 0) + count
+            continue
         if kind == "user" or keys.get("page", "").startswith("v_user"):
             name = keys.get("h", "").split(".", 1)[-1]
             for code, text in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
@@ -248,20 +271,89 @@ def summarize(merged, out, rules):
         say("")
     say(f"INFO: {len(excluded)} points excluded, missed points listed in {missed_log}")
 
-    # Report the test plan's cover points
-    plan = [(name, count) for (path, name), count in sorted(user.items())
-            if path.endswith("dv/top/tb_top.sv")]
-    if not plan:
-        say("FAIL: no cover point of the top-level testbench in the coverage data")
-        ok = False
-    for name, count in plan:
-        # Verilator sums a cover point over its generate indices, so one index can't be told apart
-        if "[*]" in name:
-            say(f"FAIL: cover {name} {count} summed over every index, per-index hits unknown")
+    ok &= report_cover_groups(bins)
+    ok &= report_cover_properties(user)
+    return ok
+
+
+def declared_points():
+    """Return the cover points declared in the cover-group source as {(group, point)}."""
+    declared = set()
+    group = None
+    with open(COVER_SOURCE) as handle:
+        for line in handle:
+            match = re.match(r"\s*covergroup\s+(\w+)", line)
+            if match:
+                group = match.group(1)
+                continue
+            match = re.match(r"\s*(\w+)\s*:\s*(coverpoint|cross)\b", line)
+            if match and group:
+                declared.add((group, match.group(1)))
+            if re.match(r"\s*endgroup\b", line):
+                group = None
+    return declared
+
+
+def report_cover_groups(bins):
+    """Print each cover point of the test plan with its bins and hits; True when all are hit."""
+    ok = True
+    declared = declared_points()
+    if not declared:
+        say(f"FAIL: no cover point declared in {os.path.relpath(COVER_SOURCE, ROOT)}")
+        return False
+    say(f"{'Cover point':40s} {'Bins hit':>10s} {'Hits':>12s}")
+    points_hit = bins_hit = bins_total = 0
+    for key in sorted(declared | set(bins)):
+        name = ".".join(key)
+        if key not in bins:
+            say(f"FAIL: cover point {name} is not in the coverage data")
             ok = False
             continue
-        say(f"{'PASS' if count else 'FAIL'}: cover {name} {count}")
+        if key not in declared:
+            say(f"FAIL: cover point {name} in the coverage data is not declared")
+            ok = False
+            continue
+        entry = bins[key]
+        hit = sum(count > 0 for count in entry.values())
+        say(f"{name:40s} {hit:4d}/{len(entry):<5d} {sum(entry.values()):12,d}")
+        missed = sorted(bin_name for bin_name, count in entry.items() if count == 0)
+        if missed:
+            say(f"FAIL: cover point {name} missed bins {' '.join(missed)}")
+            ok = False
+        points_hit += not missed
+        bins_hit += hit
+        bins_total += len(entry)
+    say(f"{'Total':40s} {bins_hit:4d}/{bins_total:<5d} points {points_hit}/{len(declared)}")
+    say("")
+    return ok
+
+
+def report_cover_properties(user):
+    """Print the RTL cover properties and the testbench's own; True when every RTL one is hit."""
+    ok = True
+
+    # Sum each RTL property over its instances and benches by file and label
+    rtl = {}
+    for (path, name), count in user.items():
+        if path.startswith("rtl/"):
+            key = (path, name.rsplit(".", 1)[-1])
+            rtl[key] = rtl.get(key, 0) + count
+    labels = {label for _, label in rtl}
+    for label in RTL_COVER:
+        if label not in labels:
+            say(f"FAIL: cover {label} is not an RTL cover property yet")
+            ok = False
+    for (path, label), count in sorted(rtl.items()):
+        # Verilator sums a cover property over its generate indices, so one index can't be told apart
+        if "[*]" in label:
+            say(f"FAIL: cover {path} {label} {count} summed over every index, per-index hits unknown")
+            ok = False
+            continue
+        say(f"{'PASS' if count else 'FAIL'}: cover {path} {label} {count}")
         ok &= count > 0
+    for (path, name), count in sorted(user.items()):
+        if not path.startswith("rtl/"):
+            say(f"INFO: cover {path} {name} {count} (testbench property, not judged here)")
     return ok
 
 
@@ -272,6 +364,8 @@ def main():
     parser.add_argument("--build", choices=["full", "mgmt", "both"], default="both")
     parser.add_argument("--part", choices=["units", "top", "all"], default="all",
                         help="run only the unit or the top-level testbenches, then report all")
+    parser.add_argument("--only", help="run only the top-level tests whose name contains one of these "
+                        "comma-separated words")
     parser.add_argument("--report", action="store_true",
                         help="only merge and report the data files already in the output folder")
     args = parser.parse_args()
@@ -310,9 +404,17 @@ def main():
             data += [result] if result else []
         builds = ["full", "mgmt"] if args.build == "both" else [args.build]
         if args.part != "units":
-            results = run_top(os.path.join(out, "top"), builds, args.jobs)
+            results = run_top(os.path.join(out, "top"), builds, args.jobs, args.only)
             failed |= results is None or None in results
             data += [path for path in results or [] if path]
+
+    # Check every data file line by line, because the merge drops lines it cannot read
+    for path in data:
+        try:
+            read_points(path)
+        except (OSError, ValueError) as error:
+            say(f"FAIL: {error}")
+            return 1
 
     # Merge with verilator_coverage and annotate the sources
     merged = os.path.join(out, "merged.dat")
