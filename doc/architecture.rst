@@ -210,7 +210,10 @@ Release counts are registered by the owner, so a release in cycle *c* is
 visible to admission in *c* + 2 at the latest. The RN0 pick never takes the
 thread of the squash of its cycle, but a group already at RN1 in the squash
 cycle is ignored by every unit at the edge and gives its reservations back.
-rks_disp keeps a copy of what it admitted in the previous cycle for this.
+rks_disp keeps a copy of what it admitted in the previous cycle for this. To
+keep such groups rare, the pick of the resolution cycle puts a thread whose
+branch or jump is in ALU0's EX stage behind every other thread (see `Thread
+select and suspension (rks_alloc)`_).
 
 A group is cut at the first uop that does not fit, at a second uop that takes
 a checkpoint, after a serializing uop, and never spans more than four uops.
@@ -400,7 +403,42 @@ the squash cycle, and the table says why no live state is hit.
 The RN0 pick is the one place where the squash thread is read inside a path
 that crosses units: rks_disp leaves the thread of ``squash_i`` out of the pick
 in the squash cycle, reading rks_rob's flop at the start of admission, so that
-no other thread loses that rename cycle.
+no other thread loses that rename cycle. The pick of the resolution cycle
+cannot leave the mispredicting thread out, because ALU0 decides the
+mispredict in that cycle. rks_alloc therefore orders a thread with a branch or
+jump in ALU0's register read behind the others one cycle ahead, from rks_iq's
+issue register. Its wrong-path group is then picked in the resolution cycle
+only when no other thread can rename, and its loss at RN1 in the squash cycle
+costs nobody a rename cycle.
+
+Every path between units starts or ends at a flop. Besides the RN0 pick, the
+three paths below pass through a unit with no flop on them. Each starts and
+ends at flops of the neighbouring units, so the cycle must hold all three
+parts. A unit synthesized alone gives such a path no time, because both of its
+ports take half the cycle, and the linked timing of ``make synth`` checks it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Starts at
+     - Passes through
+     - Ends at
+   * - RN1 allocation
+     - Pre-pick queue heads of rks_free
+     - Group-order mux and checkpoint map merge of rks_rename (``alloc_o``,
+       ``ckpt_take_o``)
+     - Occupancy counts and limits of rks_free, checkpoint storage and
+       restore copy of rks_ckpt
+   * - Branch resolution
+     - RR-to-EX registers of rks_prf and the WB flops, through the bypass mux
+     - ALU0 compare, JALR adder and target select of rks_exu (``br_ex_o``)
+     - Squash, redirect and trap registers of rks_rob
+   * - CSR access
+     - RR-to-EX registers of rks_prf, through the bypass mux
+     - Operand select of ALU0 (``csr_req_o``) and the CSR read of rks_rob
+       (``csr_rsp_o``)
+     - CSR file of rks_rob and the ALU0 WB flop
 
 In the squash cycle of thread *t*:
 
@@ -575,7 +613,9 @@ Thread select and suspension
 rks_alloc registers a priority order (``prio_o``) each cycle. With ICOUNT
 enabled it orders eligible threads by uops renamed but not issued
 (``icount_i``), ties round-robin. A thread eligible but not picked for 16
-cycles goes first. With ICOUNT disabled the order is round-robin. rks_disp
+cycles goes first. With ICOUNT disabled the order is round-robin. A thread
+whose branch or jump resolves in the cycle of the order goes behind the
+others. rks_disp
 picks the first admissible thread in that order, except that a thread restored
 from a checkpoint wins the first cycle in which its correct-path group is
 admissible. A suspended thread (``susp_o``) never wins.
@@ -615,6 +655,11 @@ combinational in the RN1 cycle and are not gated by the squash, so the owners of
 checkpoint availability and the queue heads update them at the end of that
 cycle.
 
+``rb_need_o`` comes straight from flops of the rename buffers. The valid bit
+of each head slot has a flop of its own, set from the next buffer count,
+because the count fans out to every entry's write decode and would reach
+admission late.
+
 Admission and steering (rks_disp)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -649,17 +694,39 @@ The issue-queue room of thread *t* in queue *q* is the smaller of its cap room
 (``QUEUE_CAP`` less the entries it holds, while two or more threads are active)
 and its share of the free entries. A group of thread *t* taking *k* entries of
 queue *q* is admitted only if ``free - k >= sum over other active threads u of
-max(0, QUEUE_RESERVE - held[u])``, where ``QUEUE_RESERVE`` is 2 (1 in the
-formal build). Every active thread can therefore always obtain ``QUEUE_RESERVE`` entries of
-every queue (or its cap, if that is smaller), however the other threads'
-missing loads fill the queues under their caps. The reserve is not
-programmable.
+max(0, reserve[u][q] - held[u])``. The reserve of a thread in a queue is
+``QUEUE_RESERVE_SHORT`` (4, a quarter of the queue) for ``SHORT_HOLD`` (16)
+cycles after its head group was cut by its room in that queue, unless it is
+suspended, and ``QUEUE_RESERVE`` (2) otherwise. A cut counts when the first
+uop left out of the group was refused for room in its own queue. In the formal
+build both reserves are 1. The reserves are not programmable.
+
+The reserves give two guarantees. Every active thread can always obtain
+``QUEUE_RESERVE`` entries of every queue (or its cap, if that is smaller),
+however the other threads' missing loads fill the queues under their caps. A
+thread that is held back by the room of a queue also obtains
+``QUEUE_RESERVE_SHORT`` entries of it as entries are released, because from
+the second cycle after the cut no thread above its own reserve takes a
+released entry while a thread below its reserve lacks it. The larger reserve
+is sized by the entry turnaround. An entry picked at RN0 in cycle *c* is
+written at DS in *c* + 2, selected at the earliest in *c* + 3 and admitted
+again in *c* + 5, so a thread held to *r* entries of each integer queue
+renames at most 2 *r* / 5 uops a cycle. With the reserve of 2 that is 0.8,
+and with 4 it is 1.6, more than half of what three ALUs run. A thread that
+renames freely keeps the smaller reserve, so an idle but enabled thread does
+not hold back a quarter of every queue.
 
 A plain ALU uop is bound by its position among the group's plain ALU uops,
-taken modulo 3, to ALU2, ALU1, ALU0 in that order when twice the INT1
-reservations are fewer than the INT0 reservations, and to ALU1, ALU0, ALU2
-otherwise. Stores go to the store port, loads and AMOs to the load port.
-Uops steered nowhere take no queue entry.
+taken modulo 3, to a port of an order of the three ALU ports. While the thread's rooms in INT0 and
+INT1 both hold a whole group, the order is ALU2, ALU1, ALU0 when twice the
+INT1 reservations of all threads are fewer than the INT0 reservations, and
+ALU1, ALU0, ALU2 otherwise. Otherwise the thread's own rooms decide: with no
+room in INT0 every plain uop goes to ALU2, with no room in INT1 they
+alternate between ALU1 and ALU0, and otherwise the first order is taken when
+the thread has more room in INT1 than in INT0 and the second when it has not.
+The rooms are flops, so the choice is made before the buffer heads arrive.
+Stores go to the store port, loads and AMOs to the load port. Uops steered
+nowhere take no queue entry.
 
 A thread is blocked once a group with a serializing uop is admitted, until a
 commit slot shows that uop retired without a trap or the thread is squashed.
@@ -681,11 +748,19 @@ Thread select and suspension (rks_alloc)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The priority order puts active threads first. With ICOUNT enabled it then
-puts starved threads first, then fewer renamed-but-unissued uops, then the
-round-robin distance from the pointer, which moves to the picked thread plus
-one on every pick. A thread's starvation count rises in every cycle in which it
-is eligible and not picked, stops at 16 and clears on a pick or when the thread
-goes inactive. At 16 the thread leads the order from the next cycle.
+puts starved threads first. Next, with ICOUNT enabled or not, it puts last a
+thread that is resolving, then orders by fewer renamed-but-unissued uops (with
+ICOUNT enabled) and then by the round-robin distance from the pointer, which
+moves to the picked thread plus one on every pick. A thread's starvation count
+rises in every cycle in which it is eligible and not picked, stops at 16 and
+clears on a pick or when the thread goes inactive. At 16 the thread leads the
+order from the next cycle.
+
+A thread is resolving when ``alu0_rr_i``, rks_iq's issue register of ALU0,
+holds its branch, JAL or JALR. That uop is in EX, and resolves, in the next
+cycle, which is the cycle in which the order is used. A thread whose
+starvation count reaches 16 in that cycle is not put last, so the progress
+bound of rks_disp still holds.
 
 Every window lasts exactly W cycles and adds each cycle's integer occupancy to
 the thread's accumulator. The window length and both thresholds are latched
@@ -752,9 +827,20 @@ square root the next one until *n* + ``FPDIV_LATENCY``, even when squashed. A
 cancelled multiply keeps the ALU2 write slot it claimed, and its reissue claims
 a new one. Loads that write x0, and AMO, LR and SC, take no shadow slot.
 
-When ``rr_starve_i`` is high, ALU1 selects nothing in that cycle, so that its
-two read ports are idle in the next RR cycle for a memory or FP uop that has
-been refused twice.
+A part of a load, store or FP uop that rks_prf refuses in RR returns to
+waiting with its retry bit set, and carries that bit in ``iss_o`` (``retry``)
+whenever it is selected again. Each queue keeps, per port, a flop that is set
+while a refused part of that port waits or is refused again in RR. While it is
+set, only parts with the retry bit are selected on that port, so a port holds
+at most two refused parts at a time: the first one, and the part selected in
+the cycle of its refusal. While any such flop is set in the MEM or FP queue,
+ALU1 selects nothing, so ALU1's two read ports are idle in every RR cycle in
+which a retried part is presented.
+
+A load is selected while an older store address part of its thread is in RR,
+and carries ``after_store`` so that rks_prf holds it if that part is refused.
+A load with the retry bit is not selected until that part has left RR, so a
+retried load is never held.
 
 An entry with a part in RR leaves the queue only if rks_prf takes that part,
 and ``rr_refuse_i`` arrives late in the cycle. The queues therefore count the
@@ -834,6 +920,18 @@ report base 0. mstatus.FS resets to off, and becomes dirty when an FP
 destination retires, when non-zero fflags accumulate, or on a write to fflags,
 frm or fcsr.
 
+Each thread's FS-off bit and frm are driven from the CSR flops on
+``fp_csr_o``. At DS, rks_rob and rks_iq both apply ``fp_illegal()`` of
+``rks_pkg`` to every uop with these flops: an FP instruction while FS is off,
+or one that rounds with a reserved static or dynamic rounding mode, is written
+into the ROB done with an illegal-instruction exception, and rks_iq writes no
+queue entry for it and releases its reservation. Serialization makes the
+flops exact for the uop: every write of mstatus, frm or fcsr is made by a CSR
+uop at its head, and its thread renames nothing after it until it commits. In
+builds without FP, FS never leaves off, so every FP instruction traps there.
+The FP uops of those builds are found by register class, because rename
+clears the valid bits of FP registers.
+
 Register read and bypass (rks_prf)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -846,14 +944,33 @@ write port writes the register in the RR cycle. Late wakeups are sent in the
 write cycle, so their consumers read the register file.
 
 The load, store and FP ports take read ports as follows. An ALU source from
-the bypass, x0 or an immediate needs no port. A refused port becomes waiting,
-waiting ports go first, oldest first, then the others in the order load,
-store, FP0, FP1, and a port gets all its read ports or none. A uop that needs
-no read port is never refused. The refusal does not look at the squash, so a
-uop killed in RR can be refused in the squash cycle. Its queue entry is killed
-at the same edge, and the RR-to-EX register drops it whether it was refused or
-not. With the ALU1 throttle above, a refused uop gets its ports at the latest
-on its fourth presentation.
+the bypass, x0 or an immediate needs no port. Parts with ``retry`` go first,
+ordered by the cycle in which their ports last refused a part without
+``retry`` (ties to the lower port), then the others in the order load, store,
+FP0, FP1. A port gets all its read ports or none, and a refused retried part
+keeps the later ports off the class it lacked. A uop that needs no read port
+is never refused. A load held behind a refused store address part counts as
+refused. The refusal does not look at the squash, so a uop killed in RR can be
+refused in the squash cycle. Its queue entry is killed at the same edge, and
+the RR-to-EX register drops it whether it was refused or not.
+
+The wait is bounded, in every build. A part needs at most three FP and two
+integer read ports, and ALU1's two ports are idle whenever a retried part is
+presented, so the first retried part in the order always gets its ports. A
+part refused for the first time can be refused again only when a retried part
+of a port that went before it is granted, and those parts are fixed from the
+cycle after the first refusal: a port that refuses a new part moves behind
+it, and no port holds more than two refused parts. A part is therefore refused
+at most ``RR_REFUSE_MAX`` = 2 x (ports that arbitrate) - 1 times, 7 in the
+full build and 3 without FP, and is granted at the latest on its eighth (or
+fourth) presentation. rks_iq_queue checks the count of every part with the
+assertion ``a_read_port_wait_bounded``, and the rks_prf testbench counts it
+for every uop.
+
+The FP ports register ``rm`` resolved with ``fp_rm()`` from the thread's frm
+on ``fp_csr_i``. A load of size ``MEM_W`` into an FP register is NaN-boxed on
+its way into the load WB flop, so the bypass and the register file see the
+boxed value.
 
 A store completes in the cycle after its address response when its data part
 has already issued, or when the response carries an exception. Otherwise it

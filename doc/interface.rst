@@ -106,15 +106,20 @@ Fields of ``dec_uop_t``:
        use ``size`` and ``usign`` and ignore ``op``
    * - ``word``
      - W-form integer operation (result sign-extended from bit 31), or
-       double-precision FP operation
+       double-precision FP operation. For ``FP_CVT_F_F`` it gives the
+       destination format (set for fcvt.d.s)
    * - ``size``, ``usign``
-     - Memory access size, zero-extending load or unsigned conversion
+     - Memory access size and zero-extending load. For ``FP_CVT_X_F`` and
+       ``FP_CVT_F_X`` ``size`` is ``MEM_W`` for a 32-bit and ``MEM_D`` for a
+       64-bit integer, and ``usign`` is set for the unsigned forms
    * - ``rm``
-     - FP rounding-mode field
+     - FP rounding-mode field of the instruction (bits 14:12), 7 for the
+       dynamic mode
    * - ``src1``, ``src2``, ``src3``, ``dst``
      - Architectural registers with class. An integer register 0 is read as
        zero and never written, whether it is sent as a valid register 0 or as
-       not valid
+       not valid. A register that is not valid must be sent with class
+       ``RC_INT``, because the management build finds FP instructions by class
    * - ``imm_valid``, ``imm``
      - ``imm_valid`` is set when the second ALU operand is ``imm``
        (sign-extended to 64 bits): the register-immediate ALU forms, LUI and
@@ -241,6 +246,12 @@ is answered ``LD_MISS``. An exception (misaligned, access fault) is reported in
 that response as ``LD_HIT`` with ``exc_valid``, ``exc_cause`` and ``tval`` (the
 address), and the load gets no fill.
 
+A load with an FP destination (flw, fld, c.fld and c.fldsp) issues on
+this port like any other load, with ``pdst.rclass`` set to ``RC_FP``. For a
+load of size ``MEM_W`` into an FP register the block writes the low 32 bits of
+the returned data with the upper 32 bits set to ones (NaN-boxing), whatever
+extension the LSU applied. A ``MEM_D`` load writes all 64 bits.
+
 The block uses the LQ entries of a thread in order and issues a load to an
 entry only after the previous load there has retired or been squashed, so the
 LSU may treat an entry as free when a new load is issued to it. An AMO, LR or
@@ -298,7 +309,9 @@ Store issue and release
 
 The address and data parts of one store issue in either order. The address
 part carries ``base`` and ``imm``, the data part carries ``data`` in its low
-bits. The response reports an exception (misaligned, access fault) with the
+bits. The data part of an FP store (fsw, fsd) carries the whole 64-bit FP
+register, and the LSU stores its low ``size`` bytes, so fsw stores bits 31:0
+as they are, boxed or not. The response reports an exception (misaligned, access fault) with the
 address in ``tval``. A store completes in the block when its address response
 has come without exception and its data part has issued, and it commits as a
 store release. Stores are released in program order per thread.
@@ -329,14 +342,159 @@ Full build only.
      - Result of port *p* at its fixed latency
 
 Port 0 takes add, subtract, multiply and the fused multiply-adds with a
-latency of 4 cycles, pipelined. Port 1 takes moves, conversions, compares,
-sign injection, classify, min and max with a latency of 2 cycles, pipelined,
-and divide and square root with a latency of 20 cycles, one at a time. A
-request in cycle *c* is answered in *c* + latency. The block never issues to
-port 1 so that two results would fall in one cycle. ``rm`` is the resolved
-rounding mode (the instruction's field, or frm when the field is dynamic).
-Results of uops squashed after issue are still returned by the pipe and are
-dropped by the block.
+latency of 4 cycles, pipelined. Port 1 takes the other operations with a
+latency of 2 cycles, pipelined, and divide and square root with a latency of
+20 cycles, one at a time: a divide or square root is requested at least 20
+cycles after the previous one, so it may meet the previous result in its
+request cycle. A request in cycle *c* is answered in *c* + latency. The block never issues to port 1 so that two results would
+fall in one cycle. Results of uops squashed after issue are still returned by
+the pipe and are dropped by the block.
+
+.. list-table:: FP operations
+   :header-rows: 1
+
+   * - ``op``
+     - Instructions
+     - Port, latency
+     - Operands
+     - Result
+     - Rounds
+   * - ``FP_ADD``, ``FP_SUB``, ``FP_MUL``
+     - fadd, fsub, fmul
+     - 0, 4
+     - ``a``, ``b``
+     - FP
+     - yes
+   * - ``FP_MADD``, ``FP_MSUB``, ``FP_NMSUB``, ``FP_NMADD``
+     - fmadd, fmsub, fnmsub, fnmadd
+     - 0, 4
+     - ``a``, ``b``, ``c``
+     - FP
+     - yes
+   * - ``FP_DIV``, ``FP_SQRT``
+     - fdiv, fsqrt
+     - 1, 20
+     - ``a``, ``b`` (fdiv), ``a`` (fsqrt)
+     - FP
+     - yes
+   * - ``FP_SGNJ``, ``FP_SGNJN``, ``FP_SGNJX``
+     - fsgnj, fsgnjn, fsgnjx
+     - 1, 2
+     - ``a``, ``b``
+     - FP
+     - no
+   * - ``FP_MIN``, ``FP_MAX``
+     - fmin, fmax
+     - 1, 2
+     - ``a``, ``b``
+     - FP
+     - no
+   * - ``FP_EQ``, ``FP_LT``, ``FP_LE``
+     - feq, flt, fle
+     - 1, 2
+     - ``a``, ``b``
+     - integer
+     - no
+   * - ``FP_CLASS``
+     - fclass
+     - 1, 2
+     - ``a``
+     - integer
+     - no
+   * - ``FP_MV_X_F``
+     - fmv.x.w, fmv.x.d
+     - 1, 2
+     - ``a``
+     - integer
+     - no
+   * - ``FP_MV_F_X``
+     - fmv.w.x, fmv.d.x
+     - 1, 2
+     - ``a`` (integer)
+     - FP
+     - no
+   * - ``FP_CVT_F_F``
+     - fcvt.s.d, fcvt.d.s
+     - 1, 2
+     - ``a``
+     - FP
+     - yes
+   * - ``FP_CVT_X_F``
+     - fcvt.w.s, fcvt.wu.s, fcvt.l.s, fcvt.lu.s and the .d forms
+     - 1, 2
+     - ``a``
+     - integer
+     - yes
+   * - ``FP_CVT_F_X``
+     - fcvt.s.w, fcvt.s.wu, fcvt.s.l, fcvt.s.lu and the .d forms
+     - 1, 2
+     - ``a`` (integer)
+     - FP
+     - yes
+
+The decoder sends the operation in ``op`` with class ``UC_FP_FMA`` (port 0),
+``UC_FP_DIV`` (``FP_DIV`` and ``FP_SQRT``) or ``UC_FP_MISC`` (the rest of port
+1), and the result class in ``dst.rclass``. The block writes the result into
+the register file of that class, so compares, fclass, fmv.x.* and the
+FP-to-integer conversions write the integer file through port 1's integer
+write port, and every other operation writes the FP file. A result for
+integer register 0 is not written, but its fflags still accrue. fmv.w.x,
+fmv.d.x and the integer-to-FP conversions read their ``a`` operand from the
+integer file.
+
+.. list-table:: Fields of ``fp_req_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``tid``, ``robid``
+     - Thread and ROB id of the uop. The pipe does not need them
+   * - ``op``
+     - Operation, ``fp_op_e``
+   * - ``dbl``
+     - Set for double precision, clear for single. For ``FP_CVT_F_F`` the
+       destination format
+   * - ``rm``
+     - Resolved rounding mode, 0 to 4 for an operation that rounds
+   * - ``usign``
+     - Unsigned integer of a conversion (the WU and LU forms)
+   * - ``word``
+     - 32-bit integer of a conversion (the W and WU forms), clear for L and
+       LU
+   * - ``a``, ``b``, ``c``
+     - Values of ``src1``, ``src2`` and ``src3``, each read from the register
+       file of its class. An absent source reads as zero
+   * - ``pdst``
+     - Destination register and class. The pipe does not need it
+
+.. list-table:: Fields of ``fp_rsp_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``data``
+     - The value to write. A single-precision FP result is NaN-boxed by the
+       pipe (bits 63:32 all ones). An integer result is the whole register:
+       0 or 1 for a compare, the class mask for fclass, bits 31:0
+       sign-extended for fmv.x.w and the W and WU conversions
+   * - ``fflags``
+     - Exception flags of the operation: NV, DZ, OF, UF, NX in bits 4 to 0
+
+The block passes register values to the pipe unchanged. A single-precision
+operand that is not NaN-boxed is therefore the pipe's to treat as the
+canonical NaN, as the F extension requires, and fsgnj and fclass of a single
+follow the same rule. fmv.x.w, like fsw, moves bits 31:0 unchanged.
+
+``rm`` is the instruction's field, or the thread's frm when the field is 7.
+The frm that the block reads is the one that program order gives the uop,
+because frm cannot change while an FP uop of the thread is in flight. A CSR uop issues only
+at its thread's ROB head, and the thread renames nothing after it until it
+commits, so no FP uop of a thread is in flight while a CSR write of that
+thread's frm or fcsr is, and every FP uop renamed after such a write sees the
+written value. An operation that rounds with the field at 5 or 6, or at 7
+while frm is 5, 6 or 7, is never issued and raises an illegal-instruction
+exception (see `Thread CSRs`_). For an operation that does not round, ``rm``
+is resolved the same way and means nothing to the pipe.
 
 Interrupts
 ----------
@@ -353,9 +511,10 @@ Thread CSRs
 -----------
 
 Each thread has its own machine-mode CSRs, reached by CSR instructions of that
-thread. An access to any other address, a write to a read-only CSR, and an FP
-CSR access while mstatus.FS is off or in a build without FP raise an
-illegal-instruction exception with the instruction bits in mtval.
+thread. An access to any other address, a write to a read-only CSR, and an
+access to fflags, frm or fcsr while mstatus.FS is off (always so in a build
+without FP) raise an illegal-instruction exception with the instruction bits
+in mtval.
 
 .. list-table::
    :header-rows: 1
@@ -396,7 +555,46 @@ illegal-instruction exception with the instruction bits in mtval.
        instret are read-only copies
    * - fflags, frm, fcsr
      - 0
-     - Full build only
+     - fflags is bits 4:0 and frm bits 7:5 of fcsr. Full build only
+
+FP state
+~~~~~~~~
+
+An FP instruction is a uop of class ``UC_FP_FMA``, ``UC_FP_MISC`` or
+``UC_FP_DIV``, or any uop with a valid source or destination of class
+``RC_FP`` (the FP loads and stores). The block raises an illegal-instruction
+exception, with the instruction bits in mtval, for an FP instruction
+
+- while mstatus.FS of its thread is off (0),
+- in the management and formal builds, where FS always reads 0, whether or not
+  the register is valid in the uop,
+- that rounds (see `FP pipes`_) with a reserved rounding mode: the field at 5
+  or 6, or at 7 while frm is 5, 6 or 7.
+
+Such a uop is found when it is written into the ROB, never issues, writes no
+register and takes its trap when it reaches its ROB head, like a front-end
+exception. FS and frm are read there from the thread's CSRs, which hold the
+values that program order gives the uop. FS and frm are written only by CSR
+uops, which are serializing (traps and mret write other fields of mstatus). A front-end exception
+carried by the uop takes precedence and keeps its cause.
+
+mstatus.FS resets to off. A CSR write of mstatus sets it to any of its four
+values, and mstatus.SD (bit 63) reads as one while FS is dirty (3). FS becomes
+dirty when
+
+- a uop with an FP destination retires (FP loads, FP results of either port),
+- non-zero fflags accrue,
+- a CSR instruction writes fflags, frm or fcsr.
+
+FP stores, compares, fclass, fmv.x.* and FP-to-integer conversions that raise
+no flag leave FS as it is.
+
+The fflags of an FP result are kept with its uop in the ROB and ORed into the
+thread's fflags in the cycle in which the uop retires. Flags of uops that do
+not retire (squashed, or a trap at the uop itself) never accrue, so fflags
+always holds the value of the last write of fflags or fcsr ORed with the flags
+of the uops of the thread retired since then. A CSR read of fflags or fcsr sees every older
+accrual, because the CSR uop runs only at its ROB head.
 
 APB
 ---
@@ -539,5 +737,14 @@ Where requests meet
      - The lower-numbered thread is taken first, the other one waits a cycle
    * - A store release and a drain of one thread in one cycle
      - Both are counted
+   * - A CSR write of mstatus, frm or fcsr and an FP uop of the same thread
+     - Never in flight together: the CSR uop runs at its ROB head and nothing
+       younger is renamed until it commits
+   * - fflags accrual and a CSR write of fflags or fcsr of one thread
+     - Never in one cycle, for the same reason. Every accrual of an older uop
+       is seen by the CSR uop
+   * - A 2-cycle result and a divide or square root result on FP port 1
+     - Never in one cycle (the block reserves port 1's result cycles at
+       select)
 
 .. include:: registers.rst
