@@ -232,12 +232,17 @@ below are the faults shown.
        squash cycle still count that reservation, so another thread with a
        destination cannot rename in that cycle.
      - low
-     - None yet. Computing each shared limit and room twice at the edge before
+     - Reduced, not removed. The thread of a branch or jump in ALU0's
+       register read is ordered last for the pick of the resolution cycle, so
+       the squashed thread has an RN1 group only when no other thread could
+       rename in that cycle. Its reservation still counts in the squash
+       cycle. Computing each shared limit and room twice at the edge before
        the squash cycle, with and without the discarded group, and choosing
-       with the squash register would fix it. Listed in the README's known
+       with the squash register would remove it. Listed in the README's known
        issues.
      - ``recovery_rename_loss`` (all other threads within their reserves,
-       no loss seen); the register-bound case has no test yet
+       no loss seen); ``recovery_rename_loss_regs`` (free list at the reserve
+       limit, no loss seen)
    * - R3-5
      - A killed load's miss arrives in the squash cycle, its slot is cleared
        and reused by another thread's load in the next cycle, and a cancel
@@ -286,3 +291,158 @@ document.
      - low
      - The document now promises ``QUEUE_RESERVE`` entries (or the cap).
      - Document only
+
+Review of the FP path
+---------------------
+
+The rules for FP uops at the two FP ports, the rounding mode, mstatus.FS, the
+management build, NaN-boxing and fflags were reviewed from the requirements
+and the FP sections of the interface and microarchitecture documents, with
+cases worked through cycle by cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - fmv.x.w of a value that is not NaN-boxed. The interface said that the
+       pipe treats such a single operand as the canonical NaN for fmv.x.w
+       too, but the F extension moves bits 31:0 unchanged, so a model written
+       from the document would disagree with Spike.
+     - medium
+     - The interface now says that fmv.x.w, like fsw, moves bits 31:0
+       unchanged.
+     - ``fp_special`` (improperly boxed singles through fmv.w.x and
+       fmv.x.w), Spike comparison
+   * - R5-2
+     - An FP uop refused in RR lost its priority to the next uop on its port,
+       because the waiting flag belonged to the port, and the ALU1 throttle
+       frees no FP read port. Two threads with steady FMA and port 1 traffic
+       could refuse another thread's uop on every presentation.
+     - high
+     - Each part carries a retry bit in its queue entry and in ``issue_t``.
+       While a port has a refused part waiting, only refused parts are
+       selected there, and ALU1 selects nothing while a memory or FP part
+       waits. A part is refused at most ``RR_REFUSE_MAX`` times (7 in the
+       full build), a bound found by reasoning, not proved.
+     - Assertion ``a_read_port_wait_bounded``, rks_prf unit test (refusals
+       counted per uop), rks_iq unit test
+   * - R5-3
+     - A refused FP divide or square root keeps the divider time it booked,
+       so it cannot be selected again for 20 cycles.
+     - low
+     - None yet. Releasing the booking on a refusal would cut the delay to
+       one cycle. Listed in the README's known issues.
+     - None
+   * - R5-4
+     - The document named compressed forms of flw and fsw, which RV64C does
+       not have.
+     - low
+     - The interface names c.fld and c.fldsp only.
+     - Decoder test (``rks_decode_test``)
+   * - R5-5
+     - An FP uop found illegal at DS (FS off or a reserved rounding mode)
+       had no rule for its queue reservation. Without an entry it would never
+       release its reservation, and repeated traps would use up the FP queue.
+     - high
+     - rks_iq writes no entry for such a uop and releases its reservation in
+       the next cycle, as for a front-end exception.
+     - rks_iq unit test (FP illegal drop), ``fp_trap`` (fifteen FS-off traps,
+       then FP work), ``fp_trap_mix``
+   * - R5-6
+     - fflags was said to hold only the flags since the last write, and the
+       rounding mode was said to be read in two different cycles.
+     - low
+     - The interface now says that fflags is the last written value ORed
+       with later accruals, and gives one rule for the frm that a uop sees.
+     - ``fp_special`` (fflags and fcsr read back)
+   * - R5-7
+     - A dependent FP uop waits the pipe latency plus four cycles, because
+       its wakeup comes from the result at the write-back flop.
+     - low
+     - None. No FP throughput target is given. Listed in the README's known
+       issues.
+     - None
+
+Review of the steering and reserve rules
+----------------------------------------
+
+Steering by a thread's own queue rooms, the larger reserve after a cut and the
+demotion of a thread with a branch in ALU0's register read were reviewed from
+the requirements and the admission, thread select, issue queue and recovery
+sections of the microarchitecture document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6-1
+     - Two pointer chases hold six INT0 entries each behind their misses,
+       and the two ALU threads have raised their reserve to four after a cut.
+       Four entries are free, but each ALU thread's admission counts the
+       other's deficit of four, so neither gets an entry until a miss
+       returns. With the reserve of two the same state admits one of them.
+     - high
+     - None yet. A raise should be granted like an admission, only when the
+       free entries cover every thread's deficit after it, with that sum as
+       an assertion in rks_disp. Listed in the README's known issues.
+     - None
+   * - R6-2
+     - With INT0 and INT1 rooms of (1, 1 to 4) or (2, 2), steering by the
+       thread's own rooms admits fewer uops than the rooms allow, and the
+       uop left out raises the INT0 reserve although INT1 had room.
+     - low
+     - None yet. A registered steering table from both rooms would admit
+       the whole group where the rooms allow it.
+     - None
+   * - R6-3
+     - A thread at its starvation limit is exempt from the demotion, so when
+       its branch in ALU0 mispredicts, its wrong-path group wins the pick of
+       the resolution cycle and another thread loses that rename cycle.
+     - low
+     - None yet. Dropping the exemption would need the progress bound to
+       grow by the queue size.
+     - None
+   * - R6-4
+     - A restore mark takes the pick ahead of the demotion, so a restored
+       thread whose older branch is resolving can win the pick with a group
+       that is then discarded.
+     - low
+     - None yet. The mark could wait one cycle while its thread resolves.
+     - None
+   * - R6-5
+     - The larger reserve stays raised through a squash, a walk or a block
+       behind a serializing uop, and a wrong-path group in the squash cycle
+       can raise it.
+     - low
+     - None yet. Clearing the raised reserve on those events would fix it.
+     - None
+   * - R6-6
+     - In the formal build both reserves are one entry and formal runs two
+       threads, so no check exercises the larger reserve.
+     - low
+     - None yet.
+     - ``fair_alu_deps`` only
+   * - R6-7
+     - ``a_progress`` covers only threads with an admissible head group and
+       uses the largest window, so it cannot see the stall of R6-1 and does
+       not state the requirement's bound of one window plus a stated bound.
+     - medium
+     - None yet.
+     - ``a_progress``, the top-level progress check
+   * - R6-8
+     - The starvation exception is worded in three ways (reaching the limit
+       in that cycle or being at it, and leading with ICOUNT on or always).
+     - low
+     - None yet. The document should give one rule.
+     - rks_alloc unit test
