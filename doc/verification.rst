@@ -9,10 +9,14 @@ against the reference model, and every store the block releases is checked
 against the store the model expected. The same testbench builds for the full
 and the management build.
 
-The reference model is a transaction-level RV64IMAC machine per thread in
-machine mode. It is itself checked against Spike on every test program before
-any top-level test runs, so a top-level failure points at the design or at a
-neighbor model, not at the model.
+The reference model is a transaction-level RV64IMAFDC machine per thread in
+machine mode. In the management build it has no F and D, so every FP
+instruction and FP CSR access traps there. It is itself checked against Spike
+on every test program before any top-level test runs, so a top-level failure
+points at the design or at a neighbor model, not at the model. Its FP
+arithmetic is written with integer operations of the host, independent of the
+block, and is checked against Spike on random and boundary operands before the
+programs run.
 
 Running the tests
 -----------------
@@ -29,8 +33,9 @@ compiler. Run everything from the repository root:
    python3 dv/top/run.py --build full --reuse   # skip the Verilator build
 
 The script builds every program once per thread base, checks the decoder's
-uop fields against a table of 47 hand-written encodings, checks the reference
-model against Spike on each program, builds ``tb_top`` once per build from the
+uop fields against a table of 97 hand-written encodings (47 integer, 50 FP),
+checks the FP arithmetic against Spike (below), checks the reference model
+against Spike on each program, builds ``tb_top`` once per build from the
 build's file list and runs the test list with fixed seeds. It prints a
 ``PASS`` or ``FAIL`` line per check and ends with ``N passed, N failed``. It
 exits non-zero on any failure, and a missing tool is a failure. Output goes to
@@ -52,9 +57,10 @@ block starts from random state.
 Test programs
 -------------
 
-The programs are freestanding. They are compiled with
+The programs are freestanding. The integer programs are compiled with
 ``-march=rv64imac_zicsr_zifencei -mabi=lp64 -O2 -nostdlib -mcmodel=medany``
-against the project's start-up code and linker script. The start-up code
+against the project's start-up code and linker script, and the FP programs
+as described in `FP programs and tests`_. The start-up code
 clears every integer register (the register file is not reset), sets the
 stack and trap vector, clears ``.bss`` and calls ``main`` with the hart id.
 
@@ -116,6 +122,11 @@ anything after its ``tohost`` store fails the test.
      - Pointer chase
      - 110 dependent steps through 128 nodes in the cold region, each with
        two missing loads and eleven ALU uops that wait on the loaded value
+   * - ``div_hold``
+     - Register holder
+     - 400 iterations of one divide and 28 independent ALU uops, which fill a
+       32-entry ROB partition and keep their registers until the divide
+       commits
    * - ``random1`` to ``random3``
      - Random
      - 2,000 random RV64IMAC instructions (compressed forms, multiply and
@@ -143,9 +154,14 @@ the slot's thread and checks:
    * - PC
      - Equal to the model's PC, so the commit order per thread is program order
    * - Destination
-     - Architectural register equal to the model's. The value is the last value
-       the writeback trace wrote to the slot's physical register before the
-       commit slot
+     - Class and architectural register equal to the model's, for integer and
+       FP destinations. The value is the last value the writeback trace wrote
+       to the slot's physical register before the commit slot
+   * - FP operation
+     - The latest FP port request with the uop's thread and ROB id exists
+       with the model's operation and, for an operation that rounds, the
+       model's resolved rounding mode, and the fflags the FP pipe model
+       returned for it equal the model's
    * - Store flag
      - Set exactly for store instructions
    * - Store
@@ -162,13 +178,27 @@ the slot's thread and checks:
 The model cannot know ``mcycle``, ``minstret``, ``cycle``, ``instret`` and
 ``mip``, because they depend on timing. It takes the value the block wrote
 for a read of these CSRs and carries on with it. ``misa`` reads as
-RV64IMAC in the model, as in Spike. F and D are not modelled yet.
+RV64IMAFDC in the model of the full build and as RV64IMAC in the management
+build, as in the block. The fflags of a uop accrue when it retires, and a
+program sees them only through reads of fflags and fcsr, whose values are
+checked like any other destination.
 
-The Spike check runs each program with ``--isa=rv64imac --priv=m``, the hart id
-of its thread and ``--log-commits``, and steps the model along Spike's log:
-PC, instruction bits, register writes, store address and data, trap cause,
-``mepc`` and ``mtval``, and the values written to mstatus, mie, mtvec,
-mscratch, mepc, mcause and mtval. Spike's interrupts are replayed into the
+The FP model follows the F and D chapters of the ISA manual: canonical NaN
+results, the 2019 minimum and maximum (a single NaN operand returns the other
+operand, and -0 is below +0), RISC-V saturation of FP-to-integer conversions
+with NV instead of NX, tininess detected after rounding, NaN-boxing of singles
+(a single source that is not NaN-boxed reads as the canonical NaN, while
+fmv.x.w and fsw take bits 31:0 as they are), and the illegal-instruction rules
+of the Interface page (FS off, reserved static or dynamic rounding modes, no
+F and D in the management build).
+
+The Spike check runs each program with ``--priv=m``, the hart id of its thread
+and ``--log-commits``, with ``--isa=rv64imac`` for the integer programs and
+``--isa=rv64imafdc`` for the FP programs (the model then has F and D), and
+steps the model along Spike's log: PC, instruction bits, integer and FP
+register writes, store address and data, trap cause, ``mepc`` and ``mtval``,
+and the values written to fflags, frm, fcsr, mstatus, mie, mtvec, mscratch,
+mepc, mcause and mtval. Spike's interrupts are replayed into the
 model at the same instruction, after checking that they were enabled and that
 the program had armed the source. A log line the script does not understand
 fails the check.
@@ -206,6 +236,41 @@ software line, and the timer line is high while the cycle count divided by
 ``mtime_divider`` is at least ``mtimecmp``. The external lines toggle at
 random when ``ext_irq`` is set. No program enables them, so the block must
 never take one.
+
+The FP pipe model answers every request on ``fp_valid_o`` at the port's fixed
+latency with the value and fflags that the FP arithmetic computes from the
+request's ``op``, ``dbl``, ``rm``, ``word``, ``usign`` and operands. It keeps
+answering after a squash, as the Interface page states, and is cleared with
+the block at reset. The arithmetic sits behind one C function, ``rks_fpu``,
+which takes those fields and returns the result and flags, and
+``rks_fpu_dpi`` gives SystemVerilog the same call over DPI. The model fails
+the test when a request breaks a port rule:
+
+- an operation on the wrong port (port 0 takes add, subtract, multiply and
+  the fused multiply-adds, port 1 the rest),
+- a rounding operation with ``rm`` above 4,
+- a destination class that does not match the operation (integer for
+  compares, fclass, fmv.x.* and FP-to-integer conversions, FP otherwise),
+- two results of port 1 in one cycle,
+- a divide or square root less than 20 cycles after the previous one,
+- a request of a thread with no program.
+
+FP arithmetic check
+~~~~~~~~~~~~~~~~~~~
+
+``fpu_check.py`` writes programs of 6,000 single FP operations each, runs them
+on Spike and compares the destination value and the fflags of every operation
+with ``rks_fpu``. Operands are loaded with fld, so a single can be left
+without its NaN-boxing (2% of single operands). The operation, format,
+rounding mode (0 to 4 in the static field) and integer form are drawn at
+random with fixed seeds. Operands are boundary values (zeros, subnormals,
+normal and integer-range limits, infinities, quiet and signaling NaNs) or
+random values built from runs of ones and zeros, with exponents drawn near
+the first operand's, so that additions cancel and fused multiply-adds round
+near their ties. A third of the multiplies, fused multiply-adds, divides,
+additions and narrowing conversions are steered to results near the smallest
+normal number, where tininess after rounding decides UF. ``run.py`` runs four
+programs (24,000 operations) with seed 1.
 
 Options
 -------
@@ -373,6 +438,11 @@ Tests
      - full
      - as ``recovery_rename_loss``
      - The same with the wrong path presented
+   * - ``recovery_rename_loss_regs``
+     - full
+     - ``branchy``, ``div_hold`` twice, ``alumem_steady``
+     - The same beside two register holders, with the free list at the
+       reserve limit
    * - ``violation_refetch``
      - full
      - ``ilp``, ``random1``
@@ -479,10 +549,20 @@ which the specification allows no idle cycle with an admissible thread either.
 presented. The recovering thread's own counts then include killed uops until
 its next commit shows where the correct path resumed. Until then they are
 counted high for the free registers and the queues, and its reserve is counted
-in full, so the conditions stay sufficient. Because a pick in the resolution
-cycle *R* can still choose the recovering thread, whose group is discarded at
-RN1 in the squash cycle, this test shows the rename cycles that such picks
-cost. It prints the lost cycles by RN1 cycle after *R*.
+in full, so the conditions stay sufficient. A pick in the resolution cycle *R*
+still chooses the recovering thread, whose group is discarded at RN1 in the
+squash cycle, when no other thread is admissible in *R*. The test prints the
+lost cycles by RN1 cycle after *R*.
+
+``recovery_rename_loss_regs`` runs the same check with the wrong path
+presented beside two ``div_hold`` threads, which keep most of the shared
+integer registers in flight, and one ``alumem_steady`` thread. The free list
+then sits at the reserve limit, so a group discarded in the squash cycle can
+hold the registers that another thread's group needs in that cycle, because
+the limits of the squash cycle still count its promise. The test prints the
+share of FREE samples at the reserve limit in cycles 4,096 to 36,864, and it
+does not judge the recovery latency, because the recovering thread can wait
+for registers there.
 
 Fairness
 --------
@@ -510,51 +590,337 @@ with no target.
      - Eleven uops wait on each miss, enough to fill the integer queues up to
        the per-thread caps
 
+FP programs and tests
+---------------------
+
+The FP programs are compiled with ``-march=rv64gc -mabi=lp64d`` and checked
+on Spike with ``--isa=rv64imafdc``. When a program is built with F and D, the
+start-up code sets mstatus.FS to dirty before ``main`` and clears every FP
+register, because the FP register file is not reset either. With FS already
+dirty, no FP write changes mstatus later. ``fp_illegal`` is built like the
+integer programs, with its FP instructions enabled in the assembler only, and
+runs on Spike without F and D, as the management build does.
+
+Each program stores its results or folds them into registers, so a wrong value
+shows in the commit trace even where the program's own check would miss it.
+``fp_special`` counts its mismatches against values and flags taken from the
+F and D chapters of the ISA manual and returns the count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Contents
+   * - ``fp_kernels``
+     - Dot products with four fused accumulators and with separate multiply
+       and add, fused multiply-add chains in all four forms, Horner
+       polynomials, reciprocals by Newton's method checked against fdiv and
+       square roots by Newton's method with fdiv checked against fsqrt, each in
+       single and double precision
+   * - ``fp_special``
+     - Conversions both ways at the saturation edges, conversions between the
+       formats with overflow, underflow and sNaN, compares, min and max over
+       qNaN, sNaN, infinities, signed zeros and subnormals, fclass of every
+       class, sign injection on NaN payloads, singles that are not NaN-boxed
+       through fmv.w.x, fmv.x.w, flw and fsw, special arithmetic (invalid,
+       divide by zero, overflow, underflow), every rounding mode in the static
+       field and through frm, and fflags, frm and fcsr read back. fflags is
+       read and cleared after every operation
+   * - ``fp_chase``
+     - 48 steps of a pointer chase through 128 nodes in the cold region, each
+       with two missing FP loads feeding an FMA, a divide, a square root, a
+       single-precision multiply and three FP compares that steer branches,
+       then 24 steps in which each address waits on fcvt of a loaded double.
+       Checked against the same steps without loads
+   * - ``fp_hold``
+     - 160 steps of a pointer chase through 128 cold lines, each with one
+       missing load and eleven FP destinations that do not wait on it, in
+       groups of four. They execute at once and hold their registers until
+       the load commits
+   * - ``fp_trap``
+     - With FS off, 15 FP instructions (arithmetic, loads, stores, 16-bit
+       forms, moves and FP CSR accesses) that trap. Then FS initial, left
+       clean by FP reads and quiet compares and made dirty by a raised flag,
+       an FP destination and a write of frm, with mstatus.SD read back.
+       Then reserved rounding modes 5 and 6 in the static field and 5 to 7
+       in frm, with FP divides, square roots and FMAs in flight on both sides
+       of each trap. The handler checks mcause and that mtval holds the
+       instruction bits
+   * - ``fp_illegal``
+     - FS written and read back as off, and 11 FP instructions and FP CSR
+       accesses that trap in a build without FP
+
+The FP tests run on the full build, except ``fp_illegal_alone``, which runs on
+the management build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Threads and programs
+     - Plusargs
+     - Purpose
+   * - ``fp_kernels_alone``, ``fp_special_alone``, ``fp_chase_alone``,
+       ``fp_trap_alone``
+     - one each
+     - none
+     - Each FP program alone
+   * - ``fp_mix_four``, ``fp_mix_rotated``
+     - the four FP programs, rotated by two threads in the second test
+     - none
+     - Every FP program on two thread bases at the top level
+   * - ``fp_chase_int``
+     - ``ilp``, ``fp_chase``, ``alu``, ``ptrchase``
+     - none
+     - A missing FP chase beside integer and integer-chase threads
+   * - ``fp_int_mix``
+     - ``alumem``, ``fp_kernels``, ``random2``, ``fp_special``
+     - none
+     - FP and integer threads sharing the read ports and port 1's integer
+       write port
+   * - ``fp_mispredict``
+     - ``fp_chase``, ``fp_kernels``, ``fp_special``, ``fp_chase``
+     - ``+mispredict=300``
+     - FP work, divides and FMAs in flight, on mispredicted paths recovered
+       from checkpoints
+   * - ``fp_walk``
+     - ``fp_chase``, ``ckpt``, ``fp_special``, ``ckpt``
+     - ``+jal_mispredict=200 +mispredict=150``
+     - FP work on mispredicted paths recovered by the walk: mispredicted JALs
+       (``fp_special`` calls its check routine about 200 times), and branches
+       renamed while the ``ckpt`` threads and the FP compares waiting on
+       misses hold the checkpoints
+   * - ``fp_trap_mix``
+     - ``fp_trap``, ``fp_chase``, ``trap``, ``fp_kernels``
+     - ``+mispredict=100``
+     - FP traps at the head beside mispredicts and integer traps of other
+       threads
+   * - ``fp_reserve``
+     - ``fp_hold`` three times, ``fp_kernels``
+     - ``+poll=01c +poll_every=64 +progress_check=1``
+     - The FP pool at its reserve while groups write four FP destinations.
+       The script reads the FP field of every FREE sample from the log and
+       fails the test unless at least 10 samples show at most 16 free FP
+       registers, the reserves of the four threads. A thread that has
+       written ``tohost`` holds no FP destination, so from 16 cycles later
+       every sample must leave four free registers for each such thread. The
+       ``fp_kernels`` thread must still finish
+   * - ``fp_illegal_alone``
+     - ``fp_illegal``
+     - none
+     - FP instructions trap as illegal in the management build
+
 Cover points
 ------------
 
-``tb_top`` declares these cover properties on the ports. Build with
-``--coverage-user`` to collect them.
+The test plan's cover points are cover groups in ``rks_tb_cov``
+(``dv/top/rks_tb_cov.sv``). The coverage build binds this module to
+``rks_top``, so it sees exactly the block's ports and works with any testbench
+that drives them. Register values are taken from the APB transfers that the
+test makes: WINDOW and THREAD_EN writes, and STATUS and CYCLE_LO reads. A point
+that the ports cannot show is an RTL cover property. ``make coverage`` reports
+both beside line and branch coverage (see Coverage, section Cover points).
+
+State inferred at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Several points need state that the ports show only indirectly. The module
+keeps a list per thread of the uops presented on the decode slots. Each group
+on the rename trace moves that many uops to an in-flight list, and each commit
+slot retires the oldest one by its PC. A trap or interrupt slot, a trap
+redirect and a refetch redirect empty the thread's in-flight list, because
+they start at a ROB head whose uop never retires. A mispredict, mret or
+fence.i redirect keeps the list, because the ports do not show where the
+squash starts or the redirecting uop has not shown its commit slot yet. Its
+uops become stale, and the first stale uop that does not commit in order
+starts the squashed path. Slots dropped in the redirect cycle and groups on
+the rename trace in the three cycles after it are not counted, because those
+groups were picked before the redirect.
+
+From these lists come the checkpoint requests in flight (uops with
+``ckpt_req``) and the integer destinations in flight of each thread. Both are
+upper bounds. A branch that resolves correctly frees its checkpoint before it
+commits, and squashed uops are counted until the thread's next commit. The
+window count starts in the first cycle after reset, and each window takes the
+WINDOW value written before its last cycle, as Interface, section Thread
+suspension, numbers them. At the end of each test the module prints how often it had to
+realign a list on a commit and how many CYCLE_LO reads differed from its
+cycle count. Both must be zero for the inferred points to be trusted.
+
+Cover groups
+~~~~~~~~~~~~
+
+The last column gives the tests of the full build that hit the point most
+often in the run described in Coverage, section Cover points, and names every
+bin that run missed.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
+     - Sampled at
+     - Bins
+     - Hit by
+   * - ``cg_rename_group.x_thread_size``
+     - Rename trace, every group
+     - Thread against group size 1 to 4
+     - Every bin, most often ``susp_corner`` and ``recovery_rename_loss``
+   * - ``cg_commit.cp_shape``
+     - Commit trace, every cycle with a slot
+     - Slots against threads in the slots, the ten shapes that can occur
+     - Every bin. Four slots of four threads only in
+       ``recovery_rename_loss``, ``mispredict_latency`` and ``susp_corner``
+   * - ``cg_commit.x_width_enabled``
+     - Commit trace and THREAD_EN writes
+     - Slots against the number of threads enabled (all after reset)
+     - One thread in ``alu_alone`` and ``alumem_target``, two in
+       ``park_unpark``, four in most tests. Three threads missed, because no
+       test enables three
+   * - ``cg_checkpoint.x_thread_requests``, ``cg_checkpoint.cp_total``
+     - Rename trace, every uop with ``ckpt_req``
+     - Requests in flight of the thread (up to 5, 6, 7 or more) and of all
+       threads (up to 15, 16 or more)
+     - Every bin. Sixteen or more in ``reset_mid_traffic``,
+       ``walk_mispredicts`` and ``ckpt_exceptions``
+   * - ``cg_recovery.cp_latency``
+     - First rename-trace group of a thread after its mispredict redirect,
+       when the thread had a slot in the cycle after the redirect
+     - 4 cycles (checkpoint restore), 5 to 8, 9 to 32, 33 or more
+     - Every bin. 9 to 32 cycles only in ``susp_corner``
+   * - ``cg_load.x_thread_kind``, ``cg_load.x_kind_store``,
+       ``cg_load.cp_exception``
+     - Load result port
+     - Hit, miss and fill by thread and by whether the load issued with an
+       older store in the SQ (``sq_any``). Misaligned and access-fault
+       exceptions
+     - Every bin, misses most often in ``susp_corner`` and ``fill_starve``,
+       exceptions in the tests that run ``trap``
+   * - ``cg_trap.cp_cause``
+     - Commit slots with ``trap``
+     - Eight exception causes and three interrupt causes
+     - ``trap_alone``, ``irq_alone`` and the mixes. Missed: instruction
+       access fault, store access fault and external interrupt
+   * - ``cg_interrupt.cp_thread``
+     - Commit slots with an interrupt cause
+     - Thread
+     - ``irq_alone`` (thread 0), ``reset_mid_traffic`` (thread 2),
+       ``mix_four`` (thread 3). Thread 1 missed
+   * - ``cg_redirect.cp_cause``, ``cg_redirect.cp_thread``
+     - Redirect port
+     - The five causes, and thread
+     - Every bin, the refetch only in ``violation_refetch``
+   * - ``cg_recovery_others.x_thread_span``
+     - Rename trace after a mispredict redirect of the thread
+     - Another thread renames in the next cycle, or in all four cycles from
+       the redirect
+     - Every bin, most often ``susp_corner`` and ``recovery_rename_loss``
+   * - ``cg_lsu.cp_event``
+     - LSU ports
+     - Two releases of a thread in a cycle, a release while another thread's
+       ready is low, a fill within eight cycles of fill pending, an LSU squash
+       that drops LQ or SQ entries, a violation, a load or store exception
+     - Every bin, the violation only in ``violation_refetch``
+   * - ``cg_status.cp_suspended``
+     - STATUS reads
+     - SUSP_TID of a read with SUSP_VALID set
+     - ``susp_corner`` for threads 0, 1 and 3. Thread 2 missed, because it
+       runs ``alu_regs`` and is never the highest occupant
+   * - ``cg_corner_suspend.cp_offset``
+     - STATUS reads and the redirect port
+     - A mispredict of the thread that STATUS shows suspended, resolved in
+       the last cycle of the window before, in the decision cycle (window
+       cycle 4) or in the first suspended cycle (window cycle 5)
+     - Every bin, only in ``susp_corner`` (4, 5 and 6 times)
+   * - ``cg_corner_miss.cp_order``
+     - Load ports and the redirect port
+     - A fill for a load whose thread had a mispredict redirect between the
+       load's issue and its miss, or between the miss and the fill. The fill
+       shows that the load survived, so the mispredicting branch was younger
+     - Every bin, most often ``susp_corner`` and ``fill_starve``
+   * - ``cg_corner_reserve.cp_margin``
+     - Rename trace, a group of four uops that each write an integer register,
+       while no thread holds stale uops
+     - Free integer registers (shared pool minus destinations in flight)
+       minus four minus the reserves of the other enabled threads: 0, 1 to 4,
+       more
+     - Every bin. At the limit in ``park_unpark``, ``reset_mid_traffic``,
+       ``susp_corner`` and ``fe_starve``, never in ``reserve_four``
+   * - ``cg_corner_exception.cp_state``
+     - Commit slots with an exception
+     - Checkpoints available, the thread's requests at its limit of six, or
+       all threads' requests at 16
+     - Checkpoints available only. The two other bins missed
+   * - ``cg_corner_park.cp_kind``
+     - THREAD_EN writes that change the ROB partition
+     - A parked thread with uops buffered or in flight, a parked thread
+       without, or only threads enabled
+     - Every bin, mid-run only in ``park_unpark`` (once)
+
+Instruction misalignment has no bin, because with the C extension every
+target is aligned. Cross bins that cannot occur are left out by coding both
+values into one cover point, because Verilator 5.052 ignores ``binsof``.
+
+RTL cover properties
+~~~~~~~~~~~~~~~~~~~~
+
+These points cannot be seen at the ports. ``make coverage`` looks for each
+label among the RTL cover properties and fails while one is missing. Each
+property must be written once, outside a generate loop, because Verilator sums
+a cover property over its generate indices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Label
+     - Unit
      - Event
-   * - ``c_commit_four``
-     - Four commits in one cycle
-   * - ``c_rename_four``
-     - A four-uop group renamed
-   * - ``c_release_two``
-     - Two or more stores of a thread released in one cycle
-   * - ``c_release_blocked``
-     - A release while another thread's release ready is low
-   * - ``c_fill_after_pending``
-     - A fill within eight cycles of fill pending
-   * - ``c_squash_lq``, ``c_squash_sq``
-     - An LSU squash that drops LQ or SQ entries
-   * - ``c_viol``
-     - A memory-order violation
-   * - ``c_load_exception``, ``c_store_exception``
-     - An exception reported by the LSU
-   * - ``g_cover_redirect[c].c_redirect``
-     - A redirect of each cause
-   * - ``g_cover_thread[t].c_interrupt``
-     - An interrupt taken by each thread
-   * - ``g_cover_thread[t].c_mispredict_then_rename``
-     - Another thread renames in the cycle after a mispredict redirect
-   * - ``g_cover_thread[t].c_recovery_covered``
-     - Another thread shows a group in each of the four trace cycles from a
-       mispredict redirect
-   * - ``c_status_suspended``
-     - A STATUS read that shows a suspended thread
+   * - ``c_walk_short``, ``c_walk_medium``, ``c_walk_long``
+     - rks_rob
+     - A ROB walk that ends after 1, 2 to 8, or 9 or more cycles
+   * - ``c_replay_none``, ``c_replay_one``, ``c_replay_many``
+     - rks_iq
+     - A miss cancel that returns no entry, one entry, or four or more
+       entries to waiting
+   * - ``c_replay_again``
+     - rks_iq
+     - An entry returned to waiting by a cancel a second time
+   * - ``c_ckpt_thread_limit``, ``c_ckpt_pool_empty``
+     - rks_rename
+     - A branch renamed with ``ckpt_none`` because its thread holds six
+       checkpoints, or because none is free
+   * - ``c_shadow_hit_int0`` to ``c_shadow_hit_fp``,
+       ``c_shadow_miss_int0`` to ``c_shadow_miss_fp``
+     - rks_iq
+     - A hit or a miss of a load while an entry of that queue is held in its
+       shadow
+   * - ``c_corner_suspend_mispredict``
+     - rks_top
+     - A mispredict of a thread resolves in the cycle in which the suspension
+       decision suspends that thread
+   * - ``c_corner_miss_squashed``
+     - rks_replay
+     - A miss cancel for a slot whose dependents had issued and were all
+       killed by an earlier squash
+   * - ``c_corner_reserve_four``
+     - rks_disp
+     - A group with four integer destinations admitted with the free count
+       minus four equal to the reserves of the other active threads
+   * - ``c_corner_exception_no_ckpt``
+     - rks_top
+     - An exception chosen at a ROB head while its thread can take no
+       checkpoint
+   * - ``c_corner_park_repartition``
+     - rks_rob
+     - The partitions change at the end of a drain in which a parked thread
+       had ROB entries when the drain began
 
 Limitations
 -----------
 
-The model and programs are RV64IMAC. F and D, the FP pipe model and FP
-programs are not written yet, and an FP issue fails the test through an
-assertion. Every refused APB write fails the test. The testbench does not yet
+The FP pipe model computes its results with the reference model's FP
+arithmetic, so an error shared by both is caught only by the arithmetic's own
+check against Spike, which covers random and boundary operands but not every
+operand pair. Every refused APB write fails the test. The testbench does not yet
 read back STATUS to see when a drain ends, so ``park_unpark`` checks only that
 every thread finishes correctly. The forwarding search of the LSU model
 stops at the oldest undrained SQ entry and does not tell an entry reused by a
@@ -682,7 +1048,9 @@ It also counts the mispredicts of that thread whose resolution cycle (one
 cycle before the redirect) falls in the last cycle of the previous window, in
 the decision cycle (window cycle 4) and in the first suspended cycle (window
 cycle 5). ``susp_corner`` fails unless it sees each of the three at least
-once. Note that the ports cannot show that the block saw these events in one
+once. It injects a mispredict on every conditional branch and JALR, because
+the coincidences are rare: on seed 1 each of the three offsets is seen two to
+eight times. Note that the ports cannot show that the block saw these events in one
 cycle, because the window count is inferred from CYCLE_LO on the assumption
 that both start in the first cycle after reset.
 

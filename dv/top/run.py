@@ -69,7 +69,7 @@ TESTS = [
      ["+park_at=2000", "+unpark_at=6000"]),
     ("susp_corner", ["full"], ["ilp_regs", "ilp_regs", "alu_regs", "ilp_regs"],
      ["+ctrl=3", "+window=256", "+th_o=0", "+th_ih=0", "+susp_watch=1", "+progress_check=1",
-      "+mispredict=600", "+miss=20", "+min_coincidences=1"]),
+      "+mispredict=1000", "+miss=20", "+min_coincidences=1"]),
     # Mispredicts on thread 0 only, its wrong path held in the front end, so that every
     # count at the ports is exact; the other threads run work the ports take at 4 a cycle
     ("recovery_rename_loss", ["full", "mgmt"],
