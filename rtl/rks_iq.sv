@@ -167,10 +167,9 @@ module rks_iq
           squash_hit(squash_i, ds_uop_i[k].tid, ds_uop_i[k].robid);
       if (ds_uop_i[k].valid && (ds_uop_i[k].uclass != UC_NOP) && (int'(queue) < NUM_IQ)) begin
         if (drop) begin
-          ds_drop[int'(queue)%NUM_IQ][ds_uop_i[k].tid] =
-              ds_drop[int'(queue)%NUM_IQ][ds_uop_i[k].tid] + 1'b1;
+          ds_drop[queue][ds_uop_i[k].tid] = ds_drop[queue][ds_uop_i[k].tid] + 1'b1;
         end else begin
-          wr_valid[int'(queue)%NUM_IQ][k] = 1'b1;
+          wr_valid[queue][k] = 1'b1;
         end
       end
     end

@@ -416,14 +416,10 @@ module rks_prf
       older_q <= '0;
     end else begin
       for (int a = 0; a < NUM_REQ; a++) begin
-        logic newly_a;
-        newly_a = refused[a];
         for (int b = 0; b < NUM_REQ; b++) begin
-          logic newly_b;
-          newly_b = refused[b];
-          if (newly_a) begin
-            older_q[a][b] <= newly_b && (a < b);
-          end else if (newly_b) begin
+          if (refused[a]) begin
+            older_q[a][b] <= refused[b] && (a < b);
+          end else if (refused[b]) begin
             older_q[a][b] <= 1'b1;
           end
         end
