@@ -7,10 +7,13 @@ export RKS_BUILD ?= full
 export RKS_TOP   ?= rks_top
 export RKS_ROOT  ?= $(abspath $(RKS_SYN_DIR)/..)
 
+# Part of a unit run, named by blackbox.tcl (empty for the unit itself)
+export RKS_PART ?=
+
 RKS_FILELIST := $(shell cat $(RKS_ROOT)/rtl/rks_$(RKS_BUILD).f)
 
 export DESIGN_NAME     = $(RKS_TOP)
-export DESIGN_NICKNAME = $(RKS_BUILD)_$(RKS_TOP)
+export DESIGN_NICKNAME = $(RKS_BUILD)_$(or $(RKS_PART),$(RKS_TOP))
 export PLATFORM        = asap7
 
 export VERILOG_FILES        = $(addprefix $(RKS_ROOT)/,$(filter %.sv,$(RKS_FILELIST)))
@@ -32,9 +35,15 @@ RKS_UNITS = prf rob iq exu rename disp replay ckpt free regs alloc
 
 export SYNTH_HIERARCHICAL = 0
 ifeq ($(RKS_TOP),rks_top)
-export SYNTH_BLACKBOXES       = $(addprefix rks_,$(RKS_UNITS))
-export SYNTH_CANONICALIZE_TCL = $(RKS_SYN_DIR)/blackbox.tcl
+export SYNTH_BLACKBOXES = $(addprefix rks_,$(RKS_UNITS))
 endif
+
+# Split every instance of these storage and queue modules off its unit run
+# into a flat run of its own, with the instance's own parameters, so that the
+# parts are mapped side by side. synth.sh times the unit with its parts linked.
+export RKS_PARTS = rks_prf_regfile rks_iq_queue rks_rob_entries rks_rob_cmap \
+  rks_rename_map rks_rename_buffer rks_ckpt_vec
+export SYNTH_CANONICALIZE_TCL = $(RKS_SYN_DIR)/blackbox.tcl
 
 # Yosys infers memories from the ROB payload and from small arrays in
 # rks_rename, and memory_map turns them into flops because no RAM macro is

@@ -24,24 +24,27 @@ setting() {
 units=$(setting RKS_UNITS)
 [ -n "$units" ] || fail "no unit list in the config"
 
-# Collect the top netlist and every unit netlist with its cell count and area
+# Collect the netlists of the top and of every unit with its parts, and their
+# cell count and area
 rm -rf "$timing" "$summary"
 mkdir -p "$timing"
 netlists=()
 for top in rks_top $(printf 'rks_%s ' $units); do
   dir=$root/build/syn/$build
   [ "$top" = rks_top ] || dir=${dir}_$top
-  netlist=$dir/results/asap7/${build}_$top/base/1_2_yosys.v
   figures=$dir/results.txt
-  [ -s "$netlist" ] || fail "missing netlist of $top in $dir"
   grep -q '^status complete$' "$figures" || fail "the $top run did not complete, see $figures"
+  [ -s "$dir/netlists.txt" ] || fail "no netlist list of $top in $dir"
+  while read -r netlist; do
+    [ -s "$netlist" ] || fail "missing netlist $netlist of $top"
+    netlists+=("$netlist")
+  done <"$dir/netlists.txt"
   awk -v top="$top" '
     $1 == "total_cells" { cells = $2 }
     $1 == "total_area_um2" { area = $2 }
     END { if (cells != "" && area != "") print top, cells, area }
   ' "$figures" >>"$timing/units.txt"
   grep -q "^$top " "$timing/units.txt" || fail "no cell count or area for $top in $figures"
-  netlists+=("$netlist")
 done
 
 # Time the linked design at the slow corner for setup and the fast corner for hold

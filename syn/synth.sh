@@ -3,17 +3,18 @@
 set -euo pipefail
 
 # Usage: synth.sh [BUILD [TOP [FLOW_VARIABLE=VALUE ...]]]
+# A unit's parts and the unit itself run NUM_CORES at a time (2 unless set).
 build=${1:-full}
 top=${2:-rks_top}
 shift $(( $# < 2 ? $# : 2 ))
+extra=("$@")
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 name=$build
 [ "$top" = rks_top ] || name=${build}_$top
 out=$root/build/syn/$name
-results=$out/results/asap7/${build}_$top/base
-reports=$out/reports/asap7/${build}_$top/base
-logs=$out/logs/asap7/${build}_$top/base
 figures=$out/results.txt
+cores=${NUM_CORES:-2}
+start=$(date +%s)
 
 fail() {
   echo "synth: FAIL: $*"
@@ -27,12 +28,24 @@ figure() {
   echo "synth: $1 = $2"
 }
 
+# Flow folders of one design, the unit itself or one of its parts
+results() {
+  echo "$out/results/asap7/${build}_$1/base"
+}
+reports() {
+  echo "$out/reports/asap7/${build}_$1/base"
+}
+logs() {
+  echo "$out/logs/asap7/${build}_$1/base"
+}
+
 # Check the tools
 [ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not point at the OpenROAD flow scripts"
 for tool in make yosys openroad sta python3; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
 [ -f "$root/rtl/rks_$build.f" ] || fail "no file list for build $build"
+[[ $cores =~ ^[1-9][0-9]*$ ]] || fail "NUM_CORES must be a positive number"
 
 # Avoid the ABC hang seen with a long TMPDIR and a dumb terminal
 export TMPDIR=/tmp
@@ -40,62 +53,139 @@ export TMPDIR=/tmp
 
 # Copy the sources so that edits during a long run do not mix in
 echo "synth: $build build, top $top, output in $out"
-mkdir -p "$out"
-rm -rf "$out/src" "$out/timing" "$results" "$reports" "$logs" "$figures"
+rm -rf "$out"
 mkdir -p "$out/src" "$out/timing"
 cp -r "$root/rtl" "$out/src/"
 
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-  WORK_HOME="$out" RKS_BUILD="$build" RKS_TOP="$top" RKS_ROOT="$out/src"
-  NUM_CORES="${NUM_CORES:-2}" "$@")
+flow() {
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    WORK_HOME="$out" RKS_BUILD="$build" RKS_TOP="$top" RKS_ROOT="$out/src" \
+    NUM_CORES=1 "$@" "${extra[@]}"
+}
 
-# Run the stock flow to the netlist. The database step is left out, because it
-# needs a LEF view of every cell and the units are black boxes in the top run.
-echo "synth: running yosys through the flow, log in $out/flow.log"
-start=$(date +%s)
-"${flow[@]}" "$results/1_2_yosys.v" >"$out/flow.log" 2>&1 || {
+# Read the design and split off its parts. The database step of the flow is
+# left out, because it needs a LEF view of every cell and the top run has the
+# units as black boxes.
+echo "synth: reading the design, log in $out/flow.log"
+flow RKS_PART_LIST="$out/parts.txt" "$(results "$top")/1_1_yosys_canonicalize.rtlil" \
+  >"$out/flow.log" 2>&1 || {
   tail -20 "$out/flow.log"
-  fail "flow synthesis failed"
+  fail "reading the design failed"
 }
+[ -f "$out/parts.txt" ] || : >"$out/parts.txt"
+mapfile -t parts <"$out/parts.txt"
+echo "synth: ${#parts[@]} parts: ${parts[*]:-none}"
+
+# Map one design: the unit itself, or one part in two steps because the part
+# becomes the top only after the unit is read
+map() {
+  local design=$1 began log
+  began=$(date +%s)
+  if [ "$design" = "$top" ]; then
+    log=$out/flow.log
+    flow "$(results "$top")/1_2_yosys.v" >>"$log" 2>&1 || {
+      echo "synth: FAIL $design, log in $log"
+      tail -5 "$log"
+      return 1
+    }
+  else
+    log=$out/flow_$design.log
+    { flow RKS_PART="$design" "$(results "$design")/1_1_yosys_canonicalize.rtlil" &&
+      flow RKS_PART="$design" DESIGN_NAME="$design" "$(results "$design")/1_2_yosys.v"; } \
+      >"$log" 2>&1 || {
+      echo "synth: FAIL part $design, log in $log"
+      tail -5 "$log"
+      return 1
+    }
+  fi
+  echo "synth: mapped $design in $(( ($(date +%s) - began + 59) / 60 )) min"
+}
+
+# Map the unit and its parts, NUM_CORES at a time
+echo "synth: mapping ${#parts[@]} parts and $top, $cores at a time"
+running=0
+failed=0
+for design in "$top" "${parts[@]}"; do
+  while (( running >= cores )); do
+    wait -n || failed=1
+    running=$(( running - 1 ))
+  done
+  map "$design" &
+  running=$(( running + 1 ))
+done
+while (( running > 0 )); do
+  wait -n || failed=1
+  running=$(( running - 1 ))
+done
+(( failed == 0 )) || fail "mapping failed, see the messages above"
 figure synth_minutes "$(( ($(date +%s) - start + 59) / 60 ))"
-figure synth_peak_mb "$(sed -n 's/.*Peak memory: \([0-9]*\)KB.*/\1/p' "$logs/1_2_yosys.log" | awk '{ print int($1 / 1024) }')"
 
-# Cell count and area, leaving out the unit black boxes of the top run
-stat=$reports/synth_stat.txt
-[ -s "$stat" ] || fail "missing $stat"
-[ "$(grep -c '^=== ' "$stat")" = 1 ] || fail "expected one flat module in $stat"
-count() {
-  awk -v pattern="$1" '
+# Cell count, area and flow checks of one design, leaving out black boxes
+measure() {
+  local design=$1 stat check peak
+  stat=$(reports "$design")/synth_stat.txt
+  check=$(reports "$design")/synth_check.txt
+  [ -s "$stat" ] || fail "missing $stat"
+  [ -s "$check" ] || fail "missing $check"
+  [ "$(grep -c '^=== ' "$stat")" = 1 ] || fail "expected one flat module in $stat"
+  [ -s "$(results "$design")/mem.json" ] || fail "missing mem.json of $design"
+  ls "$(logs "$design")"/1_1_*.log "$(logs "$design")"/1_2_*.log >/dev/null ||
+    fail "missing flow logs of $design"
+  peak=$(sed -n 's/.*Peak memory: \([0-9]*\)KB.*/\1/p' "$(logs "$design")/1_2_yosys.log")
+  [ -n "$peak" ] || fail "no peak memory in the log of $design"
+  awk -v design="$design" -v peak="$peak" '
     /^ +[0-9]+ +[0-9.E+]+ cells$/ { cells = $1 }
-    /^ +[0-9]+ +- +rks_[a-z]+$/ { boxes += $1 }
-    $3 ~ pattern { n += $1 }
+    /^ +[0-9]+ +- +rks_[a-z0-9_]+$/ { boxes += $1 }
+    $3 ~ /^(DFF|ASYNC_DFF|SDF)/ { flops += $1 }
+    $3 ~ /^(DHL|DLL)/ { latches += $1 }
     /^   Chip area for module/ { area = $6 }
-    END { print (pattern == "cells") ? (cells == "" ? "" : cells - boxes) : (pattern == "area") ? area : n + 0 }
-  ' "$stat"
-}
-figure total_cells "$(count cells)"
-figure total_area_um2 "$(count area)"
-figure flops "$(count '^(DFF|ASYNC_DFF|SDF)')"
-figure latches "$(count '^(DHL|DLL)')"
-
-# Problems found by the flow
-check=$reports/synth_check.txt
-[ -s "$check" ] || fail "missing $check"
-figure check_problems "$(sed -n 's/.*Found and reported \([0-9]*\) problems.*/\1/p' "$check")"
-figure logic_loops "$(grep -c -i 'logic loop' "$check" || true)"
-[ -s "$results/mem.json" ] || fail "missing $results/mem.json"
-figure memories "$(python3 -c '
+    END {
+      if (cells == "" || area == "") exit 1
+      printf "%s %d %s %d %d %d\n", design, cells - boxes, area, flops, latches, int(peak / 1024)
+    }
+  ' "$stat" >>"$out/designs.txt" || fail "cannot read the cell count or area in $stat"
+  sed -n 's/.*Found and reported \([0-9]*\) problems.*/\1/p' "$check" >>"$out/problems.txt"
+  grep -c -i 'logic loop' "$check" >>"$out/loops.txt" || true
+  python3 -c '
 import json, sys
 design = json.load(open(sys.argv[1]))
 print(sum(cell["type"].startswith("$mem") for module in design["modules"].values()
-          for cell in module.get("cells", {}).values()))' "$results/mem.json")"
-ls "$logs"/1_1_*.log "$logs"/1_2_*.log >/dev/null || fail "missing flow logs in $logs"
-grep -h -i 'warning' "$logs"/1_*.log | sed 's/[0-9][0-9]*/N/g' | sort | uniq -c | sort -rn >"$out/warnings.txt" || true
+          for cell in module.get("cells", {}).values()))' "$(results "$design")/mem.json" >>"$out/memories.txt"
+  grep -h -i 'warning' "$(logs "$design")"/1_*.log >>"$out/warning_lines.txt" || true
+}
+rm -f "$out"/{designs,problems,loops,memories,warning_lines}.txt
+for design in "$top" "${parts[@]}"; do
+  measure "$design"
+done
+[ "$(wc -l <"$out/problems.txt")" = $(( ${#parts[@]} + 1 )) ] || fail "a check report has no problem count"
+sum() {
+  awk -v column="$2" '{ n += $column } END { if (column == 3) printf "%.6f\n", n; else printf "%d\n", n }' "$1"
+}
+figure synth_peak_mb "$(awk '$6 > n { n = $6 } END { print n + 0 }' "$out/designs.txt")"
+figure parts "${#parts[@]}"
+figure total_cells "$(sum "$out/designs.txt" 2)"
+figure total_area_um2 "$(sum "$out/designs.txt" 3)"
+figure flops "$(sum "$out/designs.txt" 4)"
+figure latches "$(sum "$out/designs.txt" 5)"
+figure check_problems "$(sum "$out/problems.txt" 1)"
+figure logic_loops "$(sum "$out/loops.txt" 1)"
+figure memories "$(sum "$out/memories.txt" 1)"
+sed 's/[0-9][0-9]*/N/g' "$out/warning_lines.txt" | sort | uniq -c | sort -rn >"$out/warnings.txt"
 figure flow_warnings "$(awk '{ n += $1 } END { print n + 0 }' "$out/warnings.txt")"
+{
+  printf '%-36s %10s %14s %8s %8s\n' design cells "area (um2)" flops "peak MB"
+  awk '{ printf "%-36s %10d %14.1f %8d %8d\n", $1, $2, $3, $4, $6 }' "$out/designs.txt"
+} >"$out/designs.rpt"
+sed 's/^/synth:   /' "$out/designs.rpt"
+
+# List the netlists of the unit for link.sh, the unit first
+for design in "$top" "${parts[@]}"; do
+  echo "$(results "$design")/1_2_yosys.v"
+done >"$out/netlists.txt"
 
 # The flow drops initial values silently, so look for them before it does
 args=$(sed -e 's/^+incdir+/-I /' -e 's/^+define+/-D /' "$out/src/rtl/rks_$build.f" | tr '\n' ' ')
-for unit in $("${flow[@]}" -s print-SYNTH_BLACKBOXES | sed -n 's/^SYNTH_BLACKBOXES: //p'); do
+for unit in $(flow -s print-SYNTH_BLACKBOXES | sed -n 's/^SYNTH_BLACKBOXES: //p'); do
   args="$args --blackboxed-module $unit"
 done
 (cd "$out/src" && yosys -q -l "$out/init.log" -p "
@@ -109,17 +199,21 @@ if [ "$top" = rks_top ]; then
   exit 0
 fi
 
-# Time the netlist at the slow corner for setup and the fast corner for hold
+# Time the unit with its parts at the slow corner for setup and the fast corner for hold
 echo "synth: timing with OpenSTA, log in $out/sta.log"
 libs() {
-  "${flow[@]}" -s "print-$1" | sed -n "s/^$1: //p"
+  flow -s "print-$1" | sed -n "s/^$1: //p"
 }
-RKS_REPORTS=$out/timing RKS_NETLISTS=$results/1_2_yosys.v RKS_TOP=$top \
+RKS_REPORTS=$out/timing RKS_NETLISTS="$(tr '\n' ' ' <"$out/netlists.txt")" RKS_TOP=$top \
   RKS_SDC=$root/syn/rks.sdc RKS_WC_LIBS=$(libs WC_LIB_FILES) RKS_BC_LIBS=$(libs BC_LIB_FILES) \
   sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$out/sta.log" 2>&1 || {
   tail -20 "$out/sta.log"
   fail "OpenSTA failed"
 }
+if grep -q 'STA-0198' "$out/sta.log"; then
+  grep 'STA-0198' "$out/sta.log" | head -5
+  fail "a part was left unlinked"
+fi
 summary=$out/timing/summary.rpt
 [ -s "$summary" ] || fail "missing $summary"
 figure setup_wns_ps "$(awk '/^worst slack max/ { print $4 }' "$summary")"
