@@ -30,6 +30,8 @@ rtl/rks_rob.sv
 rtl/rks_rob_cmap.sv
 rtl/rks_rob_commit.sv
 rtl/rks_rob_csr.sv
+rtl/rks_rob_retire.sv
 rtl/rks_rob_entries.sv
+rtl/rks_rob_trap.sv
 rtl/rks_rob_walk.sv
 rtl/rks_top.sv

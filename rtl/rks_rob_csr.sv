@@ -44,6 +44,7 @@ module rks_rob_csr
   localparam xlen_t MISA_FULL = 64'h8000_0000_0000_112D;  // RV64 A C D F I M
   localparam xlen_t MISA_INT = 64'h8000_0000_0000_1105;  // RV64 A C I M
   localparam xlen_t MISA = HAS_FP ? MISA_FULL : MISA_INT;
+  localparam int unsigned INSTRET_LOW_W = CMT_CNT_W;
 
   logic        mie_q;
   logic        mpie_q;
@@ -82,6 +83,20 @@ module rks_rob_csr
   logic        fp_csr;
   xlen_t       wdata;
   logic        do_write;
+  xlen_t       instret_sum;
+
+  // Add the retire count to the low bits only and let their carry pick the
+  // upper bits or their increment, because the count settles late in the cycle
+  always_comb begin
+    logic [INSTRET_LOW_W:0] instret_low;
+    instret_low = {1'b0, minstret_q[INSTRET_LOW_W-1:0]} + (INSTRET_LOW_W + 1)'(retire_i);
+    instret_sum[INSTRET_LOW_W-1:0] = instret_low[INSTRET_LOW_W-1:0];
+    if (instret_low[INSTRET_LOW_W]) begin
+      instret_sum[XLEN-1:INSTRET_LOW_W] = minstret_q[XLEN-1:INSTRET_LOW_W] + 1'b1;
+    end else begin
+      instret_sum[XLEN-1:INSTRET_LOW_W] = minstret_q[XLEN-1:INSTRET_LOW_W];
+    end
+  end
 
   // Assemble composite CSRs
   always_comb begin
@@ -165,7 +180,7 @@ module rks_rob_csr
     fflags_d   = fflags_q | fflags_i;
     frm_d      = frm_q;
     mcycle_d   = mcycle_q + 1'b1;
-    minstret_d = minstret_q + XLEN'(retire_i);
+    minstret_d = instret_sum;
     if (HAS_FP && (fp_dirty_i || (fflags_i != '0))) begin
       fs_d = 2'b11;
     end

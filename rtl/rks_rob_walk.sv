@@ -185,6 +185,37 @@ module rks_rob_walk
     end
   end
 
+  // Count the cycles of the running walk, saturating
+  localparam int unsigned WALK_CYCLES_W = 4;
+  localparam int unsigned WALK_MEDIUM_MAX = 8;
+
+  logic [WALK_CYCLES_W-1:0] walk_cycles_q;
+  logic [WALK_CYCLES_W-1:0] walk_cycles_d;
+
+  always_comb begin
+    walk_cycles_d = walk_cycles_q;
+    if (!run_q || hit_cancel || done_o.valid) begin
+      walk_cycles_d = '0;
+    end else if (walk_cycles_q != '1) begin
+      walk_cycles_d = walk_cycles_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_cycles_q <= '0;
+    end else begin
+      walk_cycles_q <= walk_cycles_d;
+    end
+  end
+
+  // Cover walks that end after one, two to eight, or nine or more cycles
+  `RKS_COVER(c_walk_short, done_o.valid && (walk_cycles_q == '0))
+  `RKS_COVER(
+      c_walk_medium,
+      done_o.valid && (walk_cycles_q != '0) && (walk_cycles_q < WALK_CYCLES_W'(WALK_MEDIUM_MAX)))
+  `RKS_COVER(c_walk_long, done_o.valid && (walk_cycles_q >= WALK_CYCLES_W'(WALK_MEDIUM_MAX)))
+
   // Check the walk stays inside its range and one request is handled a cycle
   `RKS_ASSERT_INV(a_walk_step_in_range, !run_q || (step != '0))
   `RKS_ASSERT_INV(a_walk_pending_not_running, !run_q || !pend_q[run_tid_q])
