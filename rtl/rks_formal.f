@@ -16,6 +16,7 @@ rtl/rks_free.sv
 rtl/rks_free_list.sv
 rtl/rks_iq.sv
 rtl/rks_iq_queue.sv
+rtl/rks_iq_read.sv
 rtl/rks_prf.sv
 rtl/rks_prf_fp.sv
 rtl/rks_prf_mem.sv

@@ -16,7 +16,6 @@ module rks_iq
     input  squash_t                                                          squash_i,
     input  robid_t        [  NUM_THREADS-1:0]                                rob_head_i,
     output issue_t        [    NUM_PORTS-1:0]                                iss_o,
-    input  logic          [    NUM_PORTS-1:0]                                rr_refuse_i,
     input  fp_csr_t       [  NUM_THREADS-1:0]                                fp_csr_i,
     output wakeup_t       [     NUM_WAKE-1:0]                                wakeup_o,
     input  wakeup_t       [NUM_LATE_WAKE-1:0]                                late_wakeup_i,
@@ -64,16 +63,24 @@ module rks_iq
   // ---------------------------------------------------------------------------
   wakeup_t    [   NumWakeIn-1:0]                                    wake_all;
   src_rdy_t   [RENAME_WIDTH-1:0][             2:0]                  wr_rdy;
+  logic       [RENAME_WIDTH-1:0][             2:0]                  wr_early;
   logic       [      NUM_IQ-1:0][RENAME_WIDTH-1:0]                  wr_valid;
   logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] freed;
-  logic       [      NUM_IQ-1:0][             1:0][NUM_THREADS-1:0] rr_leave;
+  logic       [      NUM_IQ-1:0][             1:0][NUM_THREADS-1:0] sel_leave;
   logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] ds_drop;
   logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] release_q;
   logic       [   NUM_PORTS-1:0]                                    sel_valid;
   logic       [   NUM_PORTS-1:0]                                    sel_kill;
   issue_t     [   NUM_PORTS-1:0]                                    sel_uop;
+  logic       [   NUM_PORTS-1:0][             2:0]                  sel_need;
+  logic       [   NUM_PORTS-1:0]                                    retry_wait;
+  logic       [   NUM_PORTS-1:0]                                    port_grant;
+  rd_port_t   [   NUM_PORTS-1:0][             2:0]                  sel_rd;
   issue_t     [   NUM_PORTS-1:0]                                    iss_q;
   logic       [      NUM_IQ-1:0]                                    retry_pend;
+  ldvec_t     [      NUM_IQ-1:0]                                    shadow_vec;
+  logic       [      NUM_IQ-1:0][     IQ_SIZE-1:0]                  replay;
+  logic       [      NUM_IQ-1:0]                                    replay_again;
   logic                                                             retry_any_q;
 
   logic       [             2:0]                                    alu2_free;
@@ -127,17 +134,21 @@ module rks_iq
       for (int s = 0; s < 3; s++) begin
         pr_t    src;
         logic   woken;
+        logic   early;
         ldvec_t wake_vec;
         src      = srcs[s];
         woken    = 1'b0;
+        early    = 1'b0;
         wake_vec = '0;
         for (int w = 0; w < NumWakeIn; w++) begin
           if (wake_all[w].valid && ((wake_all[w].ldvec & ld_cancel_i) == '0) &&
               (wake_all[w].rclass == src.rclass) && (wake_all[w].preg == src.preg)) begin
             woken    = 1'b1;
+            early    = early || (w < NUM_WAKE);
             wake_vec = wake_vec | (wake_all[w].ldvec & ~ld_clear_i);
           end
         end
+        wr_early[k][s] = src.valid && !ds_uop_i[k].src_in_group[s] && early;
         if (!src.valid) begin
           wr_rdy[k][s] = '{ready: 1'b1, ldvec: '0};
         end else if (ds_uop_i[k].src_in_group[s]) begin
@@ -198,6 +209,7 @@ module rks_iq
       .wr_valid_i    (wr_valid[IQ_INT0]),
       .wr_uop_i      (ds_uop_i),
       .wr_rdy_i      (wr_rdy),
+      .wr_early_i    (wr_early),
       .squash_i      (squash_i),
       .rob_head_i    (rob_head_i),
       .wakeup_i      (wake_all),
@@ -207,13 +219,18 @@ module rks_iq
       .retry_any_i   (retry_any_q),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
-      .rr_refuse_i   (rr_refuse_i[PORT_ALU1:PORT_ALU0]),
       .sel_valid_o   (sel_valid[PORT_ALU1:PORT_ALU0]),
       .sel_uop_o     (sel_uop[PORT_ALU1:PORT_ALU0]),
       .sel_kill_o    (sel_kill[PORT_ALU1:PORT_ALU0]),
+      .sel_need_o    (sel_need[PORT_ALU1:PORT_ALU0]),
+      .retry_wait_o  (retry_wait[PORT_ALU1:PORT_ALU0]),
+      .grant_i       (port_grant[PORT_ALU1:PORT_ALU0]),
       .freed_o       (freed[IQ_INT0]),
-      .rr_leave_o    (rr_leave[IQ_INT0]),
-      .retry_pend_o  (retry_pend[IQ_INT0])
+      .sel_leave_o   (sel_leave[IQ_INT0]),
+      .retry_pend_o  (retry_pend[IQ_INT0]),
+      .shadow_vec_o  (shadow_vec[IQ_INT0]),
+      .replay_o      (replay[IQ_INT0]),
+      .replay_again_o(replay_again[IQ_INT0])
   );
 
   rks_iq_queue #(
@@ -226,6 +243,7 @@ module rks_iq
       .wr_valid_i    (wr_valid[IQ_INT1]),
       .wr_uop_i      (ds_uop_i),
       .wr_rdy_i      (wr_rdy),
+      .wr_early_i    (wr_early),
       .squash_i      (squash_i),
       .rob_head_i    (rob_head_i),
       .wakeup_i      (wake_all),
@@ -235,16 +253,21 @@ module rks_iq
       .retry_any_i   (retry_any_q),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
-      .rr_refuse_i   (rr_refuse_i[PORT_ALU2]),
       .sel_valid_o   (sel_valid[PORT_ALU2]),
       .sel_uop_o     (sel_uop[PORT_ALU2]),
       .sel_kill_o    (sel_kill[PORT_ALU2]),
+      .sel_need_o    (sel_need[PORT_ALU2]),
+      .retry_wait_o  (retry_wait[PORT_ALU2]),
+      .grant_i       (port_grant[PORT_ALU2]),
       .freed_o       (freed[IQ_INT1]),
-      .rr_leave_o    (rr_leave[IQ_INT1][0]),
-      .retry_pend_o  (retry_pend[IQ_INT1])
+      .sel_leave_o   (sel_leave[IQ_INT1][0]),
+      .retry_pend_o  (retry_pend[IQ_INT1]),
+      .shadow_vec_o  (shadow_vec[IQ_INT1]),
+      .replay_o      (replay[IQ_INT1]),
+      .replay_again_o(replay_again[IQ_INT1])
   );
 
-  assign rr_leave[IQ_INT1][1] = '0;
+  assign sel_leave[IQ_INT1][1] = '0;
 
   rks_iq_queue #(
       .NUM_QPORTS(2),
@@ -256,6 +279,7 @@ module rks_iq
       .wr_valid_i    (wr_valid[IQ_MEM]),
       .wr_uop_i      (ds_uop_i),
       .wr_rdy_i      (wr_rdy),
+      .wr_early_i    (wr_early),
       .squash_i      (squash_i),
       .rob_head_i    (rob_head_i),
       .wakeup_i      (wake_all),
@@ -265,13 +289,18 @@ module rks_iq
       .retry_any_i   (retry_any_q),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
-      .rr_refuse_i   (rr_refuse_i[PORT_STORE:PORT_LOAD]),
       .sel_valid_o   (sel_valid[PORT_STORE:PORT_LOAD]),
       .sel_uop_o     (sel_uop[PORT_STORE:PORT_LOAD]),
       .sel_kill_o    (sel_kill[PORT_STORE:PORT_LOAD]),
+      .sel_need_o    (sel_need[PORT_STORE:PORT_LOAD]),
+      .retry_wait_o  (retry_wait[PORT_STORE:PORT_LOAD]),
+      .grant_i       (port_grant[PORT_STORE:PORT_LOAD]),
       .freed_o       (freed[IQ_MEM]),
-      .rr_leave_o    (rr_leave[IQ_MEM]),
-      .retry_pend_o  (retry_pend[IQ_MEM])
+      .sel_leave_o   (sel_leave[IQ_MEM]),
+      .retry_pend_o  (retry_pend[IQ_MEM]),
+      .shadow_vec_o  (shadow_vec[IQ_MEM]),
+      .replay_o      (replay[IQ_MEM]),
+      .replay_again_o(replay_again[IQ_MEM])
   );
 
   if (HAS_FP) begin : g_fp
@@ -285,6 +314,7 @@ module rks_iq
         .wr_valid_i    (wr_valid[NUM_IQ-1]),
         .wr_uop_i      (ds_uop_i),
         .wr_rdy_i      (wr_rdy),
+        .wr_early_i    (wr_early),
         .squash_i      (squash_i),
         .rob_head_i    (rob_head_i),
         .wakeup_i      (wake_all),
@@ -294,15 +324,34 @@ module rks_iq
         .retry_any_i   (retry_any_q),
         .alu2_free_i   (alu2_free),
         .fp1_free_i    (fp1_free),
-        .rr_refuse_i   (rr_refuse_i[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_valid_o   (sel_valid[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_uop_o     (sel_uop[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_kill_o    (sel_kill[NUM_PORTS-1:NUM_PORTS-2]),
+        .sel_need_o    (sel_need[NUM_PORTS-1:NUM_PORTS-2]),
+        .retry_wait_o  (retry_wait[NUM_PORTS-1:NUM_PORTS-2]),
+        .grant_i       (port_grant[NUM_PORTS-1:NUM_PORTS-2]),
         .freed_o       (freed[NUM_IQ-1]),
-        .rr_leave_o    (rr_leave[NUM_IQ-1]),
-        .retry_pend_o  (retry_pend[NUM_IQ-1])
+        .sel_leave_o   (sel_leave[NUM_IQ-1]),
+        .retry_pend_o  (retry_pend[NUM_IQ-1]),
+        .shadow_vec_o  (shadow_vec[NUM_IQ-1]),
+        .replay_o      (replay[NUM_IQ-1]),
+        .replay_again_o(replay_again[NUM_IQ-1])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Read ports
+  // ---------------------------------------------------------------------------
+  rks_iq_read u_read (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .sel_valid_i(sel_valid),
+      .sel_uop_i  (sel_uop),
+      .sel_need_i (sel_need),
+      .retry_i    (retry_wait),
+      .grant_o    (port_grant),
+      .rd_o       (sel_rd)
+  );
 
   // ---------------------------------------------------------------------------
   // Wakeups
@@ -376,16 +425,16 @@ module rks_iq
     end
 
     load_d[1] = '0;
-    load_d[1].valid  = sel_valid[PORT_LOAD] && !sel_kill[PORT_LOAD] && (ld.uclass == UC_LOAD) &&
-                       ld.pdst.valid;
+    load_d[1].valid  = sel_valid[PORT_LOAD] && port_grant[PORT_LOAD] && !sel_kill[PORT_LOAD] &&
+                       (ld.uclass == UC_LOAD) && ld.pdst.valid;
     load_d[1].tid = ld.tid;
     load_d[1].robid = ld.robid;
     load_d[1].lq_idx = ld.lq_idx;
     load_d[1].pdst = ld.pdst;
     for (int k = 2; k <= LoadStages; k++) begin
       load_d[k] = load_q[k-1];
-      load_d[k].valid = load_q[k-1].valid && !squash_hit(
-          squash_i, load_q[k-1].tid, load_q[k-1].robid) && !((k == 2) && rr_refuse_i[PORT_LOAD]);
+      load_d[k].valid = load_q[k-1].valid &&
+          !squash_hit(squash_i, load_q[k-1].tid, load_q[k-1].robid);
     end
   end
 
@@ -458,12 +507,8 @@ module rks_iq
       fp1_res_d   = fp1_res_q >> 1;
       fpdiv_cnt_d = (fpdiv_cnt_q != '0) ? fpdiv_cnt_q - 1'b1 : '0;
 
-      // A divide refused in RR never reached the pipe, so its occupancy ends
-      if (iss_q[PORT_FP1].valid && (iss_q[PORT_FP1].uclass == UC_FP_DIV) &&
-          rr_refuse_i[PORT_FP1]) begin
-        fpdiv_cnt_d = '0;
-      end
-      if (sel_valid[PORT_FP1]) begin
+      // A part refused its read ports books nothing
+      if (sel_valid[PORT_FP1] && port_grant[PORT_FP1]) begin
         if (sel_uop[PORT_FP1].uclass == UC_FP_DIV) begin
           fp1_res_d[Fp1SlotDiv-1] = 1'b1;
           fpdiv_cnt_d             = FpDivCntW'(FPDIV_LATENCY - 1);
@@ -485,7 +530,7 @@ module rks_iq
 
 `ifndef SYNTHESIS
     logic fp1_claim_taken;
-    assign fp1_claim_taken = sel_valid[PORT_FP1] &&
+    assign fp1_claim_taken = sel_valid[PORT_FP1] && port_grant[PORT_FP1] &&
         ((sel_uop[PORT_FP1].uclass == UC_FP_DIV) ? fp1_res_q[Fp1SlotDiv] :
                                                     fp1_res_q[Fp1SlotMisc]);
     `RKS_ASSERT_INV(a_fp1_slot_once, !fp1_claim_taken)
@@ -497,8 +542,8 @@ module rks_iq
   // ---------------------------------------------------------------------------
   // Issue registers and release counts
   // ---------------------------------------------------------------------------
-  // Add the entries whose RR part rks_prf took, last, because the refusal
-  // arrives late in the cycle
+  // Add the selected entries that got their read ports last, because the
+  // grant is known late in the cycle
   logic [NUM_IQ-1:0][NUM_THREADS-1:0][1:0] rr_taken;
 
   always_comb begin
@@ -506,7 +551,7 @@ module rks_iq
       for (int t = 0; t < NUM_THREADS; t++) begin
         rr_taken[q][t] = '0;
         for (int k = 0; k < 2; k++) begin
-          if (rr_leave[q][k][t] && !rr_refuse_i[rr_port(iq_e'(q), k[0])]) begin
+          if (sel_leave[q][k][t] && port_grant[rr_port(iq_e'(q), k[0])]) begin
             rr_taken[q][t] = rr_taken[q][t] + 1'b1;
           end
         end
@@ -521,7 +566,8 @@ module rks_iq
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         iss_q[p]       <= sel_uop[p];
-        iss_q[p].valid <= sel_valid[p] && !sel_kill[p];
+        iss_q[p].valid <= sel_valid[p] && port_grant[p] && !sel_kill[p];
+        iss_q[p].rd    <= sel_rd[p];
       end
       for (int q = 0; q < NUM_IQ; q++) begin
         for (int t = 0; t < NUM_THREADS; t++) begin
@@ -563,5 +609,35 @@ module rks_iq
   `RKS_ASSERT_INV(a_no_spec_select, !sel_valid[PORT_LOAD] || (sel_uop[PORT_LOAD].ldvec == '0))
   `RKS_ASSERT_INV(a_no_load_in_fill_gap, !fill_pending_i || !sel_valid[PORT_LOAD])
 `endif
+
+  // ---------------------------------------------------------------------------
+  // Cover properties
+  // ---------------------------------------------------------------------------
+  logic [$clog2(NUM_IQ * IQ_SIZE + 1)-1:0] replay_count;
+
+  always_comb begin
+    replay_count = '0;
+    for (int q = 0; q < NUM_IQ; q++) begin
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        replay_count = replay_count + replay[q][i];
+      end
+    end
+  end
+
+  `RKS_COVER(c_replay_none, (ld_cancel_i != '0) && (replay_count == '0))
+  `RKS_COVER(c_replay_one, (ld_cancel_i != '0) && (replay_count == 1))
+  `RKS_COVER(c_replay_many, (ld_cancel_i != '0) && (replay_count >= 4))
+  `RKS_COVER(c_replay_again, replay_again != '0)
+  `RKS_COVER(c_shadow_hit_int0, (shadow_vec[IQ_INT0] & ld_clear_i) != '0)
+  `RKS_COVER(c_shadow_hit_int1, (shadow_vec[IQ_INT1] & ld_clear_i) != '0)
+  `RKS_COVER(c_shadow_hit_mem, (shadow_vec[IQ_MEM] & ld_clear_i) != '0)
+  `RKS_COVER(c_shadow_miss_int0, (shadow_vec[IQ_INT0] & ld_cancel_i) != '0)
+  `RKS_COVER(c_shadow_miss_int1, (shadow_vec[IQ_INT1] & ld_cancel_i) != '0)
+  `RKS_COVER(c_shadow_miss_mem, (shadow_vec[IQ_MEM] & ld_cancel_i) != '0)
+
+  if (HAS_FP) begin : g_fp_cover
+    `RKS_COVER(c_shadow_hit_fp, (shadow_vec[NUM_IQ-1] & ld_clear_i) != '0)
+    `RKS_COVER(c_shadow_miss_fp, (shadow_vec[NUM_IQ-1] & ld_cancel_i) != '0)
+  end
 
 endmodule

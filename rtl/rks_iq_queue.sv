@@ -21,6 +21,8 @@ module rks_iq_queue
     input logic     [RENAME_WIDTH-1:0]      wr_valid_i,
     input rn_uop_t  [RENAME_WIDTH-1:0]      wr_uop_i,
     input src_rdy_t [RENAME_WIDTH-1:0][2:0] wr_rdy_i,
+    // Source woken by an ALU, multiply, divide or load wakeup in this cycle
+    input logic     [RENAME_WIDTH-1:0][2:0] wr_early_i,
 
     input squash_t                   squash_i,
     input robid_t  [NUM_THREADS-1:0] rob_head_i,
@@ -34,18 +36,27 @@ module rks_iq_queue
     input logic [2:0] alu2_free_i,
     input logic [1:0] fp1_free_i,
 
-    input  logic   [ NUM_QPORTS-1:0]                  rr_refuse_i,
-    output logic   [ NUM_QPORTS-1:0]                  sel_valid_o,
-    output issue_t [ NUM_QPORTS-1:0]                  sel_uop_o,
-    output logic   [ NUM_QPORTS-1:0]                  sel_kill_o,
-    output logic   [NUM_THREADS-1:0][   IQ_CNT_W-1:0] freed_o,
-    output logic   [ NUM_QPORTS-1:0][NUM_THREADS-1:0] rr_leave_o,
-    output logic                                      retry_pend_o
+    // Selects, and the read-port grant that rks_iq_read returns for them
+    output logic   [NUM_QPORTS-1:0]      sel_valid_o,
+    output issue_t [NUM_QPORTS-1:0]      sel_uop_o,
+    output logic   [NUM_QPORTS-1:0]      sel_kill_o,
+    output logic   [NUM_QPORTS-1:0][2:0] sel_need_o,
+    output logic   [NUM_QPORTS-1:0]      retry_wait_o,
+    input  logic   [NUM_QPORTS-1:0]      grant_i,
+
+    output logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] freed_o,
+    output logic [NUM_QPORTS-1:0][NUM_THREADS-1:0] sel_leave_o,
+    output logic retry_pend_o,
+
+    // Shadow bits of the waiting and held entries, and the entries a cancel
+    // returns to waiting, for cover properties
+    output ldvec_t shadow_vec_o,
+    output logic [IQ_SIZE-1:0] replay_o,
+    output logic replay_again_o
 );
 
   typedef enum logic [1:0] {
     PART_WAIT = 2'd0,
-    PART_RR   = 2'd1,
     PART_HELD = 2'd2,
     PART_DONE = 2'd3
   } part_e;
@@ -67,6 +78,10 @@ module rks_iq_queue
   logic   [    NumSrc-1:0]              rdy_d          [     IQ_SIZE];
   ldvec_t                               vec_q          [     IQ_SIZE] [NumSrc];
   ldvec_t                               vec_d          [     IQ_SIZE] [NumSrc];
+  logic   [    NumSrc-1:0]              byp1_q         [     IQ_SIZE];
+  logic   [    NumSrc-1:0]              byp1_d         [     IQ_SIZE];
+  logic   [    NumSrc-1:0]              byp2_q         [     IQ_SIZE];
+  logic   [    NumSrc-1:0]              byp2_d         [     IQ_SIZE];
   logic   [   IQ_SIZE-1:0]              older_q        [     IQ_SIZE];
   logic   [   IQ_SIZE-1:0]              older_d        [     IQ_SIZE];
   logic   [   IQ_SIZE-1:0]              retry_a_q;
@@ -88,15 +103,16 @@ module rks_iq_queue
   ldvec_t                               a_vec_raw      [     IQ_SIZE];
   logic   [   IQ_SIZE-1:0]              a_req;
   logic   [   IQ_SIZE-1:0]              b_req;
+  logic   [    NumSrc-1:0]              need_a         [     IQ_SIZE];
+  logic   [    NumSrc-1:0]              need_b         [     IQ_SIZE];
   logic   [   IQ_SIZE-1:0]              st_block;
   logic   [   IQ_SIZE-1:0]              st_pending;
-  logic   [   IQ_SIZE-1:0]              st_in_rr;
-  logic   [   IQ_SIZE-1:0]              after_store;
   logic   [NUM_QPORTS-1:0][IQ_SIZE-1:0] req;
   logic   [NUM_QPORTS-1:0][IQ_SIZE-1:0] grant;
   logic   [   IQ_SIZE-1:0]              grant_a;
   logic   [   IQ_SIZE-1:0]              grant_b;
-  logic   [   IQ_SIZE-1:0]              in_rr;
+  logic   [   IQ_SIZE-1:0]              taken;
+  logic   [   IQ_SIZE-1:0]              refused;
   logic   [   IQ_SIZE-1:0]              leave_now;
   logic   [   IQ_SIZE-1:0]              leave_if_taken;
 
@@ -168,23 +184,40 @@ module rks_iq_queue
     end
   end
 
-  // Stores whose address part is not yet selected, for load ordering. A part
-  // in RR does not block a first try, because rks_prf holds a load in RR in
-  // the cycle after a refusal of that part. A retried load waits until the
-  // part has left RR, so that it is never held and its wait stays bounded.
+  // Sources that need a register-file port. A source woken by an ALU,
+  // multiply, divide or load wakeup one or two cycles ago is sure to come
+  // from the bypass in RR, because every such wakeup means a write three
+  // cycles later. Any other source is given a port.
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      for (int s = 0; s < NumSrc; s++) begin
+        logic read;
+        read = src_pr[i][s].valid && !byp1_q[i][s] && !byp2_q[i][s];
+        if (is_store[i]) begin
+          need_a[i][s] = read && (s == 0);
+          need_b[i][s] = read && (s == 1);
+        end else if ((uop_q[i].port == PORT_FP0) || (uop_q[i].port == PORT_FP1)) begin
+          need_a[i][s] = read;
+          need_b[i][s] = 1'b0;
+        end else begin
+          need_a[i][s] = read && (s < 2);
+          need_b[i][s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stores whose address part is not yet taken, for load ordering
   always_comb begin
     for (int j = 0; j < IQ_SIZE; j++) begin
       st_pending[j] = valid_q[j] && is_store[j] && (part_a_q[j] == PART_WAIT);
-      st_in_rr[j]   = valid_q[j] && is_store[j] && (part_a_q[j] == PART_RR);
     end
     for (int i = 0; i < IQ_SIZE; i++) begin
       logic [IQ_SIZE-1:0] same_thread;
       for (int j = 0; j < IQ_SIZE; j++) begin
         same_thread[j] = uop_q[j].tid == uop_q[i].tid;
       end
-      after_store[i] = (older_q[i] & st_in_rr & same_thread) != '0;
-      st_block[i]    = ((older_q[i] & st_pending & same_thread) != '0) ||
-                       (retry_a_q[i] && after_store[i]);
+      st_block[i] = (older_q[i] & st_pending & same_thread) != '0;
     end
   end
 
@@ -266,16 +299,24 @@ module rks_iq_queue
       sel_valid_o[p] = grant[p] != '0;
       sel_kill_o[p]  = (grant[p] & kill) != '0;
       sel_uop_o[p]   = '0;
+      sel_need_o[p]  = '0;
       for (int i = 0; i < IQ_SIZE; i++) begin
         if (grant[p][i]) begin
-          sel_uop_o[p]             = sel_uop_o[p] | uop_q[i];
-          sel_uop_o[p].store_data  = grant_b[i];
-          sel_uop_o[p].ldvec       = grant_b[i] ? '0 : a_vec[i];
-          sel_uop_o[p].retry       = grant_b[i] ? retry_b_q[i] : retry_a_q[i];
-          sel_uop_o[p].after_store = after_store[i];
+          sel_uop_o[p]            = sel_uop_o[p] | uop_q[i];
+          sel_uop_o[p].store_data = grant_b[i];
+          sel_uop_o[p].ldvec      = grant_b[i] ? '0 : a_vec[i];
+          sel_need_o[p]           = sel_need_o[p] | (grant_b[i] ? need_b[i] : need_a[i]);
         end
       end
       sel_uop_o[p].valid = sel_valid_o[p];
+    end
+  end
+
+  // A selected part leaves waiting only with its read ports
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      taken[i]   = (grant_a[i] || grant_b[i]) && grant_i[port_idx[i]];
+      refused[i] = (grant_a[i] || grant_b[i]) && !grant_i[port_idx[i]];
     end
   end
 
@@ -317,25 +358,31 @@ module rks_iq_queue
     older_d     = older_q;
     retry_a_d   = retry_a_q;
     retry_b_d   = retry_b_q;
+    byp1_d      = '{default: '0};
+    byp2_d      = byp1_q;
 
     for (int i = 0; i < IQ_SIZE; i++) begin
       // Apply the masks of this cycle, then the wakeups
       for (int s = 0; s < NumSrc; s++) begin
         logic   woken;
+        logic   early;
         ldvec_t wake_vec;
         woken    = 1'b0;
+        early    = 1'b0;
         wake_vec = '0;
         for (int w = 0; w < NUM_WAKE_IN; w++) begin
           if (wakeup_i[w].valid && ((wakeup_i[w].ldvec & ld_cancel_i) == '0) &&
               (wakeup_i[w].rclass == src_pr[i][s].rclass) &&
               (wakeup_i[w].preg == src_pr[i][s].preg)) begin
             woken    = 1'b1;
+            early    = early || (w < NUM_WAKE);
             wake_vec = wake_vec | (wakeup_i[w].ldvec & ~ld_clear_i);
           end
         end
         if (!src_ok[i][s]) begin
-          rdy_d[i][s] = woken;
-          vec_d[i][s] = wake_vec;
+          rdy_d[i][s]  = woken;
+          vec_d[i][s]  = wake_vec;
+          byp1_d[i][s] = early;
         end else begin
           vec_d[i][s] = src_vec[i][s];
         end
@@ -344,17 +391,14 @@ module rks_iq_queue
       // Part A: the whole uop, or the store address
       unique case (part_a_q[i])
         PART_WAIT: begin
-          if (grant_a[i]) begin
+          if (grant_a[i] && taken[i]) begin
             if (is_alu_port[i]) begin
               part_a_d[i] = (a_vec[i] != '0) ? PART_HELD : PART_DONE;
             end else begin
-              part_a_d[i] = PART_RR;
+              part_a_d[i] = PART_DONE;
             end
           end
-        end
-        PART_RR: begin
-          part_a_d[i]  = rr_refuse_i[port_idx[i]] ? PART_WAIT : PART_DONE;
-          retry_a_d[i] = retry_a_q[i] || rr_refuse_i[port_idx[i]];
+          retry_a_d[i] = retry_a_q[i] || (grant_a[i] && refused[i]);
         end
         PART_HELD: begin
           if ((a_vec_raw[i] & ld_cancel_i) != '0) begin
@@ -367,33 +411,32 @@ module rks_iq_queue
       endcase
 
       // Part B: the store data
-      unique case (part_b_q[i])
-        PART_WAIT: if (grant_b[i]) part_b_d[i] = PART_RR;
-        PART_RR: begin
-          part_b_d[i]  = rr_refuse_i[port_idx[i]] ? PART_WAIT : PART_DONE;
-          retry_b_d[i] = retry_b_q[i] || rr_refuse_i[port_idx[i]];
+      if (part_b_q[i] == PART_WAIT) begin
+        if (grant_b[i] && taken[i]) begin
+          part_b_d[i] = PART_DONE;
         end
-        default:   part_b_d[i] = part_b_q[i];
-      endcase
+        retry_b_d[i] = retry_b_q[i] || (grant_b[i] && refused[i]);
+      end
 
       if (kill[i] || ((part_a_d[i] == PART_DONE) && (part_b_d[i] == PART_DONE))) begin
         valid_d[i] = 1'b0;
       end
     end
 
-    // Count what leaves, keeping the RR refusal out of the count. An entry
-    // with a part in RR leaves only if rks_prf takes that part, so it is
-    // reported per port in rr_leave_o and added after the refusal is known.
+    // Count what leaves, keeping the read-port grant out of the count. A
+    // selected entry leaves only if its part gets its ports, so it is
+    // reported per port in sel_leave_o and added after the grant is known.
     for (int i = 0; i < IQ_SIZE; i++) begin
-      logic a_taken;
-      logic b_taken;
-      in_rr[i] = (part_a_q[i] == PART_RR) || (part_b_q[i] == PART_RR);
-      a_taken = (part_a_q[i] == PART_RR) || (part_a_d[i] == PART_DONE);
-      b_taken = (part_b_q[i] == PART_RR) || (part_b_d[i] == PART_DONE);
+      logic selected;
+      logic a_done;
+      logic b_done;
+      selected = grant_a[i] || grant_b[i];
+      a_done = grant_a[i] ? (!is_alu_port[i] || (a_vec[i] == '0)) : (part_a_q[i] == PART_DONE);
+      b_done = grant_b[i] || (part_b_q[i] == PART_DONE);
       leave_now[i] = valid_q[i] && (kill[i] ||
-                                    (!in_rr[i] && (part_a_d[i] == PART_DONE) &&
+                                    (!selected && (part_a_d[i] == PART_DONE) &&
                                      (part_b_d[i] == PART_DONE)));
-      leave_if_taken[i] = valid_q[i] && !kill[i] && in_rr[i] && a_taken && b_taken;
+      leave_if_taken[i] = valid_q[i] && !kill[i] && selected && a_done && b_done;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       freed_o[t] = '0;
@@ -403,10 +446,10 @@ module rks_iq_queue
         end
       end
       for (int p = 0; p < NUM_QPORTS; p++) begin
-        rr_leave_o[p][t] = 1'b0;
+        sel_leave_o[p][t] = 1'b0;
         for (int i = 0; i < IQ_SIZE; i++) begin
-          if (leave_if_taken[i] && (int'(port_idx[i]) == p) && (uop_q[i].tid == tid_t'(t))) begin
-            rr_leave_o[p][t] = 1'b1;
+          if (leave_if_taken[i] && grant[p][i] && (uop_q[i].tid == tid_t'(t))) begin
+            sel_leave_o[p][t] = 1'b1;
           end
         end
       end
@@ -433,6 +476,8 @@ module rks_iq_queue
           serialize_d[i] = wr_uop_i[k].serialize;
           retry_a_d[i]   = 1'b0;
           retry_b_d[i]   = 1'b0;
+          byp1_d[i]      = wr_early_i[k];
+          byp2_d[i]      = '0;
           part_a_d[i]    = PART_WAIT;
           part_b_d[i]    = (wr_uop_i[k].uclass == UC_STORE) ? PART_WAIT : PART_DONE;
           for (int s = 0; s < NumSrc; s++) begin
@@ -446,29 +491,25 @@ module rks_iq_queue
     end
   end
 
-  // Refused parts still to go, per port. The late refusal only enters through
-  // the one part of each port in RR, so it passes a single AND-OR.
+  // Refused parts still to go, per port, leaving out the one selected now.
+  // The late grant enters through a single AND-OR.
   always_comb begin
-    logic [NUM_QPORTS-1:0] rr_live;
     retry_wait_d = '0;
-    rr_live      = '0;
     for (int i = 0; i < IQ_SIZE; i++) begin
       if (valid_q[i] && !kill[i]) begin
-        if ((retry_a_q[i] && (part_a_q[i] == PART_WAIT)) ||
-            (retry_b_q[i] && (part_b_q[i] == PART_WAIT))) begin
+        if ((retry_a_q[i] && (part_a_q[i] == PART_WAIT) && !grant_a[i]) ||
+            (retry_b_q[i] && (part_b_q[i] == PART_WAIT) && !grant_b[i])) begin
           retry_wait_d[port_idx[i]] = 1'b1;
-        end
-        if (in_rr[i]) begin
-          rr_live[port_idx[i]] = 1'b1;
         end
       end
     end
     for (int p = 0; p < NUM_QPORTS; p++) begin
-      retry_wait_d[p] = retry_wait_d[p] || (rr_live[p] && rr_refuse_i[p]);
+      retry_wait_d[p] = retry_wait_d[p] || (sel_valid_o[p] && !grant_i[p]);
     end
   end
 
   assign retry_pend_o = |retry_wait_d;
+  assign retry_wait_o = retry_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -478,6 +519,8 @@ module rks_iq_queue
       rdy_q        <= '{default: '0};
       vec_q        <= '{default: '0};
       older_q      <= '{default: '0};
+      byp1_q       <= '{default: '0};
+      byp2_q       <= '{default: '0};
       serialize_q  <= '0;
       retry_a_q    <= '0;
       retry_b_q    <= '0;
@@ -489,6 +532,8 @@ module rks_iq_queue
       rdy_q        <= rdy_d;
       vec_q        <= vec_d;
       older_q      <= older_d;
+      byp1_q       <= byp1_d;
+      byp2_q       <= byp2_d;
       serialize_q  <= serialize_d;
       retry_a_q    <= retry_a_d;
       retry_b_q    <= retry_b_d;
@@ -538,12 +583,10 @@ module rks_iq_queue
           refusals_a[i] <= '0;
           refusals_b[i] <= '0;
         end else begin
-          if (valid_q[i] && !kill[i] && (part_a_q[i] == PART_RR) && rr_refuse_i[port_idx[i]] &&
-              (refusals_a[i] != '1)) begin
+          if (!kill[i] && grant_a[i] && refused[i] && (refusals_a[i] != '1)) begin
             refusals_a[i] <= refusals_a[i] + 1'b1;
           end
-          if (valid_q[i] && !kill[i] && (part_b_q[i] == PART_RR) && rr_refuse_i[port_idx[i]] &&
-              (refusals_b[i] != '1)) begin
+          if (!kill[i] && grant_b[i] && refused[i] && (refusals_b[i] != '1)) begin
             refusals_b[i] <= refusals_b[i] + 1'b1;
           end
         end
@@ -560,11 +603,53 @@ module rks_iq_queue
   `RKS_ASSERT_INV(a_age_antisymmetric, &age_ok)
   `RKS_ASSERT_INV(a_write_fits, IQ_CNT_W'(wr_count) <= free_count)
   `RKS_ASSERT_INV(a_write_free_entry, (wr_any & valid_q) == '0)
-  `RKS_ASSERT_INV(a_one_rr_per_port, $onehot0(valid_q & in_rr & port_idx) && $onehot0
-                  (valid_q & in_rr & ~port_idx))
   for (genvar p = 0; p < NUM_QPORTS; p++) begin : g_port_assert
+    logic [IQ_SIZE-1:0] retry_waiting;
+    logic               sel_retry;
+    always_comb begin
+      sel_retry = 1'b0;
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        retry_waiting[i] = valid_q[i] && (int'(port_idx[i]) == p) &&
+                           ((retry_a_q[i] && (part_a_q[i] == PART_WAIT)) ||
+                            (retry_b_q[i] && (part_b_q[i] == PART_WAIT)));
+        if (grant[p][i]) begin
+          sel_retry = grant_b[i] ? retry_b_q[i] : retry_a_q[i];
+        end
+      end
+    end
+
     `RKS_ASSERT_INV(a_one_select, $onehot0(grant[p]))
+    `RKS_ASSERT_INV(a_one_refused_part, $onehot0(retry_waiting))
+    `RKS_ASSERT_INV(a_retry_flag_exact, !sel_valid_o[p] || (sel_retry == retry_wait_q[p]))
   end
+`endif
+
+  // Cover-property views
+  always_comb begin
+    shadow_vec_o = '0;
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      replay_o[i] = valid_q[i] && !kill[i] && (part_a_q[i] == PART_HELD) &&
+                    ((a_vec_raw[i] & ld_cancel_i) != '0);
+      if (valid_q[i]) begin
+        shadow_vec_o = shadow_vec_o | vec_q[i][0] | vec_q[i][1] | vec_q[i][2];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [IQ_SIZE-1:0] replayed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replayed_q <= '0;
+    end else begin
+      replayed_q <= (replayed_q | replay_o) & ~wr_any;
+    end
+  end
+
+  assign replay_again_o = (replay_o & replayed_q) != '0;
+`else
+  assign replay_again_o = 1'b0;
 `endif
 
 endmodule

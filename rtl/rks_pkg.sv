@@ -91,9 +91,9 @@ package rks_pkg;
   localparam int unsigned NUM_FP_WR = 3;
   localparam int unsigned NUM_ALU = 3;
   localparam int unsigned NUM_PORTS = HAS_FP ? 7 : 5;  // indexed by port_e
-  // Most RR refusals of one load, store or FP part: its first, and one for
-  // each of the at most two refused parts of every other port that go first
-  localparam int unsigned RR_REFUSE_MAX = 2 * (NUM_PORTS - NUM_ALU) - 1;
+  // Most read-port refusals of one load, store or FP part: its first, and one
+  // for the refused part of every other port that goes first
+  localparam int unsigned RR_REFUSE_MAX = NUM_PORTS - NUM_ALU;
   localparam int unsigned NUM_WAKE = 4;  // ALU0, ALU1, ALU2, load speculative
   localparam int unsigned NUM_LATE_WAKE = HAS_FP ? 3 : 1;  // load fill, FP0, FP1
   localparam int unsigned NUM_WB_TRACE = NUM_INT_WR + (HAS_FP ? NUM_FP_WR : 0);
@@ -599,6 +599,12 @@ package rks_pkg;
   // ---------------------------------------------------------------------------
   // Issue, execute and write back
   // ---------------------------------------------------------------------------
+  // Register-file read port given to a source at select
+  typedef struct packed {
+    logic       valid;  // read through a port, else bypass, x0 or unused
+    logic [2:0] idx;    // integer or FP read port, by the source's class
+  } rd_port_t;
+
   // Payload of an issue-queue entry, carried from select to EX
   typedef struct packed {
     logic        valid;
@@ -627,8 +633,7 @@ package rks_pkg;
     logic        sq_any;
     logic        store_data;  // store data part (else address part)
     ldvec_t      ldvec;       // load shadow slots the uop depends on
-    logic        retry;       // this part was refused in RR before
-    logic        after_store; // an older store address part of the thread was in RR
+    rd_port_t [2:0] rd;       // read port of each source, given at select
   } issue_t;
 
   // Operands at the EX inputs, after the bypass select

@@ -19,7 +19,6 @@ module rks_prf
     input  ldvec_t                                  ld_clear_i,
     input  ldvec_t                                  ld_cancel_i,
     input  issue_t     [        NUM_PORTS-1:0]      iss_i,
-    output logic       [        NUM_PORTS-1:0]      rr_refuse_o,
     output issue_t     [          NUM_ALU-1:0]      ex_uop_o,
     output operands_t  [          NUM_ALU-1:0]      ex_opnd_o,
     input  wb_t        [          NUM_ALU-1:0]      exu_wb_i,
@@ -49,7 +48,6 @@ module rks_prf
   localparam int unsigned NUM_REQ = NUM_PORTS - NUM_ALU;
   localparam int unsigned NUM_SB_RD = RENAME_WIDTH * NUM_SRC;
   localparam int unsigned NUM_SET = NUM_WAKE + NUM_LATE_WAKE;
-  localparam int unsigned CNT_W = 3;
   localparam int unsigned LOAD_WB = 3;  // level-1 index of the load WB flop
   localparam int unsigned INT_WR_LD = 3;
   localparam int unsigned INT_WR_FP1 = 4;
@@ -213,8 +211,6 @@ module rks_prf
   logic [NUM_PORTS-1:0][NUM_SRC-1:0]      rr_byp2;
   logic [NUM_PORTS-1:0][NUM_SRC-1:0][2:0] rr_byp1_idx;
   logic [NUM_PORTS-1:0][NUM_SRC-1:0][2:0] rr_byp2_idx;
-  logic [NUM_PORTS-1:0][NUM_SRC-1:0]      need_int;
-  logic [NUM_PORTS-1:0][NUM_SRC-1:0]      need_fp;
   logic [NUM_PORTS-1:0]                   rr_kill;
 
   always_comb begin
@@ -268,161 +264,6 @@ module rks_prf
             end
           end
         end
-
-        need_int[p][s] = rr_used[p][s] && !rr_byp1[p][s] && !rr_byp2[p][s] &&
-                         (rr_src[p][s].rclass == RC_INT);
-        need_fp[p][s]  = rr_used[p][s] && !rr_byp1[p][s] && !rr_byp2[p][s] &&
-                         (rr_src[p][s].rclass == RC_FP);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // RR: read-port arbitration for the load, store and FP ports
-  // ---------------------------------------------------------------------------
-  // The ALU ports own integer read ports 2k and 2k+1. A part refused before
-  // carries retry and goes first, in the order in which the ports last had a
-  // first refusal. A refused retry part keeps later ports off the class it
-  // lacked, so it is not overtaken.
-  logic [NUM_IQ_INT_RD-1:0]              idle_int;
-  logic [NUM_IQ_INT_RD-1:0][  CNT_W-1:0] idle_prefix;
-  logic [        CNT_W-1:0]              free_int;
-  logic [      NUM_REQ-1:0]              req;
-  logic [      NUM_REQ-1:0][  CNT_W-1:0] cnt_int;
-  logic [      NUM_REQ-1:0][  CNT_W-1:0] cnt_fp;
-  logic [      NUM_REQ-1:0]              retry;
-  logic [      NUM_REQ-1:0][NUM_REQ-1:0] older_q;
-  logic [      NUM_REQ-1:0][  CNT_W-1:0] order;
-  logic [      NUM_REQ-1:0]              grant;
-  logic [      NUM_REQ-1:0][  CNT_W-1:0] int_base;
-  logic [      NUM_REQ-1:0][  CNT_W-1:0] fp_base;
-  logic [      NUM_REQ-1:0]              refuse;
-  logic                                  load_hold;
-
-  localparam int unsigned LoadReq = int'(PORT_LOAD) - NUM_ALU;
-  localparam int unsigned StoreReq = int'(PORT_STORE) - NUM_ALU;
-
-  always_comb begin
-    free_int = '0;
-    for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
-      idle_int[j]    = !(iss_i[j/2].valid && need_int[j/2][j%2]);
-      idle_prefix[j] = free_int;
-      free_int       = free_int + CNT_W'(idle_int[j]);
-    end
-
-    for (int q = 0; q < NUM_REQ; q++) begin
-      req[q]     = iss_i[NUM_ALU+q].valid && !((q == LoadReq) && load_hold);
-      retry[q]   = iss_i[NUM_ALU+q].retry;
-      cnt_int[q] = '0;
-      cnt_fp[q]  = '0;
-      for (int s = 0; s < NUM_SRC; s++) begin
-        cnt_int[q] = cnt_int[q] + CNT_W'(need_int[NUM_ALU+q][s]);
-        cnt_fp[q]  = cnt_fp[q] + CNT_W'(need_fp[NUM_ALU+q][s]);
-      end
-    end
-
-    // Position of each port in this cycle's order
-    for (int q = 0; q < NUM_REQ; q++) begin
-      order[q] = '0;
-      for (int r = 0; r < NUM_REQ; r++) begin
-        if (r != q) begin
-          if ((retry[r] && !retry[q]) || (retry[r] && retry[q] && older_q[r][q]) ||
-              (!retry[r] && !retry[q] && (r < q))) begin
-            order[q] = order[q] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    logic [CNT_W-1:0] int_used;
-    logic [CNT_W-1:0] fp_used;
-    logic             block_int;
-    logic             block_fp;
-    logic             fit_int;
-    logic             fit_fp;
-
-    int_used  = '0;
-    fp_used   = '0;
-    fit_int   = 1'b0;
-    fit_fp    = 1'b0;
-    refuse    = '0;
-    block_int = 1'b0;
-    block_fp  = 1'b0;
-    grant     = '0;
-    int_base  = '0;
-    fp_base   = '0;
-    for (int i = 0; i < NUM_REQ; i++) begin
-      for (int q = 0; q < NUM_REQ; q++) begin
-        if (req[q] && (order[q] == CNT_W'(i))) begin
-          fit_int = (cnt_int[q] == '0) || (!block_int && ((int_used + cnt_int[q]) <= free_int));
-          fit_fp  = (cnt_fp[q] == '0) ||
-                    (!block_fp && ((fp_used + cnt_fp[q]) <= CNT_W'(NUM_IQ_FP_RD)));
-          if (fit_int && fit_fp) begin
-            grant[q]    = 1'b1;
-            int_base[q] = int_used;
-            fp_base[q]  = fp_used;
-            int_used    = int_used + cnt_int[q];
-            fp_used     = fp_used + cnt_fp[q];
-          end else if (retry[q]) begin
-            block_int = block_int || !fit_int;
-            block_fp  = block_fp || !fit_fp;
-          end
-        end
-      end
-    end
-
-    for (int q = 0; q < NUM_REQ; q++) begin
-      refuse[q] = req[q] && !grant[q];
-    end
-  end
-
-  always_comb begin
-    rr_refuse_o = '0;
-    for (int q = 0; q < NUM_REQ; q++) begin
-      rr_refuse_o[NUM_ALU+q] = refuse[q];
-    end
-    rr_refuse_o[PORT_LOAD] = refuse[LoadReq] || load_hold;
-  end
-
-  // Hold a load selected while an older address part of its thread was in RR
-  // when that part was refused, so that the load never reaches the LSU ahead
-  // of it. rks_iq marks such a load with after_store.
-  logic st_addr_refused_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      st_addr_refused_q <= 1'b0;
-    end else begin
-      st_addr_refused_q <= refuse[StoreReq] && !iss_i[PORT_STORE].store_data;
-    end
-  end
-
-  assign load_hold = st_addr_refused_q && iss_i[PORT_LOAD].valid && iss_i[PORT_LOAD].after_store;
-
-  // Age order among ports by their last first refusal; ties go to the lower
-  // port. A held load counts as refused.
-  logic [NUM_REQ-1:0] refused;
-
-  always_comb begin
-    for (int q = 0; q < NUM_REQ; q++) begin
-      refused[q] = rr_refuse_o[NUM_ALU+q] && !retry[q];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      older_q <= '0;
-    end else begin
-      for (int a = 0; a < NUM_REQ; a++) begin
-        for (int b = 0; b < NUM_REQ; b++) begin
-          if (refused[a]) begin
-            older_q[a][b] <= refused[b] && (a < b);
-          end else if (refused[b]) begin
-            older_q[a][b] <= 1'b1;
-          end
-        end
       end
     end
   end
@@ -439,18 +280,32 @@ module rks_prf
   xlen_t     [ NUM_IQ_FP_RD-1:0]              rdata_fp;
   opnd_sel_t [    NUM_PORTS-1:0][NUM_SRC-1:0] rr_sel;
 
+  // Read addresses from the ports given at select. The ALU ports own integer
+  // read ports 2k and 2k+1.
   always_comb begin
-    for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
-      raddr_int[j] = rr_src[j/2][j%2].preg;
-    end
-    raddr_fp = '0;
-
+    raddr_int = '0;
+    raddr_fp  = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [CNT_W-1:0] int_rank;
-      logic [CNT_W-1:0] fp_rank;
-      int_rank = (p >= NUM_ALU) ? int_base[(p-NUM_ALU)%NUM_REQ] : '0;
-      fp_rank  = (p >= NUM_ALU) ? fp_base[(p-NUM_ALU)%NUM_REQ] : '0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
+          if (iss_i[p].rd[s].valid && (rr_src[p][s].rclass == RC_INT) &&
+              ((p < NUM_ALU) ? (j == 2 * p + s) : (iss_i[p].rd[s].idx == 3'(j)))) begin
+            raddr_int[j] = raddr_int[j] | rr_src[p][s].preg;
+          end
+        end
+        for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
+          if (iss_i[p].rd[s].valid && (rr_src[p][s].rclass == RC_FP) &&
+              (iss_i[p].rd[s].idx == 3'(j))) begin
+            raddr_fp[j] = raddr_fp[j] | rr_src[p][s].preg;
+          end
+        end
+      end
+    end
+  end
 
+  // Operand select: bypass first, then the read port
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
       for (int s = 0; s < NUM_SRC; s++) begin
         rr_sel[p][s]        = '0;
         rr_sel[p][s].src    = OPND_ZERO;
@@ -466,23 +321,8 @@ module rks_prf
             rr_sel[p][s].src = OPND_RF;
             if (p < NUM_ALU) begin
               rr_sel[p][s].idx = 3'(2 * p + s);
-            end else if (need_int[p][s]) begin
-              // The rank-th idle integer port in port order
-              for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
-                if (idle_int[j] && (idle_prefix[j] == int_rank)) begin
-                  rr_sel[p][s].idx = 3'(j);
-                  if (grant[(p-NUM_ALU)%NUM_REQ]) begin
-                    raddr_int[j] = rr_src[p][s].preg;
-                  end
-                end
-              end
-              int_rank = int_rank + 1'b1;
             end else begin
-              rr_sel[p][s].idx = 3'(fp_rank);
-              if (grant[(p-NUM_ALU)%NUM_REQ] && (int'(fp_rank) < NUM_IQ_FP_RD)) begin
-                raddr_fp[fp_rank[1:0]] = rr_src[p][s].preg;
-              end
-              fp_rank = fp_rank + 1'b1;
+              rr_sel[p][s].idx = iss_i[p].rd[s].idx;
             end
           end
         end
@@ -562,8 +402,7 @@ module rks_prf
       ex_valid_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        ex_valid_q[p] <= iss_i[p].valid && !rr_kill[p] &&
-                         ((p < NUM_ALU) || grant[(p-NUM_ALU)%NUM_REQ]);
+        ex_valid_q[p] <= iss_i[p].valid && !rr_kill[p];
       end
     end
   end
@@ -717,32 +556,16 @@ module rks_prf
                     !iss_i[k].valid ||
                     ((!iss_i[k].psrc1.valid || (iss_i[k].psrc1.rclass == RC_INT)) &&
                      (!iss_i[k].psrc2.valid || (iss_i[k].psrc2.rclass == RC_INT))))
-    `RKS_ASSERT_INV(AluNeverRefused, !rr_refuse_o[k])
   end
 
-  // The first retry part in order is granted whenever its needs fit
-  for (genvar q = 0; q < NUM_REQ; q++) begin : g_arb_chk
-    logic first_retry;
-
-    always_comb begin
-      first_retry = req[q] && retry[q];
-      for (int r = 0; r < NUM_REQ; r++) begin
-        if ((r != q) && req[r] && retry[r] && older_q[r][q]) begin
-          first_retry = 1'b0;
-        end
-      end
+  // A source that no bypass covers was given a read port at select
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_chk
+    for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+      `RKS_ASSERT_INV(ReadPortGiven,
+                      !(iss_i[p].valid && !rr_kill[p] && rr_used[p][s] && !rr_byp1[p][s] &&
+                        !rr_byp2[p][s] && !iss_i[p].rd[s].valid))
     end
-
-    `RKS_ASSERT_INV(OldestRetryGranted,
-                    !(first_retry && (cnt_int[q] <= free_int) &&
-                      (cnt_fp[q] <= CNT_W'(NUM_IQ_FP_RD)) && !grant[q]))
   end
-
-  // A retry part finds ALU1's read ports idle, and a retried load is never held
-  for (genvar q = 0; q < NUM_REQ; q++) begin : g_retry_chk
-    `RKS_ASSERT_INV(RetryFindsAlu1Idle, !(req[q] && retry[q]) || !iss_i[PORT_ALU1].valid)
-  end
-  `RKS_ASSERT_INV(RetriedLoadNotHeld, !(load_hold && iss_i[PORT_LOAD].retry))
 
   for (genvar a = 0; a < NUM_INT_WR; a++) begin : g_int_wr_chk
     for (genvar b = a + 1; b < NUM_INT_WR; b++) begin : g_pair

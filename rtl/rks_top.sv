@@ -115,7 +115,6 @@ module rks_top
   logic          [       NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_release;
   src_rdy_t      [ RENAME_WIDTH-1:0][             2:0]               ds_rdy;
   issue_t        [    NUM_PORTS-1:0]                                 iss;
-  logic          [    NUM_PORTS-1:0]                                 rr_refuse;
   fp_csr_t       [  NUM_THREADS-1:0]                                 fp_csr;
   wakeup_t       [     NUM_WAKE-1:0]                                 wakeup;
   wakeup_t       [NUM_LATE_WAKE-1:0]                                 late_wakeup;
@@ -270,7 +269,6 @@ module rks_top
       .squash_i      (squash),
       .rob_head_i    (rob_head),
       .iss_o         (iss),
-      .rr_refuse_i   (rr_refuse),
       .fp_csr_i      (fp_csr),
       .wakeup_o      (wakeup),
       .late_wakeup_i (late_wakeup),
@@ -305,7 +303,6 @@ module rks_top
       .ld_clear_i     (ld_clear),
       .ld_cancel_i    (ld_cancel),
       .iss_i          (iss),
-      .rr_refuse_o    (rr_refuse),
       .ex_uop_o       (ex_uop),
       .ex_opnd_o      (ex_opnd),
       .exu_wb_i       (exu_wb),

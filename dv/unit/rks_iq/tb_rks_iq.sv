@@ -38,7 +38,6 @@ module tb_rks_iq;
   squash_t                                                          squash;
   robid_t        [  NUM_THREADS-1:0]                                rob_head;
   issue_t        [    NUM_PORTS-1:0]                                iss;
-  logic          [    NUM_PORTS-1:0]                                rr_refuse;
   wakeup_t       [     NUM_WAKE-1:0]                                wakeup;
   wakeup_t       [NUM_LATE_WAKE-1:0]                                late_wakeup;
   shadow_free_t                                                     shadow_free;
@@ -57,7 +56,6 @@ module tb_rks_iq;
       .squash_i      (squash),
       .rob_head_i    (rob_head),
       .iss_o         (iss),
-      .rr_refuse_i   (rr_refuse),
       .fp_csr_i      (fp_csr),
       .wakeup_o      (wakeup),
       .late_wakeup_i (late_wakeup),
@@ -102,10 +100,10 @@ module tb_rks_iq;
   // Knobs
   int           p_ds;
   int           p_squash;
-  int           p_refuse;
   int           p_miss;
   int           p_fill_pending;
   int           p_dep;
+  int           p_two_src;
   bit           allow_div;
   bit           allow_serial;
   bit           allow_fp;
@@ -121,10 +119,7 @@ module tb_rks_iq;
   int           n_sel              [  NUM_PORTS];
   int           n_spec_sel;
   int           n_cancel_return;
-  int           n_refuse;
-  int           n_retry_refuse;
   int           n_fp_illegal;
-  int           refusals           [int];
   int           n_squash;
   int           n_killed_sel;
   int           n_store_data_first;
@@ -251,7 +246,7 @@ module tb_rks_iq;
       UC_NOP: ;
       default: begin
         u.psrc1 = pick_src(t, RC_INT);
-        if ($urandom_range(0, 1) != 0) u.psrc2 = pick_src(t, RC_INT);
+        if ($urandom_range(0, 99) < p_two_src) u.psrc2 = pick_src(t, RC_INT);
         if (u.uclass != UC_BRANCH || $urandom_range(0, 3) == 0) u.pdst = alloc_reg(RC_INT);
       end
     endcase
@@ -361,22 +356,6 @@ module tb_rks_iq;
 
     for (int i = 0; i < NUM_THREADS; i++) in.rob_head[i] = head_of(i);
 
-    // Refusals in RR of the ports that arbitrate, at most RR_REFUSE_MAX of a
-    // part as rks_prf guarantees
-    foreach (in.rr_refuse[p]) begin
-      in.rr_refuse[p] = 1'b0;
-      if (p >= int'(PORT_LOAD) && iss[p].valid && $urandom_range(0, 99) < p_refuse) begin
-        int key;
-        key = (int'(iss[p].tid) * ROB_SIZE + int'(iss[p].robid)) * 2 + int'(iss[p].store_data);
-        if (!iss[p].retry) refusals[key] = 0;
-        if (refusals[key] < RR_REFUSE_MAX) begin
-          in.rr_refuse[p] = 1'b1;
-          refusals[key]++;
-          if (iss[p].retry) n_retry_refuse++;
-        end
-      end
-    end
-
 
     // Late wakeups due this cycle: load fills, AMO and FP results
     foreach (in.late[w]) in.late[w] = '0;
@@ -427,7 +406,6 @@ module tb_rks_iq;
     end
     squash = in.squash;
     for (int t = 0; t < NUM_THREADS; t++) rob_head[t] = in.rob_head[t];
-    for (int p = 0; p < NUM_PORTS; p++) rr_refuse[p] = in.rr_refuse[p];
     for (int w = 0; w < NUM_LATE_WAKE; w++) late_wakeup[w] = in.late[w];
     shadow_free  = in.shadow_free;
     ld_clear     = in.clear;
@@ -438,7 +416,7 @@ module tb_rks_iq;
 
   function automatic string fmt_iss(issue_t x);
     return $sformatf(
-        "v%0b t%0d rob%0d cls%0d dst%0d sd%0b vec%b retry%0b after%0b",
+        "v%0b t%0d rob%0d cls%0d dst%0d sd%0b vec%b rd %0b%0d %0b%0d %0b%0d",
         x.valid,
         x.tid,
         x.robid,
@@ -446,9 +424,22 @@ module tb_rks_iq;
         x.pdst.preg,
         x.store_data,
         x.ldvec,
-        x.retry,
-        x.after_store
+        x.rd[0].valid,
+        x.rd[0].idx,
+        x.rd[1].valid,
+        x.rd[1].idx,
+        x.rd[2].valid,
+        x.rd[2].idx
     );
+  endfunction
+
+  // Read ports match where a port is given; the index of an unused one is free
+  function automatic bit rd_match(rd_port_t [2:0] got, rd_port_t [2:0] exp);
+    for (int s = 0; s < 3; s++) begin
+      if (got[s].valid !== exp[s].valid) return 1'b0;
+      if (exp[s].valid && (got[s].idx !== exp[s].idx)) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // DUT outputs of the cycle, sampled before the clock edge
@@ -469,7 +460,7 @@ module tb_rks_iq;
                        iss[p].uclass !== e.uclass || iss[p].pdst !== e.pdst ||
                        iss[p].psrc1 !== e.psrc1 || iss[p].psrc2 !== e.psrc2 ||
                        iss[p].store_data !== e.store_data || iss[p].ldvec !== e.ldvec ||
-                       iss[p].retry !== e.retry || iss[p].after_store !== e.after_store ||
+                       !rd_match(iss[p].rd, e.rd) ||
                        iss[p].lq_idx !== e.lq_idx || iss[p].imm !== e.imm))) begin
         fail($sformatf("iss_o[%0d] %s, expected %s", p, fmt_iss(iss[p]), fmt_iss(e)));
       end
@@ -589,7 +580,7 @@ module tb_rks_iq;
 
     // Results of FP uops and AMOs confirmed in RR
     for (int p = int'(PORT_LOAD); p < NUM_PORTS; p++) begin
-      if (seen_iss[p].valid && !in.rr_refuse[p] && seen_iss[p].pdst.valid && !squash_hit(
+      if (seen_iss[p].valid && seen_iss[p].pdst.valid && !squash_hit(
               in.squash, seen_iss[p].tid, seen_iss[p].robid
           )) begin
         tb_uop_c u = by_robid[seen_iss[p].tid][int'(seen_iss[p].robid)];
@@ -611,7 +602,6 @@ module tb_rks_iq;
         n_sel[p]++;
         if (seen_iss[p].ldvec != '0) n_spec_sel++;
         if (seen_iss[p].store_data && seen_iss[p].valid) n_store_data_first++;
-        if (in.rr_refuse[p]) n_refuse++;
       end
     end
 
@@ -700,7 +690,6 @@ module tb_rks_iq;
     ds_rdy       = '0;
     squash       = '0;
     rob_head     = '0;
-    rr_refuse    = '0;
     late_wakeup  = '0;
     shadow_free  = '0;
     ld_clear     = '0;
@@ -905,6 +894,41 @@ module tb_rks_iq;
     drain();
   endtask
 
+  // Nine uops woken in one cycle by an FP result need more integer read ports
+  // than the ALU uops leave, so the load, store and FP parts are refused
+  // together, and one of them again while ALU0 and ALU2 stay busy
+  task automatic case_port_contention();
+    pr_t     d;
+    pr_t     f;
+    pr_t     dst[8];
+    rn_uop_t u;
+    int      retried;
+    if (!HAS_FP) return;
+    $display("INFO: directed: read-port contention after one wakeup");
+    retried = model.n_retry_refused;
+    d = alloc_reg(RC_INT);
+    f = '{valid: 1'b1, rclass: RC_FP, preg: '0};
+    foreach (dst[i]) dst[i] = alloc_reg(RC_INT);
+    u = plain(UC_FP_MISC, port_e'(NUM_PORTS - 1), f, f, d);
+    plan_uops.push_back(u);
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU0, d, ready_reg(), dst[0]));
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU1, d, ready_reg(), dst[1]));
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU2, d, ready_reg(), dst[2]));
+    dispatch(3 % NUM_THREADS);
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU0, d, ready_reg(), dst[3]));
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU2, d, ready_reg(), dst[4]));
+    plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, d, '0, dst[5]));
+    plan_uops.push_back(plain(UC_STORE, PORT_STORE, d, ready_reg(), '0));
+    dispatch(3 % NUM_THREADS);
+    u = plain(UC_FP_MISC, port_e'(NUM_PORTS - 1), d, '0, dst[6]);
+    plan_uops.push_back(u);
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU0, d, ready_reg(), dst[7]));
+    dispatch(3 % NUM_THREADS);
+    repeat (60) step();
+    if (HAS_FP && (model.n_retry_refused == retried)) fail("no retried part was refused again");
+    drain();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -915,10 +939,10 @@ module tb_rks_iq;
     cycle          = 0;
     p_ds           = 60;
     p_squash       = 0;
-    p_refuse       = 0;
     p_miss         = 30;
     p_fill_pending = 0;
     p_dep          = 60;
+    p_two_src      = 50;
     allow_div      = 1'b0;
     allow_serial   = 1'b0;
     allow_fp       = 1'b1;
@@ -936,16 +960,24 @@ module tb_rks_iq;
     case_cancel_returns_entry();
     case_nonspec_waits();
     case_alu2_slots();
+    case_port_contention();
     hold_ds = 1'b0;
 
     $display("INFO: random dispatch and wakeup traffic");
     repeat (3000) step();
-    $display("INFO: refusals, fill-pending and serializing uops");
-    p_refuse       = 25;
+    $display("INFO: fill-pending, divides and serializing uops");
     p_fill_pending = 15;
     allow_serial   = 1'b1;
     allow_div      = 1'b1;
     repeat (3000) step();
+    $display("INFO: read-port pressure: two sources, few dependencies");
+    p_two_src = 100;
+    p_dep     = 10;
+    p_ds      = 90;
+    repeat (2000) step();
+    p_two_src = 50;
+    p_dep     = 60;
+    p_ds      = 60;
     $display("INFO: squashes under traffic");
     p_squash = 20;
     p_miss   = 60;
@@ -963,12 +995,13 @@ module tb_rks_iq;
              n_sel[0], n_sel[1], n_sel[2], n_sel[3], n_sel[4]);
     if (HAS_FP) $display("INFO: selects FP0 %0d FP1 %0d", n_sel[NUM_PORTS-2], n_sel[NUM_PORTS-1]);
     $display("INFO: %0d speculative selects, %0d refusals, %0d squashes, %0d store data parts",
-             n_spec_sel, n_refuse, n_squash, n_store_data_first);
-    $display("INFO: %0d selects of killed entries, %0d refusals of retried parts", n_killed_sel,
-             n_retry_refuse);
+             n_spec_sel, model.n_refused, n_squash, n_store_data_first);
+    $display("INFO: %0d selects of killed entries, %0d refusals of retried parts, at most %0d of one part (bound %0d)",
+             n_killed_sel, model.n_retry_refused, model.max_refusals, RR_REFUSE_MAX);
+    if (model.max_refusals > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
     $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
-    if (n_spec_sel == 0 || n_refuse == 0 || n_squash == 0 || n_store_data_first == 0 ||
-        n_killed_sel == 0 || n_retry_refuse == 0 || (HAS_FP && (n_fp_illegal == 0))) begin
+    if (n_spec_sel == 0 || model.n_refused == 0 || n_squash == 0 || n_store_data_first == 0 ||
+        n_killed_sel == 0 || model.n_retry_refused == 0 || (HAS_FP && (n_fp_illegal == 0))) begin
       fail("a case class was never reached");
     end
     if (errors == 0) $display("PASS");

@@ -5,10 +5,81 @@ package tb_rks_iq_model;
 
   typedef enum int {
     PART_WAIT,
-    PART_RR,
     PART_HELD,
     PART_DONE
   } part_e;
+
+  localparam int NUM_REQ = NUM_PORTS - NUM_ALU;
+
+  // Read-port arbitration among the load, store and FP ports
+  class arb_model;
+    longint since[NUM_REQ];
+
+    function new();
+      foreach (since[q]) since[q] = 0;
+    endfunction
+
+    // True when port a goes before port b in this cycle's order: refused
+    // parts first, by their first refusal, then port order
+    function automatic bit ahead(int a, int b, bit retry[NUM_REQ]);
+      if (retry[a] != retry[b]) return retry[a];
+      if (retry[a] && (since[a] != since[b])) return since[a] < since[b];
+      return a < b;
+    endfunction
+
+    // Grants and the first read port of each class of every port
+    function automatic void decide(bit present[NUM_REQ], bit retry[NUM_REQ], int need_int[NUM_REQ],
+                                   int need_fp[NUM_REQ], int idle_int, int idle_fp,
+                                   output bit grant[NUM_REQ], output int int_base[NUM_REQ],
+                                   output int fp_base[NUM_REQ]);
+      int order[$];
+      int used_int;
+      int used_fp;
+      bit block_int;
+      bit block_fp;
+      for (int q = 0; q < NUM_REQ; q++) begin
+        int pos;
+        pos = 0;
+        while ((pos < order.size()) && ahead(order[pos], q, retry)) pos++;
+        order.insert(pos, q);
+      end
+      used_int  = 0;
+      used_fp   = 0;
+      block_int = 1'b0;
+      block_fp  = 1'b0;
+      foreach (grant[q]) begin
+        grant[q]    = 1'b0;
+        int_base[q] = 0;
+        fp_base[q]  = 0;
+      end
+      foreach (order[i]) begin
+        int q;
+        bit fit_int;
+        bit fit_fp;
+        q = order[i];
+        if (!present[q]) continue;
+        fit_int = (need_int[q] == 0) || (!block_int && (used_int + need_int[q] <= idle_int));
+        fit_fp  = (need_fp[q] == 0) || (!block_fp && (used_fp + need_fp[q] <= idle_fp));
+        if (fit_int && fit_fp) begin
+          grant[q]    = 1'b1;
+          int_base[q] = used_int;
+          fp_base[q]  = used_fp;
+          used_int += need_int[q];
+          used_fp += need_fp[q];
+        end else if (retry[q]) begin
+          block_int |= !fit_int;
+          block_fp |= !fit_fp;
+        end
+      end
+    endfunction
+
+    // A first refusal makes the port the last of the refused ones
+    function automatic void update(bit refused[NUM_REQ], bit retry[NUM_REQ], longint cycle);
+      for (int q = 0; q < NUM_REQ; q++) begin
+        if (refused[q] && !retry[q]) since[q] = cycle;
+      end
+    endfunction
+  endclass
 
   // Inputs of one cycle
   typedef struct {
@@ -16,7 +87,6 @@ package tb_rks_iq_model;
     src_rdy_t     ds_rdy[RENAME_WIDTH][3];
     squash_t      squash;
     robid_t       rob_head[NUM_THREADS];
-    bit           rr_refuse[NUM_PORTS];
     wakeup_t      late[NUM_LATE_WAKE];
     shadow_free_t shadow_free;
     ldvec_t       clear;
@@ -40,8 +110,11 @@ package tb_rks_iq_model;
     ldvec_t  vec [3];
     part_e   a;
     part_e   b;
-    bit      ra;   // part A was refused in RR
+    bit      ra;   // part A was refused its read ports
     bit      rb;
+    longint  early[3];  // cycle of the ALU, multiply, divide or load wakeup
+    int      refusals_a;
+    int      refusals_b;
   endclass
 
   // Delayed wakeup of a multiply, divide or load
@@ -77,14 +150,26 @@ package tb_rks_iq_model;
     leave_t   left                [        $];
     bit       retry_wait          [NUM_PORTS];
     bit       retry_any;
+    arb_model arb;
+    int       max_refusals;
+    int       n_refused;
+    int       n_retry_refused;
 
     // Selection of the current cycle
     entry_c   sel                 [NUM_PORTS];
     bit       sel_b               [NUM_PORTS];
     ldvec_t   sel_vec             [NUM_PORTS];
     wakeup_t  wake                [ NUM_WAKE];
+    bit       sel_grant           [NUM_PORTS];
+    bit       sel_retry           [NUM_PORTS];
+    bit       sel_need            [NUM_PORTS] [3];
+    rd_port_t sel_rd              [NUM_PORTS] [3];
 
+    // Refusal counts run across resets
     function new();
+      max_refusals    = 0;
+      n_refused       = 0;
+      n_retry_refused = 0;
       reset();
     endfunction
 
@@ -101,6 +186,7 @@ package tb_rks_iq_model;
       foreach (release_reg[q, t]) release_reg[q][t] = 0;
       foreach (retry_wait[p]) retry_wait[p] = 1'b0;
       retry_any = 1'b0;
+      arb       = new();
     endfunction
 
     static function int queue_of(port_e port);
@@ -151,22 +237,87 @@ package tb_rks_iq_model;
       return 1'b1;
     endfunction
 
-    // An older store blocks a load until its address part is selected, and a
-    // retried load also while that part is in RR
+    // An older store blocks a load until its address part has its ports
     function bit store_blocks(entry_c ld, entry_c st);
       return st.seq < ld.seq && st.uop.uclass == UC_STORE && st.uop.tid == ld.uop.tid &&
-             (st.a == PART_WAIT || (ld.ra && st.a == PART_RR));
+             st.a == PART_WAIT;
     endfunction
 
-    function bit after_store(entry_c ld);
-      if (queue_of(ld.uop.port) != queue_of(PORT_LOAD)) return 1'b0;
-      foreach (entries[j]) begin
-        entry_c st = entries[j];
-        if (st.seq < ld.seq && st.uop.uclass == UC_STORE && st.uop.tid == ld.uop.tid &&
-            st.a == PART_RR)
-          return 1'b1;
+    // Sources of a part read from a register-file port: those not woken by
+    // an early wakeup one or two cycles ago
+    function bit port_need(entry_c e, int part, int s);
+      pr_t x = src(e.uop, s);
+      if (!x.valid) return 1'b0;
+      if (e.early[s] == cycle - 1 || e.early[s] == cycle - 2) return 1'b0;
+      if (e.uop.uclass == UC_STORE) return (part == 0) ? (s == 0) : (s == 1);
+      if (part != 0) return 1'b0;
+      if (e.uop.port == PORT_FP0 || e.uop.port == PORT_FP1) return 1'b1;
+      return s < 2;
+    endfunction
+
+    // Read-port grants of this cycle's selects
+    function void arbitrate();
+      bit present [NUM_REQ];
+      bit retry   [NUM_REQ];
+      int need_int[NUM_REQ];
+      int need_fp [NUM_REQ];
+      bit grant   [NUM_REQ];
+      int int_base[NUM_REQ];
+      int fp_base [NUM_REQ];
+      bit idle    [NUM_IQ_INT_RD];
+      int idle_int;
+      foreach (sel[p]) begin
+        sel_retry[p] = (sel[p] != null) && (sel_b[p] ? sel[p].rb : sel[p].ra);
+        for (int s = 0; s < 3; s++) begin
+          sel_need[p][s] = (sel[p] != null) && port_need(sel[p], sel_b[p], s);
+          sel_rd[p][s]   = '0;
+        end
       end
-      return 1'b0;
+      idle_int = 0;
+      for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
+        idle[j] = !(sel[j/2] != null && sel_need[j/2][j%2] && src(sel[j/2].uop, j % 2).rclass == RC_INT);
+        if (idle[j]) idle_int++;
+      end
+      for (int q = 0; q < NUM_REQ; q++) begin
+        int p = NUM_ALU + q;
+        present[q] = sel[p] != null;
+        retry[q]   = sel_retry[p];
+        need_int[q] = 0;
+        need_fp[q]  = 0;
+        for (int s = 0; s < 3; s++) begin
+          if (!sel_need[p][s]) continue;
+          if (src(sel[p].uop, s).rclass == RC_INT) need_int[q]++;
+          else need_fp[q]++;
+        end
+      end
+      arb.decide(present, retry, need_int, need_fp, idle_int, NUM_IQ_FP_RD, grant, int_base, fp_base);
+
+      foreach (sel[p]) begin
+        int ri;
+        int rf;
+        sel_grant[p] = (p < NUM_ALU) || grant[(p-NUM_ALU)%NUM_REQ];
+        if (sel[p] == null || !sel_grant[p]) continue;
+        ri = (p < NUM_ALU) ? 0 : int_base[p-NUM_ALU];
+        rf = (p < NUM_ALU) ? 0 : fp_base[p-NUM_ALU];
+        for (int s = 0; s < 3; s++) begin
+          if (!sel_need[p][s]) continue;
+          sel_rd[p][s].valid = 1'b1;
+          if (p < NUM_ALU) sel_rd[p][s].idx = 3'(2 * p + s);
+          else if (src(sel[p].uop, s).rclass == RC_INT) begin
+            int n = 0;
+            for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
+              if (idle[j]) begin
+                if (n == ri) sel_rd[p][s].idx = 3'(j);
+                n++;
+              end
+            end
+            ri++;
+          end else begin
+            sel_rd[p][s].idx = 3'(rf);
+            rf++;
+          end
+        end
+      end
     endfunction
 
     function bit eligible(entry_c e, int part, in_t in);
@@ -226,6 +377,7 @@ package tb_rks_iq_model;
           sel_vec[p] = ea ? part_vec(e, 0, in.clear, 1'b0) : '0;
         end
       end
+      arbitrate();
 
       foreach (wake[w]) wake[w] = '0;
       for (int p = 0; p < NUM_ALU; p++) begin
@@ -276,15 +428,17 @@ package tb_rks_iq_model;
     endfunction
 
     // Wakeups of this cycle that reach a source
-    function bit woken(pr_t s, in_t in, output ldvec_t v);
+    function bit woken(pr_t s, in_t in, output ldvec_t v, output bit early);
       bit hit = 1'b0;
       v = '0;
+      early = 1'b0;
       for (int w = 0; w < NUM_WAKE + NUM_LATE_WAKE; w++) begin
         wakeup_t x = (w < NUM_WAKE) ? wake[w] : in.late[w-NUM_WAKE];
         if (x.valid && (x.ldvec & in.cancel) == '0 && x.rclass == s.rclass &&
             x.preg == s.preg) begin
           hit = 1'b1;
           v |= x.ldvec & ~in.clear;
+          if (w < NUM_WAKE) early = 1'b1;
         end
       end
       return hit;
@@ -295,41 +449,47 @@ package tb_rks_iq_model;
       int     freed   [   NUM_IQ] [NUM_THREADS];
       entry_c keep    [        $];
       bit     sel_kill[NUM_PORTS];
-      bit     sel_retry[NUM_PORTS];
-      bit     sel_after[NUM_PORTS];
+      bit     refused[NUM_REQ];
+      bit     retried[NUM_REQ];
       foreach (freed[q, t]) freed[q][t] = 0;
       left.delete();
       foreach (sel[p])
       sel_kill[p] = sel[p] != null && squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid);
 
-      // Refused parts still to go, from the state before this edge
+      // Refused parts still to go, leaving out the part selected now
       foreach (retry_wait[p]) retry_wait[p] = 1'b0;
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
         if (squash_hit(in.squash, e.uop.tid, e.uop.robid)) continue;
-        if ((e.ra && e.a == PART_WAIT) || (e.rb && e.b == PART_WAIT)) retry_wait[p] = 1'b1;
-        if ((e.a == PART_RR || e.b == PART_RR) && in.rr_refuse[p]) retry_wait[p] = 1'b1;
+        if (e.ra && e.a == PART_WAIT && !(sel[p] == e && !sel_b[p])) retry_wait[p] = 1'b1;
+        if (e.rb && e.b == PART_WAIT && !(sel[p] == e && sel_b[p])) retry_wait[p] = 1'b1;
       end
+      foreach (sel[p]) if (sel[p] != null && !sel_grant[p]) retry_wait[p] = 1'b1;
       retry_any = 1'b0;
       foreach (retry_wait[p]) retry_any |= retry_wait[p];
 
-      // Issue flags of this cycle's selects, read before the parts move
-      foreach (sel[p]) begin
-        sel_retry[p] = 1'b0;
-        sel_after[p] = 1'b0;
-        if (sel[p] != null) begin
-          sel_retry[p] = sel_b[p] ? sel[p].rb : sel[p].ra;
-          sel_after[p] = after_store(sel[p]);
+      // Refusals and the order of the refused parts
+      for (int q = 0; q < NUM_REQ; q++) begin
+        int p = NUM_ALU + q;
+        refused[q] = sel[p] != null && !sel_grant[p];
+        retried[q] = sel_retry[p];
+        if (refused[q] && !sel_kill[p]) begin
+          int n;
+          if (sel_b[p]) n = ++sel[p].refusals_b;
+          else n = ++sel[p].refusals_a;
+          if (n > max_refusals) max_refusals = n;
+          n_refused++;
+          if (sel_retry[p]) n_retry_refused++;
         end
       end
+      arb.update(refused, retried, cycle);
 
       // Delayed wakeups: kill, mask, add this cycle's selects
       for (int i = pend.size() - 1; i >= 0; i--) begin
         pending_c d = pend[i];
         bit dead = squash_hit(in.squash, d.tid, d.robid) || d.due <= cycle;
         if (d.kind == 0 && (d.vec & in.cancel) != '0) dead = 1'b1;
-        if (d.kind == 2 && cycle == d.sel_cycle + 1 && in.rr_refuse[PORT_LOAD]) dead = 1'b1;
         if (dead) pend.delete(i);
         else d.vec &= ~in.clear;
       end
@@ -349,17 +509,13 @@ package tb_rks_iq_model;
         end
         if (e.uop.uclass == UC_DIV) div_free_at = cycle + DIV_LATENCY;
       end
-      if (HAS_FP && iss_reg[NUM_PORTS-1].valid && iss_reg[NUM_PORTS-1].uclass == UC_FP_DIV &&
-          in.rr_refuse[NUM_PORTS-1]) begin
-        fpdiv_free_at = cycle + 1;
-      end
-      if (HAS_FP && sel[NUM_PORTS-1] != null) begin
+      if (HAS_FP && sel[NUM_PORTS-1] != null && sel_grant[NUM_PORTS-1]) begin
         entry_c e = sel[NUM_PORTS-1];
         fp1_claim[cycle+fp1_latency(e.uop.uclass)] = 1'b1;
         if (e.uop.uclass == UC_FP_DIV) fpdiv_free_at = cycle + FPDIV_LATENCY;
       end
-      if (sel[PORT_LOAD] != null && !sel_kill[PORT_LOAD] && sel[PORT_LOAD].uop.uclass == UC_LOAD &&
-          sel[PORT_LOAD].uop.pdst.valid) begin
+      if (sel[PORT_LOAD] != null && sel_grant[PORT_LOAD] && !sel_kill[PORT_LOAD] &&
+          sel[PORT_LOAD].uop.uclass == UC_LOAD && sel[PORT_LOAD].uop.pdst.valid) begin
         pending_c d = new();
         entry_c   e = sel[PORT_LOAD];
         d.kind      = 2;
@@ -378,38 +534,38 @@ package tb_rks_iq_model;
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
         bit     gone;
-        bit     selected_a = sel[p] == e && !sel_b[p];
-        bit     selected_b = sel[p] == e && sel_b[p];
+        bit     selected_a = sel[p] == e && !sel_b[p] && sel_grant[p];
+        bit     selected_b = sel[p] == e && sel_b[p] && sel_grant[p];
         ldvec_t eff = part_vec(e, 0, in.clear, 1'b0);
         ldvec_t raw = part_vec(e, 0, in.clear, 1'b1);
 
-        if (e.a == PART_RR) begin
-          e.ra |= in.rr_refuse[p];
-          e.a = in.rr_refuse[p] ? PART_WAIT : PART_DONE;
-        end else if (selected_a)
-          e.a = is_alu_port(e.uop.port) ? ((eff != '0) ? PART_HELD : PART_DONE) : PART_RR;
+        if (sel[p] == e && !sel_grant[p]) begin
+          if (sel_b[p]) e.rb = 1'b1;
+          else e.ra = 1'b1;
+        end
+        if (selected_a)
+          e.a = is_alu_port(e.uop.port) ? ((eff != '0) ? PART_HELD : PART_DONE) : PART_DONE;
         else if (e.a == PART_HELD) begin
           if ((raw & in.cancel) != '0) e.a = PART_WAIT;
           else if (eff == '0) e.a = PART_DONE;
         end
-        if (e.b == PART_RR) begin
-          e.rb |= in.rr_refuse[p];
-          e.b = in.rr_refuse[p] ? PART_WAIT : PART_DONE;
-        end else if (selected_b) e.b = PART_RR;
+        if (selected_b) e.b = PART_DONE;
 
         for (int s = 0; s < 3; s++) begin
           ldvec_t v;
           bit     hit;
+          bit     early;
           if (e.rdy[s] && (e.vec[s] & in.cancel) != '0) begin
             e.rdy[s] = 1'b0;
             e.vec[s] = '0;
           end else begin
             e.vec[s] &= ~in.clear;
           end
-          hit = woken(src(e.uop, s), in, v);
+          hit = woken(src(e.uop, s), in, v, early);
           if (!e.rdy[s] && hit) begin
             e.rdy[s] = 1'b1;
             e.vec[s] = v;
+            if (early) e.early[s] = cycle;
           end
         end
 
@@ -441,15 +597,18 @@ package tb_rks_iq_model;
         for (int s = 0; s < 3; s++) begin
           pr_t    x = src(u, s);
           ldvec_t v;
+          bit     early;
+          e.early[s] = -10;
           if (!x.valid) begin
             e.rdy[s] = 1'b1;
             e.vec[s] = '0;
           end else if (u.src_in_group[s]) begin
             e.rdy[s] = 1'b0;
             e.vec[s] = '0;
-          end else if (woken(x, in, v)) begin
+          end else if (woken(x, in, v, early)) begin
             e.rdy[s] = 1'b1;
             e.vec[s] = v;
+            if (early) e.early[s] = cycle;
           end else if (in.ds_rdy[k][s].ready && (in.ds_rdy[k][s].ldvec & in.cancel) == '0) begin
             e.rdy[s] = 1'b1;
             e.vec[s] = in.ds_rdy[k][s].ldvec & ~in.clear;
@@ -464,7 +623,7 @@ package tb_rks_iq_model;
       // Issue registers and release counts
       foreach (iss_reg[p]) begin
         iss_reg[p] = '0;
-        if (sel[p] != null && !sel_kill[p]) begin
+        if (sel[p] != null && sel_grant[p] && !sel_kill[p]) begin
           rn_uop_t u = sel[p].uop;
           iss_reg[p] = '{
               valid: 1'b1,
@@ -493,8 +652,7 @@ package tb_rks_iq_model;
               sq_any: u.sq_any,
               store_data: sel_b[p],
               ldvec: sel_vec[p],
-              retry: sel_retry[p],
-              after_store: sel_after[p]
+              rd: {sel_rd[p][2], sel_rd[p][1], sel_rd[p][0]}
           };
         end
       end

@@ -63,6 +63,7 @@ module tb_rks_prf;
     int            lat;
     logic    [4:0] fflags;
     int            refusals;
+    bit            retried;
   endclass
 
   typedef struct {
@@ -97,7 +98,6 @@ module tb_rks_prf;
   ldvec_t                                  ld_clear;
   ldvec_t                                  ld_cancel;
   issue_t     [        NUM_PORTS-1:0]      iss;
-  logic       [        NUM_PORTS-1:0]      rr_refuse;
   issue_t     [          NUM_ALU-1:0]      ex_uop;
   operands_t  [          NUM_ALU-1:0]      ex_opnd;
   wb_t        [          NUM_ALU-1:0]      exu_wb;
@@ -132,7 +132,6 @@ module tb_rks_prf;
       .ld_clear_i     (ld_clear),
       .ld_cancel_i    (ld_cancel),
       .iss_i          (iss),
-      .rr_refuse_o    (rr_refuse),
       .ex_uop_o       (ex_uop),
       .ex_opnd_o      (ex_opnd),
       .exu_wb_i       (exu_wb),
@@ -215,8 +214,7 @@ module tb_rks_prf;
   exp_cmp_t  exp_cmp          [            $];
   exp_wake_t exp_wake         [            $];
 
-  bit        st_addr_refused;
-  int        cnt_load_holds;
+  int        cnt_stolen;
   int        max_refusals;
   int        cnt_refused;
   int        cnt_retry_grants;
@@ -690,17 +688,7 @@ module tb_rks_prf;
     end
   endfunction
 
-  // True when store address part s is older than uop u of the same thread
-  function automatic bit store_older(tb_uop s, tb_uop u);
-    int age_s;
-    int age_u;
-    if ((s == null) || s.iss.store_data || (s.iss.tid != u.iss.tid)) return 1'b0;
-    age_s = (rob_next[u.iss.tid] - int'(s.iss.robid)) & (PART_SIZE - 1);
-    age_u = (rob_next[u.iss.tid] - int'(u.iss.robid)) & (PART_SIZE - 1);
-    return age_s > age_u;
-  endfunction
-
-  function automatic void plan_select(bit hog, bit fp_heavy);
+  task automatic plan_select(bit hog, bit fp_heavy);
     bit retry_pending[NUM_PORTS];
     bit throttle;
     hog_now = hog;
@@ -710,7 +698,7 @@ module tb_rks_prf;
     // cycle: they keep new uops off their port and ALU1 idle
     throttle = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      retry_pending[p] = (cur_rr[p] != null) && cur_rr[p].iss.retry;
+      retry_pending[p] = 1'b0;
       foreach (retry[p][j]) if (!retry[p][j].killed) retry_pending[p] = 1'b1;
       throttle |= retry_pending[p];
     end
@@ -740,12 +728,6 @@ module tb_rks_prf;
           continue;
         end
         u = r;
-        // A retried load waits while an older address part of its thread is in RR
-        if ((p == int'(PORT_LOAD)) && store_older(cur_rr[PORT_STORE], u)) begin
-          retry[p].push_front(u);
-          u = null;
-          break;
-        end
         if (p == int'(PORT_FP1)) begin
           if (fp1_res_busy.exists(
                   cyc + 3 + u.lat
@@ -763,9 +745,6 @@ module tb_rks_prf;
         if (p == int'(PORT_STORE) && chance(fp_heavy ? 70 : 35)) u = make_store_part();
         if (HAS_FP && (p >= int'(PORT_FP0)) && chance(fp_heavy ? 95 : 30)) u = make_fp(p, fp_heavy);
       end
-      if ((u != null) && (p == int'(PORT_LOAD))) begin
-        u.iss.after_store = store_older(cur_rr[PORT_STORE], u);
-      end
       next_rr[p] = u;
     end
 
@@ -776,7 +755,139 @@ module tb_rks_prf;
         next_rr[p].in_live = 1'b1;
       end
     end
+    give_read_ports();
+  endtask
+
+  // Sources that need a read port, as rks_iq judges them at select: every
+  // used source except one woken in the previous cycle, which is sure to
+  // come from bypass level 1 in RR
+  function automatic bit port_need(tb_uop u, int j);
+    pr_t s[3];
+    s[0] = u.iss.psrc1;
+    s[1] = u.iss.psrc2;
+    s[2] = u.iss.psrc3;
+    if (!s[j].valid) return 1'b0;
+    if ((u.port == int'(PORT_STORE)) && ((j == 1) != u.iss.store_data)) return 1'b0;
+    if ((u.port < int'(PORT_FP0)) && (j == 2)) return 1'b0;
+    if (wake_hist.exists(cyc - 1)) begin
+      for (int w = 0; w < NUM_WAKE; w++) begin
+        if (wake_hist[cyc-1][w].valid && (wake_hist[cyc-1][w].rclass == s[j].rclass) &&
+            (wake_hist[cyc-1][w].preg == s[j].preg))
+          return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
+
+  // Read-port arbitration of rks_iq for this cycle's selects. A refused part
+  // does not reach RR and is selected again later.
+  task automatic give_read_ports();
+    bit present [NUM_REQ];
+    bit retried [NUM_REQ];
+    bit refused [NUM_REQ];
+    bit grant   [NUM_REQ];
+    int need_int[NUM_REQ];
+    int need_fp [NUM_REQ];
+    int int_base[NUM_REQ];
+    int fp_base [NUM_REQ];
+    bit need    [NUM_PORTS][3];
+    bit idle    [NUM_IQ_INT_RD];
+    int idle_int;
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int j = 0; j < 3; j++) need[p][j] = (next_rr[p] != null) && port_need(next_rr[p], j);
+      if (next_rr[p] != null) next_rr[p].iss.rd = '0;
+    end
+    idle_int = 0;
+    for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
+      idle[j] = !need[j/2][j%2];
+      if (idle[j]) idle_int++;
+      if (idle[j] && (next_rr[j/2] != null) && (j % 2 == 0 ? next_rr[j/2].iss.psrc1.valid :
+                                                              next_rr[j/2].iss.psrc2.valid))
+        cnt_stolen++;
+    end
+    for (int k = 0; k < NUM_ALU; k++) begin
+      for (int j = 0; j < 2; j++) begin
+        if (need[k][j]) begin
+          next_rr[k].iss.rd[j].valid = 1'b1;
+          next_rr[k].iss.rd[j].idx   = 3'(2 * k + j);
+        end
+      end
+    end
+    for (int q = 0; q < NUM_REQ; q++) begin
+      tb_uop u;
+      pr_t   s [3];
+      u = next_rr[NUM_ALU+q];
+      present[q]  = (u != null);
+      retried[q]  = (u != null) && u.retried;
+      need_int[q] = 0;
+      need_fp[q]  = 0;
+      if (u == null) continue;
+      s[0] = u.iss.psrc1;
+      s[1] = u.iss.psrc2;
+      s[2] = u.iss.psrc3;
+      for (int j = 0; j < 3; j++) begin
+        if (!need[NUM_ALU+q][j]) continue;
+        if (s[j].rclass == RC_INT) need_int[q]++;
+        else need_fp[q]++;
+      end
+    end
+    arb.decide(present, retried, need_int, need_fp, idle_int, NUM_IQ_FP_RD, grant, int_base,
+               fp_base);
+
+    for (int q = 0; q < NUM_REQ; q++) begin
+      int    p;
+      tb_uop u;
+      pr_t   s [3];
+      p = NUM_ALU + q;
+      u = next_rr[p];
+      refused[q] = present[q] && !grant[q];
+      if (u == null) continue;
+      if (grant[q]) begin
+        int ri;
+        int rf;
+        if (retried[q]) cnt_retry_grants++;
+        s[0] = u.iss.psrc1;
+        s[1] = u.iss.psrc2;
+        s[2] = u.iss.psrc3;
+        ri = int_base[q];
+        rf = fp_base[q];
+        for (int j = 0; j < 3; j++) begin
+          if (!need[p][j]) continue;
+          u.iss.rd[j].valid = 1'b1;
+          if (s[j].rclass == RC_INT) begin
+            int n;
+            n = 0;
+            for (int i = 0; i < NUM_IQ_INT_RD; i++) begin
+              if (idle[i]) begin
+                if (n == ri) u.iss.rd[j].idx = 3'(i);
+                n++;
+              end
+            end
+            ri++;
+          end else begin
+            u.iss.rd[j].idx = 3'(rf);
+            rf++;
+          end
+        end
+        continue;
+      end
+
+      // Refused: count it against the bound and put it back
+      cnt_refused++;
+      u.refusals++;
+      if (u.refusals > max_refusals) max_refusals = u.refusals;
+      if (!u.killed && (u.refusals > RR_REFUSE_MAX)) begin
+        fail($sformatf("uop %0d on port %0d refused %0d times, bound %0d", u.id, p, u.refusals,
+                       RR_REFUSE_MAX));
+      end
+      unreserve(u);
+      u.retried = 1'b1;
+      retry[p].push_back(u);
+      next_rr[p] = null;
+    end
+    arb.update(refused, retried, cyc);
+  endtask
 
   // A refused uop keeps its sources only while they stay readable
   function automatic bit src_still_readable(tb_uop u);
@@ -1310,107 +1421,24 @@ module tb_rks_prf;
     return 1'b0;
   endfunction
 
+  // Every part in RR reached it with its read ports, so it moves on to EX
   task automatic check_rr();
-    localparam int LOAD_REQ = int'(PORT_LOAD) - NUM_ALU;
-    localparam int STORE_REQ = int'(PORT_STORE) - NUM_ALU;
-    bit present[NUM_REQ];
-    bit retried[NUM_REQ];
-    bit refused[NUM_REQ];
-    bit contend[NUM_REQ];
-    bit hold;
-    bit grant[NUM_REQ];
-    int need_int[NUM_REQ];
-    int need_fp[NUM_REQ];
-    int idle_int;
-
-    idle_int = NUM_IQ_INT_RD;
-    for (int k = 0; k < NUM_ALU; k++) begin
-      if (cur_rr[k] == null) continue;
-      if (cur_rr[k].iss.psrc1.valid && !byp_hit(cur_rr[k].iss.psrc1)) idle_int--;
-      if (cur_rr[k].iss.psrc2.valid && !byp_hit(cur_rr[k].iss.psrc2)) idle_int--;
-    end
-    for (int q = 0; q < NUM_REQ; q++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
       tb_uop u;
       pr_t   s [3];
-      u = cur_rr[NUM_ALU+q];
-      present[q] = (u != null);
-      retried[q] = (u != null) && u.iss.retry;
-      need_int[q] = 0;
-      need_fp[q] = 0;
+      u = cur_rr[p];
       if (u == null) continue;
+
+      // Count the bypass matches of the sources read
       s[0] = u.iss.psrc1;
       s[1] = u.iss.psrc2;
       s[2] = u.iss.psrc3;
       for (int j = 0; j < 3; j++) begin
-        if (!s[j].valid) continue;
-        if ((u.port == int'(PORT_STORE)) && ((j == 1) != u.iss.store_data)) continue;
-        if ((u.port == int'(PORT_LOAD)) && (j == 2)) continue;
-        if (byp_hit(s[j])) continue;
-        if (s[j].rclass == RC_INT) need_int[q]++;
-        else need_fp[q]++;
+        if (!s[j].valid || ((p < int'(PORT_FP0)) && (j == 2))) continue;
+        if ((p == int'(PORT_STORE)) && ((j == 1) != u.iss.store_data)) continue;
+        void'(byp_hit(s[j]));
       end
-    end
-    // A load selected behind an older store address part in RR is refused
-    // when that part was refused in the previous cycle, and takes no part in
-    // the arbitration
-    contend = present;
-    hold = st_addr_refused && present[LOAD_REQ] && cur_rr[PORT_LOAD].iss.after_store;
-    if (hold) begin
-      contend[LOAD_REQ] = 1'b0;
-      cnt_load_holds++;
-    end
-    arb.decide(contend, retried, need_int, need_fp, idle_int, NUM_IQ_FP_RD, grant);
-    st_addr_refused = present[STORE_REQ] && !grant[STORE_REQ] &&
-                      !cur_rr[PORT_STORE].iss.store_data;
-
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      bit exp_refuse;
-      exp_refuse = (p >= NUM_ALU) && present[(p-NUM_ALU)%NUM_REQ] &&
-                   !grant[(p-NUM_ALU)%NUM_REQ];
-      checks++;
-      if (rr_refuse[p] !== exp_refuse) begin
-        fail($sformatf(
-             "rr_refuse[%0d] = %0d, expected %0d (idle int %0d)",
-             p,
-             rr_refuse[p],
-             exp_refuse,
-             idle_int
-             ));
-      end
-    end
-
-    // Count the refusals of each part against the read-port wait bound
-    for (int q = 0; q < NUM_REQ; q++) begin
-      tb_uop u;
-      u = cur_rr[NUM_ALU+q];
-      refused[q] = present[q] && !grant[q];
-      if (!present[q]) continue;
-      if (grant[q]) begin
-        if (retried[q]) cnt_retry_grants++;
-        continue;
-      end
-      cnt_refused++;
-      u.refusals++;
-      if (u.refusals > max_refusals) max_refusals = u.refusals;
-      if (!u.killed && (u.refusals > RR_REFUSE_MAX)) begin
-        fail($sformatf("uop %0d on port %0d refused %0d times, bound %0d", u.id, NUM_ALU + q,
-                       u.refusals, RR_REFUSE_MAX));
-      end
-    end
-    arb.update(refused, retried, cyc);
-
-    // Move RR uops on
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      tb_uop u;
-      u = cur_rr[p];
-      if (u == null) continue;
       if (u.killed && (u.kill_cyc <= cyc)) continue;
-      if ((p >= NUM_ALU) && !grant[(p-NUM_ALU)%NUM_REQ]) begin
-        unreserve(u);
-        u.iss.retry = 1'b1;
-        retry[p].push_back(u);
-        continue;
-      end
       ex_next[p] = u;
       if (p == int'(PORT_LOAD)) resp_busy[u.sel+7] = 1'b1;
       if (p >= NUM_ALU) time_result(u);
@@ -1978,7 +2006,7 @@ module tb_rks_prf;
     for (int i = 0; i < 3; i++) begin
       #1;
       checks++;
-      if (ld_valid || st_valid || (fp_valid != '0) || refetch.valid || (rr_refuse != '0)) begin
+      if (ld_valid || st_valid || (fp_valid != '0) || refetch.valid) begin
         fail("port valid during reset");
       end
       foreach (complete[j]) if (complete[j].valid) fail("completion during reset");
@@ -2018,7 +2046,6 @@ module tb_rks_prf;
     foreach (lq_busy[t, e]) lq_busy[t][e] = 1'b0;
     foreach (sq_busy[t, e]) sq_busy[t][e] = 1'b0;
     foreach (lq_known[t, e]) lq_known[t][e] = 1'b0;
-    st_addr_refused = 1'b0;
     prev_viol_expect = 1'b0;
     free_int.delete();
     free_fp.delete();
@@ -2061,7 +2088,6 @@ module tb_rks_prf;
     foreach (slot_owner[s]) slot_owner[s] = -1;
     foreach (trap_at[t]) trap_at[t] = 0;
     foreach (rob_next[t]) rob_next[t] = 0;
-    st_addr_refused = 1'b0;
     foreach (fp_csr[t]) fp_csr[t] = '{off: 1'b0, frm: 3'(t)};
     fp_csr_prev = fp_csr;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -2133,13 +2159,14 @@ module tb_rks_prf;
              cnt_refused, max_refusals, RR_REFUSE_MAX, cnt_retry_grants);
     $display("INFO %0d selects with ALU1 left idle, %0d FP requests with the dynamic mode",
              cnt_throttle, cnt_frm_dyn);
-    $display("INFO %0d loads held behind a refused store address part", cnt_load_holds);
+    $display("INFO %0d ALU read ports left idle by a source sure to come from the bypass",
+             cnt_stolen);
     $display(
         "INFO %0d squashes, %0d cancel cycles, %0d FP results dropped, %0d refetches, %0d DS races",
         cnt_squash, cnt_cancel, cnt_fp_killed, cnt_refetch, cnt_ds_race);
     if (max_refusals > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
     if (cnt_fills == 0 || (HAS_FP && (cnt_fp_killed == 0)) || cnt_refused == 0 || cnt_byp1 == 0 ||
-        cnt_byp2 == 0 || cnt_refetch == 0 || cnt_load_holds == 0 || cnt_retry_grants == 0 ||
+        cnt_byp2 == 0 || cnt_refetch == 0 || cnt_stolen == 0 || cnt_retry_grants == 0 ||
         (HAS_FP && (cnt_frm_dyn == 0))) begin
       fail("a planned case did not occur");
     end

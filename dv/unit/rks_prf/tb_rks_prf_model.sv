@@ -95,10 +95,12 @@ package tb_rks_prf_model;
       return a < b;
     endfunction
 
-    // Grants of one RR cycle from the needs of each port and the idle ports
+    // Grants of one select cycle from the needs of each port and the idle
+    // ports, with the first read port of each class that a granted port takes
     function automatic void decide(bit present[NUM_REQ], bit retry[NUM_REQ], int need_int[NUM_REQ],
                                    int need_fp[NUM_REQ], int idle_int, int idle_fp,
-                                   output bit grant[NUM_REQ]);
+                                   output bit grant[NUM_REQ], output int int_base[NUM_REQ],
+                                   output int fp_base[NUM_REQ]);
       int order[$];
       int used_int;
       int used_fp;
@@ -114,7 +116,11 @@ package tb_rks_prf_model;
       used_fp   = 0;
       block_int = 1'b0;
       block_fp  = 1'b0;
-      foreach (grant[q]) grant[q] = 1'b0;
+      foreach (grant[q]) begin
+        grant[q]    = 1'b0;
+        int_base[q] = 0;
+        fp_base[q]  = 0;
+      end
       foreach (order[i]) begin
         int q;
         bit fit_int;
@@ -124,7 +130,9 @@ package tb_rks_prf_model;
         fit_int = (need_int[q] == 0) || (!block_int && (used_int + need_int[q] <= idle_int));
         fit_fp  = (need_fp[q] == 0) || (!block_fp && (used_fp + need_fp[q] <= idle_fp));
         if (fit_int && fit_fp) begin
-          grant[q] = 1'b1;
+          grant[q]    = 1'b1;
+          int_base[q] = used_int;
+          fp_base[q]  = used_fp;
           used_int += need_int[q];
           used_fp += need_fp[q];
         end else if (retry[q]) begin
@@ -134,7 +142,7 @@ package tb_rks_prf_model;
       end
     endfunction
 
-    // A first refusal, a held load included, makes the port the youngest
+    // A first refusal makes the port the last of the refused ones
     function automatic void update(bit refused[NUM_REQ], bit retry[NUM_REQ], longint cycle);
       for (int q = 0; q < NUM_REQ; q++) begin
         if (refused[q] && !retry[q]) since[q] = cycle;
