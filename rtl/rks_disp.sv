@@ -20,6 +20,10 @@ module rks_disp
     input  rb_need_t    [ NUM_THREADS-1:0][RENAME_WIDTH-1:0]               rb_need_i,
     input  logic        [ NUM_THREADS-1:0][   GRP_CNT_W-1:0]               int_limit_i,
     input  logic        [ NUM_THREADS-1:0][   GRP_CNT_W-1:0]               fp_limit_i,
+    // Only the cover of the register reserve corner reads the free count and
+    // occupancy, which synthesis leaves unconnected
+    input  logic        [  PREG_CNT_W-1:0]                                 int_free_i,
+    input  logic        [ NUM_THREADS-1:0][  PREG_CNT_W-1:0]               int_occ_i,
     input  tid_t        [ NUM_THREADS-1:0]                                 prio_i,
     input  tmask_t                                                         susp_i,
     input  logic        [      NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_release_i,
@@ -433,27 +437,46 @@ module rks_disp
   // spare = free - sum of every deficit, the room of t is spare + deficit[t].
   // A pick of p taking a entries lowers the room of p by a and that of every
   // other thread by max(0, a - deficit[p]).
-  typedef logic [$clog2(QUEUE_RESERVE_SHORT + 1)-1:0] deficit_t;
+  localparam int unsigned RaiseMax = QUEUE_RESERVE_SHORT - QUEUE_RESERVE;
+  localparam int unsigned RaiseW = $clog2(RaiseMax + 2);
 
+  typedef logic [$clog2(QUEUE_RESERVE_SHORT + 1)-1:0] deficit_t;
+  typedef logic [RaiseW-1:0] raise_t;
+
+  raise_t   [NUM_THREADS-1:0][NUM_IQ-1:0] raise_q;
+  raise_t   [NUM_THREADS-1:0][NUM_IQ-1:0] raise_d;
+  tmask_t                                 raise_keep;
+  tmask_t                                 raise_renew;
   deficit_t [NUM_THREADS-1:0][NUM_IQ-1:0] reserve;
   deficit_t [NUM_THREADS-1:0][NUM_IQ-1:0] deficit;
   count_t   [NUM_THREADS-1:0][NUM_IQ-1:0] beyond;
   count_t   [     NUM_IQ-1:0]             pick_beyond;
+  left_t    [     NUM_IQ-1:0]             spare;
+  tmask_t   [     NUM_IQ-1:0]             raise_ask;
+  raise_t   [NUM_THREADS-1:0][NUM_IQ-1:0] raise_need;
+  tmask_t   [     NUM_IQ-1:0]             raise_cand;
+  left_t    [     NUM_IQ-1:0]             raise_cost;
 
-  // A thread whose head group was cut by its room in a queue keeps the larger
-  // reserve of that queue for the next SHORT_HOLD cycles, unless it is suspended
+  // A thread whose head group was cut by its room in a queue asks for a
+  // larger reserve of that queue for the next SHORT_HOLD cycles. While the
+  // thread cannot rename (squash cycle, walk or serializing uop) a cut does
+  // not renew the request and nothing is granted, so a raise runs out within
+  // SHORT_HOLD cycles. It is kept that long, because a thread behind a short
+  // block needs its entries when it resumes. Suspension and a drain end it.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      raise_keep[t]  = active_i[t] && !drain_i && !susp_i[t];
+      raise_renew[t] = raise_keep[t] && !walk_busy_i[t] && !ser_block_q[t] && !squash_thread[t];
       for (int q = 0; q < NUM_IQ; q++) begin
-        short_d[t][q] = short_q[t][q];
-        if (active_i[t] && grp_short[t][q]) begin
+        short_d[t][q] = '0;
+        if (raise_renew[t] && grp_short[t][q]) begin
           short_d[t][q] = HoldW'(SHORT_HOLD);
-        end else if (short_q[t][q] != '0) begin
+        end else if (raise_keep[t] && (short_q[t][q] != '0)) begin
           short_d[t][q] = short_q[t][q] - 1'b1;
         end
         reserve[t][q] = deficit_t'(QUEUE_RESERVE);
-        if ((short_q[t][q] != '0) && !susp_i[t]) begin
-          reserve[t][q] = deficit_t'(QUEUE_RESERVE_SHORT);
+        if (!susp_i[t]) begin
+          reserve[t][q] = deficit_t'(QUEUE_RESERVE) + deficit_t'(raise_q[t][q]);
         end
       end
     end
@@ -480,20 +503,90 @@ module rks_disp
     end
   end
 
+  // Grant raises like admissions. The steps of a raise that the thread's own
+  // entries already cover cost nothing and are granted to every asking
+  // thread. The other steps go to one asking thread per queue, the first in
+  // pick order, as far as the free entries left after this cycle's pick
+  // cover them beyond every deficit. Their cost is taken from the count
+  // before the pick, which can only overstate it.
   always_comb begin
     for (int q = 0; q < NUM_IQ; q++) begin
-      left_t spare;
-      logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] owed;
+      logic  [NUM_THREADS-1:0][IQ_CNT_W-1:0] owed;
+      left_t                                 cand_need;
       for (int t = 0; t < NUM_THREADS; t++) begin
         owed[t] = IQ_CNT_W'(deficit[t][q]);
+        raise_ask[q][t] = raise_renew[t] && (short_q[t][q] != '0) &&
+                          (raise_q[t][q] != raise_t'(RaiseMax));
+        raise_need[t][q] = '0;
+        if (iq_base[q][t] < IQ_CNT_W'(reserve[t][q])) begin
+          raise_need[t][q] = raise_t'(RaiseMax) - raise_q[t][q];
+        end else if (iq_base[q][t] < IQ_CNT_W'(QUEUE_RESERVE_SHORT)) begin
+          raise_need[t][q] = raise_t'(IQ_CNT_W'(QUEUE_RESERVE_SHORT) - iq_base[q][t]);
+        end
       end
-      spare = left_t'(IQ_SIZE) - left_t'(total_base[q]) - left_t'(thread_sum(owed));
+      spare[q]  = left_t'(IQ_SIZE) - left_t'(total_base[q]) - left_t'(thread_sum(owed));
+      cand_need = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
+        logic beaten;
+        beaten = 1'b0;
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          beaten = beaten || ((u != t) && raise_ask[q][u] && (raise_need[u][q] != '0) &&
+                              ahead[u][t]);
+        end
+        raise_cand[q][t] = raise_ask[q][t] && (raise_need[t][q] != '0) && !beaten;
+        if (raise_cand[q][t]) begin
+          cand_need = left_t'(raise_need[t][q]);
+        end
+      end
+
+      // Form the cost for every count the pick can take beyond its deficit,
+      // so that the late pick only selects one
+      raise_cost[q] = '0;
+      for (int b = 0; b <= RENAME_WIDTH; b++) begin
+        left_t after;
+        after = spare[q] - left_t'(b);
+        if ((int'(pick_beyond[q]) == b) && (after > 0)) begin
+          raise_cost[q] = (after < cand_need) ? after : cand_need;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int q = 0; q < NUM_IQ; q++) begin
+        raise_d[t][q] = raise_q[t][q];
+        if (short_d[t][q] == '0) begin
+          raise_d[t][q] = '0;
+        end else if (raise_ask[q][t]) begin
+          raise_d[t][q] = raise_t'(RaiseMax) - raise_need[t][q];
+          if (raise_cand[q][t]) begin
+            raise_d[t][q] = raise_d[t][q] + raise_t'(raise_cost[q]);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_IQ; q++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        count_t sub;
+        left_t  avail;
         room_t  shared_room;
         room_t  cap_room;
         avail_t cap_avail;
-        shared_room = room_after(avail_of(spare + left_t'(deficit[t][q])),
-                                 pick_hot[t] ? grp_iq[t][q] : pick_beyond[q]);
+        sub = pick_hot[t] ? grp_iq[t][q] : pick_beyond[q];
+        avail = spare[q] + left_t'(deficit[t][q]);
+
+        // Take the cost of another thread's raise from this room, formed for
+        // every cost and selected last
+        shared_room = room_after(avail_of(avail), sub);
+        for (int c = 1; c <= RaiseMax; c++) begin
+          if (!raise_cand[q][t] && (raise_cost[q] == left_t'(c))) begin
+            shared_room = room_after(avail_of(avail - left_t'(c)), sub);
+          end
+        end
         cap_avail = capped ? avail_of(left_t'(cfg_i.queue_cap[q]) - left_t'(iq_base[q][t])) :
             avail_t'(AvailMax);
         cap_room = room_after(cap_avail, pick_hot[t] ? grp_iq[t][q] : '0);
@@ -565,6 +658,7 @@ module rks_disp
       ser_block_q    <= '0;
       restore_wait_q <= '0;
       short_q        <= '0;
+      raise_q        <= '0;
       rn1_valid_q    <= 1'b0;
       rn1_tid_q      <= '0;
       rn1_count_q    <= '0;
@@ -591,6 +685,7 @@ module rks_disp
       ser_block_q    <= ser_block_d;
       restore_wait_q <= restore_wait_d;
       short_q        <= short_d;
+      raise_q        <= raise_d;
       rn1_valid_q    <= pick_any;
       rn1_tid_q      <= pick_tid;
       rn1_count_q    <= pick_count;
@@ -668,15 +763,31 @@ module rks_disp
     end
   end
 
-  // Free entries cover the reserve deficits of every active thread
+  // A raise stays within the larger reserve and lasts only while it is asked for
+  logic raise_ok;
+
+  always_comb begin
+    raise_ok = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int q = 0; q < NUM_IQ; q++) begin
+        raise_ok = raise_ok && (raise_q[t][q] <= raise_t'(RaiseMax)) &&
+                   ((raise_q[t][q] == '0) || (short_q[t][q] != '0));
+      end
+    end
+  end
+
+  // Free entries cover the reserve deficits of every active thread, raised
+  // reserves included
   always_comb begin
     reserve_kept = 1'b1;
     for (int q = 0; q < NUM_IQ; q++) begin
       int signed owed;
       owed = 0;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (active_i[t] && (int'(iq_thread_q[q][t]) < QUEUE_RESERVE)) begin
-          owed = owed + QUEUE_RESERVE - int'(iq_thread_q[q][t]);
+        int signed kept;
+        kept = QUEUE_RESERVE + (susp_i[t] ? 0 : int'(raise_q[t][q]));
+        if (active_i[t] && (int'(iq_thread_q[q][t]) < kept)) begin
+          owed = owed + kept - int'(iq_thread_q[q][t]);
         end
       end
       reserve_kept = reserve_kept && (owed <= int'(IQ_SIZE) - int'(iq_total_q[q]));
@@ -694,6 +805,7 @@ module rks_disp
   `RKS_ASSERT(
       a_pick_count,
       pick_o.valid |-> (pick_o.count != '0) && rb_need_i[pick_o.tid][pick_o.count-1'b1].valid)
+  `RKS_ASSERT_INV(a_raise_held, raise_ok)
   `RKS_ASSERT(a_queue_reserve, ($stable(active_i) && $past($stable(active_i)) && $past
                                (reserve_kept)) |-> reserve_kept)
   `RKS_ASSERT(
@@ -722,6 +834,44 @@ module rks_disp
       end
     end
   end
+
+  // Find a group of four integer destinations admitted with the free count,
+  // less the registers popped by the group at RN1, exactly four above the
+  // reserves of the other active threads
+  logic [GRP_CNT_W-1:0] rn1_int_q;
+  logic                 reserve_four;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rn1_int_q <= '0;
+    end else begin
+      rn1_int_q <= pick_any ? pick_o.int_regs : '0;
+    end
+  end
+
+  always_comb begin
+    int signed free_now;
+    int signed owed;
+    free_now = int'(int_free_i);
+    if (rn1_valid_q && !rn1_return) begin
+      free_now = free_now - int'(rn1_int_q);
+    end
+    owed = 0;
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      int signed held;
+      held = int'(int_occ_i[u]);
+      if (rn1_valid_q && !rn1_return && (rn1_tid_q == tid_t'(u))) begin
+        held = held + int'(rn1_int_q);
+      end
+      if (active_i[u] && (tid_t'(u) != pick_tid) && (held < RESERVE_REGS)) begin
+        owed = owed + RESERVE_REGS - held;
+      end
+    end
+    reserve_four = pick_o.valid && (pick_o.int_regs == GRP_CNT_W'(RENAME_WIDTH)) &&
+                   (free_now - RENAME_WIDTH == owed);
+  end
+
+  `RKS_COVER(c_corner_reserve_four, reserve_four)
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_progress
     `RKS_ASSERT_INV(a_progress, wait_q[t] <= ProgressW'(ProgressBound))

@@ -219,6 +219,8 @@ module rks_top
       .rb_need_i    (rb_need),
       .int_limit_i  (int_limit),
       .fp_limit_i   (fp_limit),
+      .int_free_i   (int_free_count),
+      .int_occ_i    (int_occ),
       .prio_i       (prio),
       .susp_i       (susp),
       .iq_release_i (iq_release),

@@ -30,6 +30,8 @@ module tb_rks_disp;
       .rb_need_i    (in.need),
       .int_limit_i  (in.int_limit),
       .fp_limit_i   (in.fp_limit),
+      .int_free_i   ('0),
+      .int_occ_i    ('0),
       .prio_i       (in.prio),
       .susp_i       (in.susp),
       .iq_release_i (in.iq_release),
@@ -79,6 +81,9 @@ module tb_rks_disp;
   bit          no_susp;
   bit          quiet_release;
   bit          hold_lsq;
+  bit          alu0_only;
+  tmask_t      hold_queues;
+  tmask_t      idle_threads;
   int unsigned active_cycles  [NT+1];
 
   initial begin
@@ -113,6 +118,11 @@ module tb_rks_disp;
     n       = '0;
     n.valid = 1'b1;
     r       = $urandom_range(99);
+    if (alu0_only) begin
+      n.steer   = STEER_ALU0;
+      n.int_dst = $urandom_range(1);
+      return n;
+    end
     if (r < 40) begin
       n.steer = STEER_ANY;
     end else if (r < 52) begin
@@ -160,7 +170,7 @@ module tb_rks_disp;
 
     // Rename buffers
     for (int t = 0; t < NT; t++) begin
-      if (!refill_hold[t]) begin
+      if (!refill_hold[t] && !idle_threads[t]) begin
         int unsigned adds;
         adds = $urandom_range(3);
         while ((adds != 0) && (rb_buffer[t].size() < RB_DEPTH)) begin
@@ -217,7 +227,7 @@ module tb_rks_disp;
       in.rob_release[t] = ROB_CNT_W'($urandom_range((rob_held[t] < most) ? rob_held[t] : most));
       for (int q = 0; q < NQ; q++) begin
         int unsigned cap;
-        cap = quiet_release ? 0 : 3;
+        cap = (quiet_release || hold_queues[t]) ? 0 : 3;
         if (drain_left != 0) begin
           cap = 4;
         end
@@ -581,6 +591,63 @@ module tb_rks_disp;
     limit_low_rate = 20;
   endtask
 
+  // Two threads hold six INT0 entries each without release while the other
+  // two, cut by their INT0 room, ask for the larger reserve. The four free
+  // entries cover only the reserves of two, so no raise may be granted, and
+  // both threads must keep renaming.
+  task automatic raise_contention_case();
+    int picks[NT];
+    int unsigned waits;
+    $display("INFO: raises asked for while two threads hold INT0 at its cap");
+    squash_rate    = 0;
+    limit_low_rate = 0;
+    no_susp        = 1;
+    alu0_only      = 1;
+    hold_queues    = tmask_t'(3);
+    idle_threads   = ~tmask_t'(3);
+    for (int t = 0; t < NT; t++) begin
+      rb_buffer[t].delete();
+      susp_left[t] = 0;
+    end
+    for (int q = 0; q < NQ; q++) begin
+      in.cfg.queue_cap[q] = IQ_CNT_W'(6);
+    end
+    run_cycles(300);
+    for (int t = 0; t < 2; t++) begin
+      if (model.iq_thread[IQ_INT0][t] != 6) begin
+        fail($sformatf("thread %0d holds %0d INT0 entries, not 6", t, model.iq_thread[IQ_INT0][t]));
+      end
+    end
+    idle_threads = '0;
+    waits = model.raise_waits;
+    for (int t = 0; t < NT; t++) begin
+      picks[t] = 0;
+    end
+    for (int i = 0; i < 300; i++) begin
+      run_cycle();
+      if (model.admitted) begin
+        picks[model.pick_tid]++;
+      end
+    end
+    $display("INFO: picks of threads 2 and 3: %0d and %0d, %0d raises refused", picks[2], picks[3],
+             model.raise_waits - waits);
+    if ((picks[2] == 0) || (picks[3] == 0)) begin
+      fail("a thread asking for a raise stopped renaming");
+    end
+    if (model.raise_waits == waits) begin
+      fail("no raise was refused for want of free entries");
+    end
+    hold_queues = '0;
+    alu0_only   = 0;
+    for (int q = 0; q < NQ; q++) begin
+      in.cfg.queue_cap[q] = IQ_CNT_W'(QUEUE_CAP_RESET);
+    end
+    run_cycles(300);
+    no_susp        = 0;
+    squash_rate    = 25;
+    limit_low_rate = 20;
+  endtask
+
   initial begin
     int unsigned seed_value;
     seed_value = SEED;
@@ -620,6 +687,9 @@ module tb_rks_disp;
     no_susp        = 0;
     quiet_release  = 0;
     hold_lsq       = 0;
+    alu0_only      = 0;
+    hold_queues    = '0;
+    idle_threads   = '0;
     drain_left     = 0;
     for (int i = 0; i <= NT; i++) begin
       active_cycles[i] = 0;
@@ -666,6 +736,9 @@ module tb_rks_disp;
     repartition('1);
 
     restore_priority_case();
+    if (NT >= 4) begin
+      raise_contention_case();
+    end
 
     // Every active count with random caps
     for (int phase = 0; phase < 24; phase++) begin
@@ -706,9 +779,13 @@ module tb_rks_disp;
              model.reserve_cuts, model.lq_full_cycles);
     $display("INFO: %0d branches held behind a full LQ or SQ, %0d full-queue drops",
              model.branch_held, model.full_drops);
-    $display("INFO: %0d thread and queue cycles with the larger reserve", model.short_cycles);
+    $display("INFO: %0d thread and queue cycles with a raised reserve, %0d raise grants at a cost",
+             model.short_cycles, model.raise_grants);
+    $display("INFO: %0d raise requests not met in full for want of free entries",
+             model.raise_waits);
     if ((model.restore_overrides == 0) || (model.squash_returns == 0) ||
         (model.partial_groups == 0) || (model.reserve_cuts == 0) || (model.short_cycles == 0) ||
+        (model.raise_grants == 0) || (model.raise_waits == 0) ||
         (model.lq_full_cycles == 0) || (model.branch_held == 0) || (model.full_drops == 0)) begin
       fail("a planned case was never reached");
     end

@@ -8,6 +8,7 @@ package tb_rks_disp_model;
   localparam int GW = RENAME_WIDTH;
   localparam int LQ_WRAP = 2 * LQ_PER_THREAD;
   localparam int SQ_WRAP = 2 * SQ_PER_THREAD;
+  localparam int RAISE_MAX = QUEUE_RESERVE_SHORT - QUEUE_RESERVE;
 
   // Inputs of one cycle, as the testbench drives them
   typedef struct {
@@ -57,8 +58,15 @@ package tb_rks_disp_model;
     int prev_cap[NQ];
     int prev_reserve[NT][NQ];
 
-    // Cycles left of the larger reserve of each thread and queue
+    // Room taken from every thread but one by a raise granted in the
+    // previous cycle, per queue
+    int raise_lower[NQ];
+    int raise_owner[NQ];
+
+    // Cycles left of the request for a larger reserve, and the entries
+    // granted above QUEUE_RESERVE, of each thread and queue
     int short_left[NT][NQ];
+    int raise[NT][NQ];
 
     // LSU squash expected in this cycle
     lsu_squash_t lsu_squash;
@@ -86,6 +94,8 @@ package tb_rks_disp_model;
     int unsigned squash_returns;
     int unsigned reserve_cuts;
     int unsigned short_cycles;
+    int unsigned raise_grants;
+    int unsigned raise_waits;
     int unsigned lq_full_cycles;
     int unsigned branch_held;
     int unsigned full_drops;
@@ -106,10 +116,15 @@ package tb_rks_disp_model;
         restore_wait[t] = 0;
         for (int q = 0; q < NQ; q++) begin
           short_left[t][q] = 0;
+          raise[t][q]      = 0;
         end
         for (int q = 0; q < NQ; q++) begin
           iq_thread[q][t] = 0;
         end
+      end
+      for (int q = 0; q < NQ; q++) begin
+        raise_lower[q] = 0;
+        raise_owner[q] = -1;
       end
       rn1_valid  = 0;
       prev_valid = 0;
@@ -194,6 +209,9 @@ package tb_rks_disp_model;
         end
       end
       room = IQ_SIZE - iq_total(q) - owed;
+      if (raise_owner[q] != t) begin
+        room -= raise_lower[q];
+      end
       if ((room < min2(GW, IQ_SIZE - iq_total(q))) && (room < GW)) begin
         reserve_cuts++;
       end
@@ -392,6 +410,12 @@ package tb_rks_disp_model;
       int new_sq_tail[NT];
       lsu_squash_t next_squash;
       bit rn1_killed;
+      bit ser_block_start[NT];
+      bit restore_wait_start[NT];
+      int held_base[NQ][NT];
+
+      ser_block_start    = ser_block;
+      restore_wait_start = restore_wait;
 
       if (pick_valid) begin
         picks++;
@@ -422,6 +446,7 @@ package tb_rks_disp_model;
       end
 
       // Admission
+      held_base = iq_thread;
       if (admitted) begin
         rob_used[pick_tid] += count[pick_tid];
         for (int q = 0; q < NQ; q++) begin
@@ -538,18 +563,79 @@ package tb_rks_disp_model;
         end
       end
 
-      // Reserves for the next cycle, from the cuts seen up to the previous cycle
-      for (int t = 0; t < NT; t++) begin
-        for (int q = 0; q < NQ; q++) begin
-          prev_reserve[t][q] = ((short_left[t][q] > 0) && !in.susp[t]) ? QUEUE_RESERVE_SHORT :
-              QUEUE_RESERVE;
+      // Reserves of this cycle, which the next rooms use, and the raises.
+      // Steps that the thread's own entries before the pick cover are free.
+      // The others go to the first asking thread in pick order, as far as
+      // the free entries after the pick exceed every deficit.
+      for (int q = 0; q < NQ; q++) begin
+        int owed;
+        int spare;
+        int owner;
+        int cost;
+        int need  [NT];
+        bit keep  [NT];
+        bit renew [NT];
+        bit asking[NT];
+        owed = 0;
+        for (int t = 0; t < NT; t++) begin
+          prev_reserve[t][q] = in.susp[t] ? QUEUE_RESERVE : QUEUE_RESERVE + raise[t][q];
           if (in.active[t] && (prev_reserve[t][q] > QUEUE_RESERVE)) begin
             short_cycles++;
           end
-          if (in.active[t] && cut_short[t][q]) begin
+          if (in.active[t] && (iq_thread[q][t] < prev_reserve[t][q])) begin
+            owed += prev_reserve[t][q] - iq_thread[q][t];
+          end
+          keep[t] = in.active[t] && !in.drain && !in.susp[t];
+          renew[t] = keep[t] && !in.walk_busy[t] && !ser_block_start[t] &&
+              !(in.squash.valid && (int'(in.squash.tid) == t));
+          asking[t] = renew[t] && (short_left[t][q] > 0) && (raise[t][q] < RAISE_MAX);
+          need[t] = QUEUE_RESERVE_SHORT - ((held_base[q][t] > prev_reserve[t][q]) ?
+              held_base[q][t] : prev_reserve[t][q]);
+          if (need[t] < 0) begin
+            need[t] = 0;
+          end
+        end
+        spare = IQ_SIZE - iq_total(q) - owed;
+        owner = -1;
+        for (int pass = 0; pass < 2; pass++) begin
+          for (int i = 0; i < NT; i++) begin
+            int t;
+            t = in.prio[i];
+            if ((owner < 0) && (restore_wait_start[t] == (pass == 0)) && asking[t] &&
+                (need[t] > 0)) begin
+              owner = t;
+            end
+          end
+        end
+        cost = 0;
+        raise_owner[q] = owner;
+        if (owner >= 0) begin
+          cost = (spare < need[owner]) ? spare : need[owner];
+          if (cost < 0) begin
+            cost = 0;
+          end
+          if (cost > 0) begin
+            raise_grants++;
+          end
+          if (cost < need[owner]) begin
+            raise_waits++;
+          end
+        end
+        raise_lower[q] = cost;
+
+        // Requests from the cuts of this cycle, renewed only while the thread can rename
+        for (int t = 0; t < NT; t++) begin
+          if (!keep[t]) begin
+            short_left[t][q] = 0;
+          end else if (renew[t] && cut_short[t][q]) begin
             short_left[t][q] = SHORT_HOLD;
           end else if (short_left[t][q] > 0) begin
             short_left[t][q]--;
+          end
+          if (short_left[t][q] == 0) begin
+            raise[t][q] = 0;
+          end else if (asking[t]) begin
+            raise[t][q] = RAISE_MAX - need[t] + ((owner == t) ? cost : 0);
           end
         end
       end
