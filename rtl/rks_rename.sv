@@ -557,6 +557,15 @@ module rks_rename
     end
   end
 
+  // Branches renamed without a checkpoint. A checkpoint available to another thread shows
+  // that the pool is not empty. No checkpoint available to any thread means an empty pool
+  // only where the per-thread limits add up to the pool or more.
+  `RKS_COVER(c_ckpt_thread_limit,
+             rn1_live && (rn1_ckpt != '0) && !ckpt_avail && (ckpt_avail_i != '0))
+  `RKS_COVER(
+      c_ckpt_pool_empty,
+      rn1_live && (rn1_ckpt != '0) && (ckpt_avail_i == '0) && (NUM_THREADS * CKPT_PER_THREAD >= NUM_CKPT))
+
   for (genvar k = 0; k < WALK_WIDTH; k++) begin : g_chk_walk
     `RKS_ASSERT_INV(a_walk_not_renaming,
                     !walk_i[k].valid ||

@@ -145,6 +145,16 @@ module rks_replay
   `RKS_ASSERT_INV(a_resolve_busy_slot, (res_match_q & ~busy_q) == '0)
   `RKS_ASSERT_INV(a_kill_busy_slot, (kill_q & ~busy_q) == '0)
   `RKS_ASSERT_INV(a_masks_disjoint, (ld_clear_o & ld_cancel_o) == '0)
+
+  // Miss cancel of a load after a mispredict squash of its thread in the load's shadow. A
+  // cancelled load was spared by that squash, so only its younger uops were killed.
+  `RKS_COVER(c_corner_miss_squashed, (ld_cancel_o != '0) && (($past
+             (squash_i.valid && (squash_i.kind != SQ_TRAP) && (squash_i.tid == ld_rsp_i.tid))
+             ) || ($past(squash_i.valid && (squash_i.kind != SQ_TRAP), 2) && ($past
+             (squash_i.tid, 2) == $past(ld_rsp_i.tid))) || ($past
+             (squash_i.valid && (squash_i.kind != SQ_TRAP), 3) && ($past(squash_i.tid, 3) == $past
+             (ld_rsp_i.tid))) || ($past(squash_i.valid && (squash_i.kind != SQ_TRAP), 4) && ($past
+             (squash_i.tid, 4) == $past(ld_rsp_i.tid)))))
 `endif
 
 endmodule

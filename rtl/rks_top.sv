@@ -431,4 +431,20 @@ module rks_top
       .fp_free_i   (fp_free_count)
   );
 
+  // ---------------------------------------------------------------------------
+  // Corner cases
+  // ---------------------------------------------------------------------------
+  // A redirect shows a resolution of the previous cycle, and a new suspension shows a
+  // decision of the previous cycle, so both in one cycle means they met in one cycle
+  `RKS_COVER(
+      c_corner_suspend_mispredict, susp_valid && !($past(susp_valid) && ($past(susp_tid)
+      == susp_tid)) && redirect_o[susp_tid].valid && (redirect_o[susp_tid].cause == RDR_MISPREDICT))
+
+  // A trap redirect comes in the cycle after the choice at the ROB head. With every
+  // interrupt line low in the cycle before the choice, the trap is an exception.
+  `RKS_COVER(
+      c_corner_exception_no_ckpt,
+      squash.valid && redirect_o[squash.tid].valid && (redirect_o[squash.tid].cause == RDR_TRAP) && (($past
+      (ckpt_avail) & (tmask_t'(1) << squash.tid)) == '0) && ($past(irq_i, 2) == '0))
+
 endmodule
