@@ -108,7 +108,39 @@ TESTS = [
     ("fp_trap_mix", ["full"], ["fp_trap", "fp_chase", "trap", "fp_kernels"],
      ["+mispredict=100"]),
     ("fp_illegal_alone", ["mgmt"], ["fp_illegal"], []),
+    # Review cases at the ports: two ALU streams beside two chases that fill INT0 behind misses
+    ("review_queue_reserve", ["full"],
+     ["review_alu", "review_chase", "review_alu", "review_chase"],
+     ["+miss=0", "+mispredict=0", "+slot_empty=0", "+progress_check=1"]),
+    # A recovering thread that ICOUNT passes over, its branches resolving at any offset from
+    # its starvation picks, beside threads that always have a group to rename
+    ("review_starved_recovery", ["full"],
+     ["review_starve", "alumem_steady", "alumem_steady", "alumem_steady"],
+     ["+mispredict=300", "+mispredict_threads=1", "+loss_check=1", "+min_recoveries=200",
+      "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
+    # Cover points: access faults and external interrupts, three threads enabled with an
+    # interrupt on thread 1, faults behind branches holding every checkpoint, and a
+    # suspension of thread 2
+    ("cov_fault_alone", ["full", "mgmt"], ["cov_fault"], ["+ext_irq=5"]),
+    ("cov_three_threads", ["full"], ["alumem", "irq", "cov_fault"],
+     ["+park_at=50", "+park_mask=7", "+ext_irq=5"]),
+    ("cov_ckpt_fault", ["full", "mgmt"],
+     ["cov_ckpt_fault", "cov_ckpt_fault", "cov_ckpt_fault", "cov_ckpt_fault"], []),
+    ("cov_susp_thread2", ["full"], ["alu", "ilp", "ptrchase", "alumem"],
+     ["+ctrl=3", "+window=256", "+th_o=0", "+th_ih=0", "+susp_watch=1"]),
 ]
+
+# Programs of the cover-point tests
+PROGRAMS += ["cov_fault.S", "cov_ckpt_fault.S"]
+
+# Review tests judged by the longest rename gap of some threads, from the progress line. An
+# ALU stream that holds fewer than its reserve of a queue can always obtain it, so it is
+# admissible once its own CSR read has drained its ROB partition (at most 32 cycles), and it
+# is then picked within 4 x STARVE_LIMIT cycles. A stall until a miss returns exceeds both.
+PROGRAMS += ["review_alu.S", "review_chase.c", "review_starve.S"]
+REVIEW_GAP_LIMITS = {
+    "review_queue_reserve": ([0, 2], 32 + 4 * 16),
+}
 
 # Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).
 # Both runs write the same registers and differ only in CTRL.SUSP_EN. Each thread's IPC is
@@ -390,6 +422,30 @@ def run_test(binary, build, name, programs, args, images, seed, out):
     else:
         shown.append(verdict[0])
     say("\n".join(shown))
+    return ok
+
+
+def run_listed_test(binary, build, name, programs, args, images, seed, out):
+    """Run a test of the TESTS list, and judge the rename gaps where a limit is given."""
+    ok = run_test(binary, build, name, programs, args, images, seed, out)
+    if name not in REVIEW_GAP_LIMITS:
+        return ok
+    threads, limit = REVIEW_GAP_LIMITS[name]
+    gaps = {}
+    log = os.path.join(out, f"{name}_{build}.log")
+    if os.path.exists(log):
+        with open(log) as handle:
+            for line in handle:
+                if line.startswith("INFO: progress: longest run"):
+                    gaps = {int(t): int(g) for t, g in re.findall(r"thread (\d+) (\d+)", line)}
+    if any(t not in gaps for t in threads):
+        say(f"FAIL: {name}_{build}: no rename gap for threads {threads} in the log")
+        return False
+    say(f"INFO: measure: {name}_{build}: longest rename gap with uops buffered " +
+        ", ".join(f"thread {t} {gaps[t]} cycles" for t in threads) + f", limit {limit}")
+    if max(gaps[t] for t in threads) > limit:
+        say(f"FAIL: {name}_{build}: a thread was held off rename for more than {limit} cycles")
+        return False
     return ok
 
 
@@ -688,8 +744,8 @@ def main():
             for name, test_builds, programs, plusargs in TESTS:
                 if build not in test_builds or (args.only and args.only not in name):
                     continue
-                tests[pool.submit(run_test, binary, build, name, programs[:threads], plusargs,
-                                  images, args.seed, args.out)] = f"{name}_{build}"
+                tests[pool.submit(run_listed_test, binary, build, name, programs[:threads],
+                                  plusargs, images, args.seed, args.out)] = f"{name}_{build}"
             if build != "full":
                 continue
             for name, programs, thresholds in SUSP_TESTS:

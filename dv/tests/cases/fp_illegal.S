@@ -45,34 +45,7 @@ fail:
   li a0, 1
   ret
 
-  # Count illegal-instruction traps whose mtval is the instruction, and step over them
-  .globl trap_entry
-  .align 2
-trap_entry:
-  csrw mscratch, t0
-  csrr t0, mcause
-  addi t0, t0, -2
-  bnez t0, 2f
-  csrr t0, mepc
-  lhu t5, 0(t0)
-  andi t6, t5, 3
-  addi t0, t0, 2
-  li t4, 3
-  bne t6, t4, 1f
-  lhu t6, 0(t0)
-  slli t6, t6, 16
-  or t5, t5, t6
-  addi t0, t0, 2
-1:
-  csrw mepc, t0
-  csrr t6, mtval
-  bne t5, t6, 2f
-  addi s2, s2, 1
-  csrr t0, mscratch
-  mret
-2:
-  li a0, 0x201
-  j rks_exit
+#include "rks_trap.h"
 
   .data
   .align 6

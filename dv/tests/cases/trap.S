@@ -1,5 +1,8 @@
 # Synchronous exceptions and their handler
 
+#define RKS_TRAP_CAUSES ((1 << 2) | (1 << 3) | (1 << 4) | (1 << 5) | (1 << 6) | (1 << 7) | \
+                         (1 << 11))
+
   .text
   .globl main
 main:
@@ -29,6 +32,7 @@ main:
   li t2, 0x40000000
   ld t1, 0(t2)
   sw t1, 8(t2)
+  amoadd.w t1, t1, (t2)
   .option pop
   c.ebreak
 
@@ -52,7 +56,7 @@ patch:
   csrr t4, mtval
   csrr t5, mepc
   csrr t6, mscratch
-  li t0, 16
+  li t0, 17
   ld ra, 0(sp)
   addi sp, sp, 16
   sub a0, s2, t0
@@ -63,26 +67,7 @@ fail:
   addi sp, sp, 16
   ret
 
-  .globl trap_entry
-  .align 2
-trap_entry:
-  csrw mscratch, t0
-  csrr t0, mcause
-  csrr t0, mtval
-  csrr t0, mepc
-  addi s2, s2, 1
-
-  # Step over the faulting instruction, 2 or 4 bytes
-  lhu t1, 0(t0)
-  andi t1, t1, 3
-  addi t0, t0, 2
-  li t2, 3
-  bne t1, t2, 1f
-  addi t0, t0, 2
-1:
-  csrw mepc, t0
-  csrr t0, mscratch
-  mret
+#include "rks_trap.h"
 
   .data
   .align 6
