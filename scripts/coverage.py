@@ -115,7 +115,7 @@ def run_unit(unit, out, jobs):
     return keep_if_passed(data, ok)
 
 
-def run_top(out, builds, jobs, only):
+def run_top(out, builds, jobs, only, reuse):
     top.SLOTS = top.Slots(jobs)
     images = top.build_programs(os.path.join(out, "prog"))
     models = top.build_model(os.path.join(out, "lib"))
@@ -131,31 +131,39 @@ def run_top(out, builds, jobs, only):
             cmd = cmd[:1] + COVERAGE_FLAGS + cmd[1:] + [COVER_SOURCE]
         return plain_run(cmd, **kwargs)
 
+    # Build both testbenches side by side, as run.py does, in the same job slots
     top.run = run_with_coverage
     jobs_list = []
     try:
-        for build in builds:
-            binary = top.build_tb(build, library, out, None, [], False)
-            if binary is None:
-                return None
-            threads = 4 if build == "full" else 2
-            for name, test_builds, programs, plusargs in top.TESTS:
-                if build in test_builds and (not only or any(part in name
-                                                             for part in only.split(","))):
-                    data = os.path.join(out, f"{name}_{build}.dat")
-                    jobs_list.append((binary, build, name, programs[:threads],
-                                      plusargs + [f"+verilator+coverage+file+{data}"], data))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds)) as pool:
+            binaries = list(pool.map(lambda build: top.build_tb(build, library, out, None, [],
+                                                                reuse), builds))
     finally:
         top.run = plain_run
+    if None in binaries:
+        return None
+    for build, binary in zip(builds, binaries):
+        threads = 4 if build == "full" else 2
+        for name, test_builds, programs, plusargs in top.TESTS:
+            if build in test_builds and (not only or any(part in name
+                                                         for part in only.split(","))):
+                data = os.path.join(out, f"{name}_{build}.dat")
+                jobs_list.append((binary, build, name, programs[:threads],
+                                  plusargs + [f"+verilator+coverage+file+{data}"], data))
 
-    # Run the tests on the fixed seed, as run.py does
+    # Run the tests on the fixed seed, as run.py does. A known failure of run.py's list
+    # leaves its data out without failing the run.
     def one(job):
         binary, build, name, programs, plusargs, data = job
         if os.path.exists(data):
             os.remove(data)
         say(f"INFO: running {name}_{build}")
         ok = top.run_test(binary, build, name, programs, plusargs, images, 1, out)
-        return keep_if_passed(data, ok)
+        kept = keep_if_passed(data, ok)
+        if not ok and f"{name}_{build}" in top.KNOWN_FAILING:
+            say(f"KNOWN: {name}_{build} fails, listed as a known issue, so its data is left out")
+            return ""
+        return kept
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         return list(pool.map(one, jobs_list))
@@ -366,6 +374,8 @@ def main():
                         help="run only the unit or the top-level testbenches, then report all")
     parser.add_argument("--only", help="run only the top-level tests whose name contains one of these "
                         "comma-separated words")
+    parser.add_argument("--reuse", action="store_true",
+                        help="run the top-level tests on the coverage testbench already built")
     parser.add_argument("--report", action="store_true",
                         help="only merge and report the data files already in the output folder")
     args = parser.parse_args()
@@ -395,6 +405,9 @@ def main():
                       glob.glob(os.path.join(out, "**", "top", "*_full.dat"), recursive=True) +
                       glob.glob(os.path.join(out, "**", "top", "*_mgmt.dat"), recursive=True))
         for path in sorted(glob.glob(os.path.join(out, "**", "*.failed"), recursive=True)):
+            if os.path.basename(path)[:-len(".failed")] in top.KNOWN_FAILING:
+                say(f"KNOWN: data of a known failure left out: {os.path.relpath(path, out)}")
+                continue
             say(f"FAIL: data of a failed run left out: {os.path.relpath(path, out)}")
             failed = True
     else:
@@ -404,7 +417,7 @@ def main():
             data += [result] if result else []
         builds = ["full", "mgmt"] if args.build == "both" else [args.build]
         if args.part != "units":
-            results = run_top(os.path.join(out, "top"), builds, args.jobs, args.only)
+            results = run_top(os.path.join(out, "top"), builds, args.jobs, args.only, args.reuse)
             failed |= results is None or None in results
             data += [path for path in results or [] if path]
 

@@ -307,6 +307,9 @@ module rks_tb_cov
   int unsigned  inflight_ckpt       [NUM_THREADS];
   int unsigned  inflight_int        [NUM_THREADS];
   longint       shadow_end          [NUM_THREADS];
+  int unsigned  trap_state          [NUM_THREADS];
+  bit           trap_state_valid    [NUM_THREADS];
+  longint       trap_slot_at        [NUM_THREADS];
   load_record_t loads               [NUM_THREADS][LQ_PER_THREAD];
 
   // Recovery latency and other-thread renames after a mispredict redirect
@@ -353,6 +356,8 @@ module rks_tb_cov
       inflight_ckpt[t] = 0;
       inflight_int[t] = 0;
       shadow_end[t] = -1;
+      trap_state_valid[t] = 1'b0;
+      trap_slot_at[t] = -1;
       recovery_open[t] = 1'b0;
       others_renamed[t] = '0;
       for (int k = 0; k < 3; k++) begin
@@ -394,6 +399,13 @@ module rks_tb_cov
     return total;
   endfunction
 
+  // Checkpoint requests of the trapping uop and every younger uop
+  function automatic int unsigned exception_state(int unsigned t);
+    if (total_ckpt() >= NUM_CKPT) return 2;
+    if (inflight_ckpt[t] >= CKPT_PER_THREAD) return 1;
+    return 0;
+  endfunction
+
   // Commit slots, traps and interrupts
   task automatic observe_commits();
     int unsigned width = 0;
@@ -409,11 +421,12 @@ module rks_tb_cov
         if (cmt_i[s].cause[5]) begin
           u_cg_interrupt.sample(t);
         end else begin
-          // Count the requests of the trapping uop and every younger uop
-          if (total_ckpt() >= NUM_CKPT) u_cg_corner_exception.sample(2);
-          else if (inflight_ckpt[t] >= CKPT_PER_THREAD) u_cg_corner_exception.sample(1);
-          else u_cg_corner_exception.sample(0);
+          // Take the counts from the trap redirect when it came first, because it emptied
+          // the in-flight list
+          u_cg_corner_exception.sample(trap_state_valid[t] ? trap_state[t] : exception_state(t));
         end
+        trap_state_valid[t] = 1'b0;
+        trap_slot_at[t] = cycle;
         drop_inflight(t);
         continue;
       end
@@ -516,6 +529,10 @@ module rks_tb_cov
       // in flight survives. An mret or fence.i retires, and its commit slot can come after
       // the redirect, so its uops stay stale like those of a mispredict.
       if (redirect_i[t].cause inside {RDR_TRAP, RDR_REFETCH}) begin
+        if (redirect_i[t].cause == RDR_TRAP && trap_slot_at[t] != cycle) begin
+          trap_state[t] = exception_state(t);
+          trap_state_valid[t] = 1'b1;
+        end
         drop_inflight(t);
         continue;
       end
