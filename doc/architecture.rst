@@ -88,11 +88,11 @@ Pipeline
        cleared
    * - IS
      - rks_iq, rks_replay
-     - Wakeup and age-matrix select, one select per port
+     - Wakeup and age-matrix select, one select per port, read-port
+       arbitration for the load, store and FP ports
    * - RR
      - rks_prf
-     - Register read, read-port arbitration for the load, store and FP ports,
-       bypass select
+     - Register read at the ports given at select, bypass select
    * - EX
      - rks_exu (ALU ports), rks_prf (memory and FP ports)
      - Execute; branches resolve in ALU0; memory and FP requests registered
@@ -382,8 +382,11 @@ the squash cycle, and the table says why no live state is hit.
      - rks_prf does not register it into WB. Its hit or miss still reaches
        rks_replay, whose clear or cancel touches only the load's own
        dependency tree, which is killed at the same edge.
-   * - RR refusal of a killed uop
-     - The queue entry it would keep is killed at the same edge.
+   * - Read ports taken or refused by a killed select (rks_iq)
+     - The arbitration does not look at the squash. A killed part that is
+       refused keeps an entry that is killed at the same edge, and a killed
+       part that is granted only wastes its ports, because the issue register
+       drops it.
    * - RN1 pop of a killed group
      - rks_free, rks_ckpt, rks_rob and rks_disp ignore the group at the edge:
        the pre-pick queue does not advance, occupancy and allocated-since
@@ -505,18 +508,22 @@ A store's address and data parts issue separately on the store port. A ready
 address part goes ahead of every data part, oldest first, and a data part is
 selected, oldest first, only in a cycle with no address part ready. A load is
 selected only when every older store of its thread has had its address part
-selected. In the cycle after rks_prf refuses a store address part, it refuses
-in RR every load of that thread, so a load reaches the LSU only after every
+selected and granted its read port, so a load reaches the LSU only after every
 older address part of its thread.
 Serializing uops (CSR, fence, fence.i, AMO, mret, ecall, ebreak, wfi) issue
 only at their thread's ROB head (``rob_head_i``).
 
-The load, store and FP ports have no read ports of their own. They take, in
-RR, integer read ports that the ALU uops of that cycle leave idle (FP ports
-take FP read ports likewise). A refused uop gets ``rr_refuse_o`` in RR, keeps
-its queue entry and may be selected again from the next cycle. It has woken
-nobody. rks_iq frees the entries of these ports at the end of RR, and the
-entries of ALU ports at select.
+The load, store and FP ports have no read ports of their own. They take
+integer read ports that the ALU uops selected in the same cycle leave idle (FP
+ports take FP read ports likewise). rks_iq decides this at select, after the
+age-matrix selects of every queue, and writes the read port of every source
+into the issue register (``rd`` in ``issue_t``). A selected part that gets no
+ports is refused. It keeps its queue entry, is not written into the issue
+register and may be selected again from the next cycle. It has woken nobody
+and booked no write slot, divider time or shadow slot. rks_iq frees an entry
+at select once its last part is granted, or later for an entry held in a load
+shadow. rks_prf only reads the ports it is given, so no arbitration lies
+between the issue register and the register-file read.
 
 While ``fill_pending_i`` is high, rks_iq selects no load, so a load-issue cycle
 is empty four cycles after the input rises and the LSU can deliver its fill in
@@ -612,11 +619,11 @@ Thread select and suspension
 
 rks_alloc registers a priority order (``prio_o``) each cycle. With ICOUNT
 enabled it orders eligible threads by uops renamed but not issued
-(``icount_i``), ties round-robin. A thread eligible but not picked for 16
-cycles goes first. With ICOUNT disabled the order is round-robin. A thread
-whose branch or jump resolves in the cycle of the order goes behind the
-others. rks_disp
-picks the first admissible thread in that order, except that a thread restored
+(``icount_i``), ties round-robin, and a thread that was eligible but not
+picked for 16 cycles goes first. With ICOUNT disabled the order is
+round-robin. A thread whose branch or jump resolves in the cycle of the order
+goes behind the others. rks_disp picks the first admissible thread in that
+order, except that a thread restored
 from a checkpoint wins the first cycle in which its correct-path group is
 admissible. A suspended thread (``susp_o``) never wins.
 
@@ -695,21 +702,49 @@ The issue-queue room of thread *t* in queue *q* is the smaller of its cap room
 and its share of the free entries. A group of thread *t* taking *k* entries of
 queue *q* is admitted only if ``free - k >= sum over other active threads u of
 max(0, reserve[u][q] - held[u])``. The reserve of a thread in a queue is
-``QUEUE_RESERVE_SHORT`` (4, a quarter of the queue) for ``SHORT_HOLD`` (16)
-cycles after its head group was cut by its room in that queue, unless it is
-suspended, and ``QUEUE_RESERVE`` (2) otherwise. A cut counts when the first
-uop left out of the group was refused for room in its own queue. In the formal
-build both reserves are 1. The reserves are not programmable.
+``QUEUE_RESERVE`` (2) plus a raise of at most ``QUEUE_RESERVE_SHORT -
+QUEUE_RESERVE`` entries, up to ``QUEUE_RESERVE_SHORT`` (4, a quarter of the
+queue). A suspended thread has no raise.
+
+A thread asks for a raise of a queue for ``SHORT_HOLD`` (16) cycles after its
+head group was cut by its room in that queue. A cut counts when the first uop
+left out of the group was refused for room in its own queue. A raise is
+granted the way a group is admitted, from the entries the thread holds before
+the cycle's pick. Steps up to the entries it already holds cost nothing and
+are granted at once. The other steps go to one asking thread per queue and
+cycle, the first in pick order (restored threads first, then ``prio_i``), and
+only as far as the free entries left after that cycle's pick exceed the
+deficits of every active thread. The rooms of the other threads in the next
+cycle are lowered by the steps granted at a cost. Counting the held entries
+before the pick can only overstate that cost.
+
+The request and the raise end when the hold runs out, and at once on
+suspension, inactivity or a drain. While the thread cannot rename (its squash
+cycle, a walk or a block behind a serializing uop) a cut does not renew the
+request and no step is granted, so a raise lasts at most ``SHORT_HOLD``
+cycles into such a block. It is kept that long on purpose, because a thread
+behind a short block, such as a CSR read, needs its entries when it resumes.
+In the formal build both reserves are 1, so no raise is granted there. The
+reserves are not programmable.
+
+The free entries of every queue therefore cover the deficits of all active
+threads, raises included, in every cycle. The assertion ``a_queue_reserve``
+checks this while the active set is stable.
 
 The reserves give two guarantees. Every active thread can always obtain
 ``QUEUE_RESERVE`` entries of every queue (or its cap, if that is smaller),
 however the other threads' missing loads fill the queues under their caps. A
-thread that is held back by the room of a queue also obtains
-``QUEUE_RESERVE_SHORT`` entries of it as entries are released, because from
-the second cycle after the cut no thread above its own reserve takes a
-released entry while a thread below its reserve lacks it. The larger reserve
-is sized by the entry turnaround. An entry picked at RN0 in cycle *c* is
-written at DS in *c* + 2, selected at the earliest in *c* + 3 and admitted
+thread that is held back by the room of a queue also obtains up to
+``QUEUE_RESERVE_SHORT`` entries of it as entries are released beyond the
+other threads' deficits, because each such entry goes to the raise of the
+first asking thread in the cycle of its release, and from the next cycle no
+thread above its own reserve takes it. When the deficits of the other threads
+already take every free entry, for example with two threads behind missing
+loads at their caps and two threads cut short, no raise is granted and each
+thread keeps ``QUEUE_RESERVE``.
+
+The larger reserve is sized by the entry turnaround. An entry picked at RN0 in
+cycle *c* is written at DS in *c* + 2, selected at the earliest in *c* + 3 and admitted
 again in *c* + 5, so a thread held to *r* entries of each integer queue
 renames at most 2 *r* / 5 uops a cycle. With the reserve of 2 that is 0.8,
 and with 4 it is 1.6, more than half of what three ALUs run. A thread that
@@ -751,16 +786,20 @@ The priority order puts active threads first. With ICOUNT enabled it then
 puts starved threads first. Next, with ICOUNT enabled or not, it puts last a
 thread that is resolving, then orders by fewer renamed-but-unissued uops (with
 ICOUNT enabled) and then by the round-robin distance from the pointer, which
-moves to the picked thread plus one on every pick. A thread's starvation count
-rises in every cycle in which it is eligible and not picked, stops at 16 and
-clears on a pick or when the thread goes inactive. At 16 the thread leads the
-order from the next cycle.
+moves to the picked thread plus one on every pick.
+
+A thread's starvation count rises in every cycle in which it is eligible and
+not picked, stops at 16 and clears on a pick or when the thread goes
+inactive. The order registered at the end of a cycle treats a thread as
+starved when its count is 16, or is 15 and the thread is eligible in that
+cycle. This one rule is used in two places. With ICOUNT enabled a starved
+thread leads the order, unless it is the thread picked in that cycle. With
+ICOUNT enabled or not, a starved thread is never put last for resolving, so
+the progress bound of rks_disp still holds.
 
 A thread is resolving when ``alu0_rr_i``, rks_iq's issue register of ALU0,
 holds its branch, JAL or JALR. That uop is in EX, and resolves, in the next
-cycle, which is the cycle in which the order is used. A thread whose
-starvation count reaches 16 in that cycle is not put last, so the progress
-bound of rks_disp still holds.
+cycle, which is the cycle in which the order is used.
 
 Every window lasts exactly W cycles and adds each cycle's integer occupancy to
 the thread's accumulator. The window length and both thresholds are latched
@@ -824,29 +863,54 @@ it. Each pipe stage drops a killed uop from its next state, while a wakeup
 already on the last stage in the squash cycle is still sent. A divide selected in
 *n* blocks the next divide until *n* + ``DIV_LATENCY``, and an FP divide or
 square root the next one until *n* + ``FPDIV_LATENCY``, even when squashed. A
+part refused its read ports books neither. A
 cancelled multiply keeps the ALU2 write slot it claimed, and its reissue claims
 a new one. Loads that write x0, and AMO, LR and SC, take no shadow slot.
 
-A part of a load, store or FP uop that rks_prf refuses in RR returns to
-waiting with its retry bit set, and carries that bit in ``iss_o`` (``retry``)
-whenever it is selected again. Each queue keeps, per port, a flop that is set
-while a refused part of that port waits or is refused again in RR. While it is
-set, only parts with the retry bit are selected on that port, so a port holds
-at most two refused parts at a time: the first one, and the part selected in
-the cycle of its refusal. While any such flop is set in the MEM or FP queue,
-ALU1 selects nothing, so ALU1's two read ports are idle in every RR cycle in
-which a retried part is presented.
+Read ports are given by ``rks_iq_read`` from the selects of every queue. A
+source needs a port unless it is x0, unused by its part, or sure to come from
+the bypass. A source is sure to come from the bypass when an ALU, multiply,
+divide or load wakeup set its ready bit one or two cycles before the select,
+at DS or in the queue, because every such wakeup means a register write three
+cycles later (bypass level 1 or 2 in RR). A source made ready any other way
+gets a port even if rks_prf later finds it on the bypass, so the rule is
+conservative but never gives an ALU port away that its uop reads.
 
-A load is selected while an older store address part of its thread is in RR,
-and carries ``after_store`` so that rks_prf holds it if that part is refused.
-A load with the retry bit is not selected until that part has left RR, so a
-retried load is never held.
+The ALU ports own integer read ports 2k and 2k + 1 and are never refused. A
+port that an ALU uop of the cycle does not need is idle. Parts of the load,
+store and FP ports that were refused before go first, ordered by the cycle of
+their first refusal (ties to the lower port), then the others in the order
+load, store, FP0, FP1. A part gets all its ports or none, taking the lowest
+idle integer ports and the lowest free FP ports in that order, and a refused
+part that was refused before keeps the later parts off the class it lacked.
+The arbitration does not look at the squash, so a killed select can be
+refused. Its entry is killed at the same edge.
 
-An entry with a part in RR leaves the queue only if rks_prf takes that part,
-and ``rr_refuse_i`` arrives late in the cycle. The queues therefore count the
+A refused part stays waiting with its retry bit set. Each queue keeps, per
+port, a flop that is set while a refused part of that port waits. While it is
+set, only the part with the retry bit is selected on that port, so a port
+holds at most one refused part, and the flop is the retry bit of the port's
+next select (assertion ``a_retry_flag_exact``). While any such flop is set,
+ALU1 selects nothing, so ALU1's two integer ports are idle in every cycle in
+which a refused part is selected again.
+
+The wait is bounded, in every build. A part needs at most two integer and
+three FP read ports, so the first refused part in the order always gets its
+ports. A part refused for the first time can be refused again only in a cycle
+in which a refused part ahead of it is granted and leaves, and the parts ahead
+of it are fixed at its first refusal, at most one for each other port, because
+a part refused later goes behind it. A part is therefore refused at most
+``RR_REFUSE_MAX`` = (ports that arbitrate) times, 4 in the full build and 2
+without FP, and is granted at the latest on its fifth (or third) presentation
+with its sources ready. rks_iq_queue checks the count of every part with the
+assertion ``a_read_port_wait_bounded``, and the rks_iq and rks_prf testbenches
+count it for every part.
+
+An entry whose part is selected leaves the queue only if that part is granted,
+and the grant is known late in the cycle. The queues therefore count the
 entries that leave for other reasons apart and report, per port and thread,
-the RR entry that leaves if taken. rks_iq adds those after the refusal, just
-ahead of the ``iq_release_o`` register.
+the selected entry that leaves if granted. rks_iq adds those after the grant,
+just ahead of the ``iq_release_o`` register.
 
 Load-hit speculation (rks_replay)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -877,6 +941,17 @@ flags, and every consumer ignores it. mret and fence.i retire in slot 0 in the
 cycle their squash is broadcast. ``load`` is set for loads and AMOs, ``store``
 for stores only. Entries taken at RN1 cannot retire or trap before their DS
 write.
+
+``st_release_ready_i`` settles late in the cycle, so it is kept off the long
+commit path. Each thread's offer is formed from the head flops twice, with
+and without its stores, and the slots are assigned for every combination of
+the threads' ready bits (16 in the full build, 4 in the management build).
+The ready bits then select one assignment in front of the commit register and
+the head, count, release and CSR updates. The committed maps are written from
+the commit register, one cycle after retirement. The copy that a trap of
+cycle *T* reads in *T* + 1 is still complete, because the thread retires
+nothing in *T*. minstret adds the retire count to its low three bits, and
+their carry selects between the upper bits and their increment.
 
 Traps start only at a head. At one head the priority is interrupt, exception,
 refetch, mret, then fence.i, and among threads the lowest-numbered thread with
@@ -943,29 +1018,13 @@ tag two cycles earlier, so every wakeup must mean a write three cycles later
 write port writes the register in the RR cycle. Late wakeups are sent in the
 write cycle, so their consumers read the register file.
 
-The load, store and FP ports take read ports as follows. An ALU source from
-the bypass, x0 or an immediate needs no port. Parts with ``retry`` go first,
-ordered by the cycle in which their ports last refused a part without
-``retry`` (ties to the lower port), then the others in the order load, store,
-FP0, FP1. A port gets all its read ports or none, and a refused retried part
-keeps the later ports off the class it lacked. A uop that needs no read port
-is never refused. A load held behind a refused store address part counts as
-refused. The refusal does not look at the squash, so a uop killed in RR can be
-refused in the squash cycle. Its queue entry is killed at the same edge, and
-the RR-to-EX register drops it whether it was refused or not.
-
-The wait is bounded, in every build. A part needs at most three FP and two
-integer read ports, and ALU1's two ports are idle whenever a retried part is
-presented, so the first retried part in the order always gets its ports. A
-part refused for the first time can be refused again only when a retried part
-of a port that went before it is granted, and those parts are fixed from the
-cycle after the first refusal: a port that refuses a new part moves behind
-it, and no port holds more than two refused parts. A part is therefore refused
-at most ``RR_REFUSE_MAX`` = 2 x (ports that arbitrate) - 1 times, 7 in the
-full build and 3 without FP, and is granted at the latest on its eighth (or
-fourth) presentation. rks_iq_queue checks the count of every part with the
-assertion ``a_read_port_wait_bounded``, and the rks_prf testbench counts it
-for every uop.
+A source is read from the port that rks_iq wrote into ``rd`` of the issue
+register, so the read address is a mux of issue-register fields and no
+arbitration lies in front of the register-file read. The operand select takes
+bypass level 1, then level 2, then the read port. A source that rks_iq judged
+sure to come from the bypass has no port, and the assertion
+``ReadPortGiven`` checks in every RR cycle that such a source is found on the
+bypass. Nothing is refused in RR.
 
 The FP ports register ``rm`` resolved with ``fp_rm()`` from the thread's frm
 on ``fp_csr_i``. A load of size ``MEM_W`` into an FP register is NaN-boxed on
@@ -1014,3 +1073,113 @@ squash. Both check that no uop reads an unwritten register or completes with
 wrong data, that each uop completes once, that no stale load-dependency bit
 remains, that each slot is held by one live load, and that every live uop
 eventually completes.
+
+Synthesis
+---------
+
+Every synthesis run uses the stock OpenROAD flow scripts on ASAP7 with one
+configuration (``syn/config.mk``) and one constraint file (``syn/rks.sdc``).
+The flow maps at the slow corner with its ABC speed script against the 2.5 ns
+clock, and OpenSTA checks setup at the slow corner and hold at the fast corner.
+Before placement only data pins are timed, because the reset net has no buffer
+tree yet.
+
+A unit is synthesized flat apart from its parts. A part is an instance of one
+of the storage and queue modules in ``RKS_PARTS``. It gets a flat run of its
+own with the parameters of that instance and is a black box in the unit's run.
+Its module is named after the source module and the instance path, so
+``u_int0`` of rks_iq becomes ``rks_iq_queue_u_int0``. The unit and its parts
+are mapped ``NUM_CORES`` at a time. OpenSTA then links their netlists under the
+unit and times them against the unit's port budgets, so the paths between a
+part and the rest of the unit are timed end to end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parts in the full build
+   * - rks_prf
+     - ``rks_prf_regfile`` (``u_rf_int``, ``g_rf_fp.u_rf_fp``)
+   * - rks_iq
+     - ``rks_iq_queue`` (``u_int0``, ``u_int1``, ``u_mem``, ``g_fp.u_fp``)
+   * - rks_rob
+     - ``rks_rob_entries`` (``u_entries``), ``rks_rob_cmap`` (``u_int_cmap``,
+       ``u_fp_cmap``)
+   * - rks_rename
+     - ``rks_rename_buffer`` and ``rks_rename_map``, one of each per thread
+   * - rks_ckpt
+     - ``rks_ckpt_vec`` (``u_int_vec``, ``g_fp.u_fp_vec``)
+
+Logic is not optimized across the ports of a part. A constant that the unit
+drives into a part, or a part output that the unit leaves unread, keeps its
+logic in the part's netlist, so the area of a split unit can be higher than
+that of the same unit synthesized whole.
+
+Synthesizing a unit
+~~~~~~~~~~~~~~~~~~~
+
+A unit whose logic changed is synthesized alone at full size before it lands.
+Point ``FLOW_HOME`` at the flow scripts and run, from the repository:
+
+.. code-block:: sh
+
+   NUM_CORES=2 syn/synth.sh full rks_<unit>
+
+On a shared machine, put your lock or batch command in front, as in
+``<lock> env NUM_CORES=2 syn/synth.sh full rks_<unit>``. Nothing else is
+needed for the parts. The script copies ``rtl/`` before it starts, so you can
+go on editing, and writes to ``build/syn/full_rks_<unit>/``. Run the
+management build with ``mgmt`` in place of ``full``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``results.txt``
+     - The figures below, one per line, ending in ``status complete``
+   * - ``designs.rpt``
+     - Cells, area, flops and Yosys peak memory of the unit and of each part
+   * - ``timing/``
+     - Summary, worst setup and hold paths and violators of the linked unit
+   * - ``flow.log``, ``flow_<part>.log``
+     - Flow output of the unit run and of each part run
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Meaning
+   * - ``synth_minutes``, ``synth_peak_mb``
+     - Wall time of reading and mapping, and the largest Yosys peak of any run
+   * - ``parts``
+     - Number of parts split off
+   * - ``total_cells``, ``total_area_um2``, ``flops``, ``latches``
+     - Sums over the unit and its parts, black boxes left out
+   * - ``check_problems``, ``logic_loops``, ``memories``, ``flow_warnings``
+     - Sums of the flow's check problems, logic loops, inferred memories and
+       warning lines
+   * - ``initial_values``
+     - Registers with an initial value in the RTL, which the flow would drop
+   * - ``setup_wns_ps``, ``setup_tns_ps``, ``setup_violations``
+     - Setup slack of the linked unit at the slow corner
+   * - ``hold_wns_ps``, ``hold_tns_ps``, ``hold_violations``
+     - Hold slack of the linked unit at the fast corner
+   * - ``check_setup_lines``, ``sta_loops``
+     - Lines in OpenSTA's ``check_setup`` report, and the loop lines among
+       them
+
+A unit run gives each port half the cycle, so a path that passes through a
+unit with no flop fails in the unit run and is checked only in the linked
+build.
+
+Synthesizing both builds
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` runs ``syn/build.sh``, which synthesizes every unit of both
+builds and ``rks_top`` with the units as black boxes, and then
+``syn/link.sh`` for each build. ``link.sh`` reads every netlist that the unit
+runs list, times the linked build and writes ``build/syn/<build>/summary.txt``.
+``RKS_SYN_JOBS`` caps the unit runs at a time and ``RKS_SYN_LAUNCH`` is put in
+front of each run, for example a lock wrapper. ``RKS_SYN_JOB_GB`` is the memory
+a unit run may take (4 GB unless you set it).

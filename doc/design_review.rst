@@ -336,9 +336,9 @@ cases worked through cycle by cycle.
      - A refused FP divide or square root keeps the divider time it booked,
        so it cannot be selected again for 20 cycles.
      - low
-     - None yet. Releasing the booking on a refusal would cut the delay to
-       one cycle. Listed in the README's known issues.
-     - None
+     - Fixed by R7-1. A part refused its read ports at select books no write
+       slot and no divider time, so it can be selected in the next cycle.
+     - rks_iq unit test (model books only granted selects), rks_prf unit test
    * - R5-4
      - The document named compressed forms of flw and fsw, which RV64C does
        not have.
@@ -393,10 +393,14 @@ sections of the microarchitecture document.
        other's deficit of four, so neither gets an entry until a miss
        returns. With the reserve of two the same state admits one of them.
      - high
-     - None yet. A raise should be granted like an admission, only when the
-       free entries cover every thread's deficit after it, with that sum as
-       an assertion in rks_disp. Listed in the README's known issues.
-     - None
+     - A raise is granted like an admission. Steps that the thread's own
+       entries cover are free, and the others go to the first asking thread
+       in pick order only as far as the free entries after the pick exceed
+       every thread's deficit. The assertion ``a_queue_reserve`` now counts
+       the raised reserves.
+     - rks_disp unit test (two threads held at the INT0 cap while two others
+       ask for raises, each of which must keep renaming),
+       ``a_queue_reserve``, ``fair_alu_chase``, ``fair_alu_deps``
    * - R6-2
      - With INT0 and INT1 rooms of (1, 1 to 4) or (2, 2), steering by the
        thread's own rooms admits fewer uops than the rooms allow, and the
@@ -410,39 +414,116 @@ sections of the microarchitecture document.
        its branch in ALU0 mispredicts, its wrong-path group wins the pick of
        the resolution cycle and another thread loses that rename cycle.
      - low
-     - None yet. Dropping the exemption would need the progress bound to
-       grow by the queue size.
+     - None. With ICOUNT enabled a starved thread leads the order ahead of
+       any demotion, so dropping the exemption alone would not help. Putting
+       the demotion ahead of starvation would grow the progress bound by the
+       queue size and needs a new formal depth. Listed in the README's known
+       issues.
      - None
    * - R6-4
      - A restore mark takes the pick ahead of the demotion, so a restored
        thread whose older branch is resolving can win the pick with a group
        that is then discarded.
      - low
-     - None yet. The mark could wait one cycle while its thread resolves.
+     - None. The mark could wait one cycle while its thread resolves, but
+       rks_disp does not see which thread resolves, and that flag would be a
+       new input on the pick path. Listed in the README's known issues.
      - None
    * - R6-5
      - The larger reserve stays raised through a squash, a walk or a block
        behind a serializing uop, and a wrong-path group in the squash cycle
        can raise it.
      - low
-     - None yet. Clearing the raised reserve on those events would fix it.
-     - None
+     - Partly fixed. While the thread cannot rename (its squash cycle, a
+       walk or a block behind a serializing uop) a cut does not renew the
+       request and no step is granted, so the wrong-path group of the squash
+       cycle raises no reserve and a raise outlives the event by at most
+       ``SHORT_HOLD`` (16) cycles. Suspension and a drain end it at once.
+       Ending it at once on every event was tried and cut ``fair_alu_deps``
+       from 55.0% to 43.0%, because the ALU thread's CSR read blocks it every
+       512 uops and it then resumes without its entries.
+     - rks_disp unit test (squashes, walks, serializing blocks and
+       suspensions against its model)
    * - R6-6
      - In the formal build both reserves are one entry and formal runs two
        threads, so no check exercises the larger reserve.
      - low
-     - None yet.
-     - ``fair_alu_deps`` only
+     - Not in formal, because the formal build's queues of four leave no
+       room for a larger reserve. The rks_disp unit bench now checks every
+       raise step, granted or refused, against its model, and
+       ``a_queue_reserve`` with the raised reserves runs in every simulation.
+     - rks_disp unit test, ``fair_alu_deps``
    * - R6-7
      - ``a_progress`` covers only threads with an admissible head group and
        uses the largest window, so it cannot see the stall of R6-1 and does
        not state the requirement's bound of one window plus a stated bound.
      - medium
-     - None yet.
+     - None yet. The fix of R6-1 keeps ``QUEUE_RESERVE`` entries of every
+       queue for every active thread, so that stall cannot recur, but
+       ``a_progress`` still covers only admissible threads and the largest
+       window. Listed in the README's known issues.
      - ``a_progress``, the top-level progress check
    * - R6-8
      - The starvation exception is worded in three ways (reaching the limit
        in that cycle or being at it, and leading with ICOUNT on or always).
      - low
-     - None yet. The document should give one rule.
+     - The microarchitecture document gives one rule. A thread is starved
+       when its count is 16, or is 15 and it is eligible in that cycle. With
+       ICOUNT enabled it then leads the order unless it is picked in that
+       cycle, and with ICOUNT enabled or not it is never put last for
+       resolving. The RTL and the rks_alloc unit model already follow it.
      - rks_alloc unit test
+
+Read-port arbitration at select
+-------------------------------
+
+The read-port arbitration was moved from RR into the select stage of rks_iq
+after a unit synthesis of rks_prf failed its timing. The first row is that
+failure. The others are weaknesses of the new rule that can be shown from the
+microarchitecture document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R7-1
+     - rks_prf synthesized alone at full size missed setup by 4,565 ps
+       (management build 1,062 ps). The path ran from the issue register
+       through the bypass compares, the idle-port count, the four-step
+       arbitration and the read-port assignment into the register-file read
+       mux and its flops, and through ``rr_refuse_o`` back into the part
+       state and release counts of rks_iq.
+     - high
+     - rks_iq arbitrates at select, from each selected part's read needs,
+       and writes the read port of every source into the issue register.
+       rks_prf reads the ports it is given and refuses nothing, so the
+       register-file read starts from issue-register fields.
+     - rks_iq and rks_prf unit tests, assertions ``ReadPortGiven`` and
+       ``a_read_port_wait_bounded``, unit synthesis of rks_prf and rks_iq
+   * - R7-2
+     - A source made ready at DS from the scoreboard, whose producer woke it
+       in the cycle before DS, is on bypass level 2 when its uop is selected
+       in the next cycle. rks_iq cannot tell and gives it a port. If it is an
+       ALU source, its port is counted busy, and a load selected in that
+       cycle can be refused although RR would have left the port idle.
+     - low
+     - None. The rule stays conservative so that no ALU port is given away
+       that its uop reads. A scoreboard bit for a wakeup in the previous
+       cycle would remove the case.
+     - ``alumem_target`` (single-thread target)
+   * - R7-3
+     - The arbitration now follows the age-matrix selects of all four queues
+       in the select cycle, and its grant feeds the part state, the issue
+       register, the load wakeup pipe, FP port 1's write slots and the
+       release count, which lengthens the select path of rks_iq.
+     - medium
+     - The order of the refused parts comes from flops, the retry bit of a
+       port's select is a flop, and the grant enters the release count and
+       the retry flops through one AND-OR. Whether the cycle holds is shown
+       only by the unit synthesis of rks_iq.
+     - Unit synthesis of rks_iq
