@@ -97,8 +97,9 @@ anything after its ``tohost`` store fails the test.
    * - ``trap``
      - Exceptions
      - ecall, ebreak, c.ebreak, 16-bit and 32-bit illegal instructions,
-       unknown and read-only CSRs, misaligned loads, stores and AMOs, load and
-       store access faults
+       unknown and read-only CSRs, misaligned loads, stores and AMOs, load,
+       store and AMO access faults. The handler keeps every register but the
+       trap count, and checks mtval for illegal instructions, ebreak and ecall
    * - ``irq``
      - Interrupts
      - Timer and software interrupts held pending across mret, CSR writes and
@@ -133,6 +134,21 @@ anything after its ``tohost`` store fails the test.
        divide, loads, stores and AMOs on a buffer, forward branches and
        jumps), repeated three times; written by ``gen_random.py`` with seeds
        1 to 3
+   * - ``review_alu``
+     - Independent ALU
+     - 600 iterations of fourteen independent ALU uops and two branches,
+       then a serial chain of twenty ALU uops and a CSR read, which holds the
+       thread off rename for about 25 cycles with no queue entry left
+   * - ``review_chase``
+     - Pointer chase
+     - 48 dependent steps through 128 nodes in the cold region, each with
+       two missing loads and six never-taken branches that wait on the
+       loaded value, so that the steps in the ROB want more INT0 entries than
+       the cap
+   * - ``review_starve``
+     - Recovery
+     - 600 iterations of a divide followed by six ALU uops and a
+       never-taken branch that wait on the quotient
 
 Loads into the cold region (between ``__cold_start`` and ``__cold_end``) always
 miss in the LSU model. Programs reach the interrupt controller only by storing
@@ -451,6 +467,26 @@ Tests
      - full, management
      - four classes
      - Threads parked and enabled again mid-run
+   * - ``review_queue_reserve``
+     - full
+     - ``review_alu`` on threads 0 and 2, ``review_chase`` on 1 and 3
+     - Raised queue reserves of two ALU threads while the chases hold most
+       of INT0 behind their misses (Design review, section Review of the
+       steering and reserve rules, R6-1). Fails when either ALU thread shows
+       a longest rename gap of the ``+progress_check`` line above 96 cycles.
+       It can always obtain its reserve of INT0, so it is admissible at most
+       32 cycles after its CSR read and picked within 4 x ``STARVE_LIMIT``
+       cycles of that. The ports do not show whether the raised reserves met
+       a full INT0
+   * - ``review_starved_recovery``
+     - full
+     - ``review_starve``, then ``alumem_steady`` on every other thread
+     - The rename-loss check of ``recovery_rename_loss_wrong_path``, 30%
+       mispredicts, with a recovering thread whose waiting uops put it last
+       in the ICOUNT order, so that a resolution can fall in a cycle in which
+       it reaches the starvation limit (Design review, section Review of the
+       steering and reserve rules, R6-3). The ports do not show whether it
+       did
 
 Targets
 -------
@@ -774,8 +810,7 @@ bin that run missed.
      - Commit trace and THREAD_EN writes
      - Slots against the number of threads enabled (all after reset)
      - One thread in ``alu_alone`` and ``alumem_target``, two in
-       ``park_unpark``, four in most tests. Three threads missed, because no
-       test enables three
+       ``park_unpark``, three in ``cov_three_threads``, four in most tests
    * - ``cg_checkpoint.x_thread_requests``, ``cg_checkpoint.cp_total``
      - Rename trace, every uop with ``ckpt_req``
      - Requests in flight of the thread (up to 5, 6, 7 or more) and of all
@@ -798,13 +833,14 @@ bin that run missed.
    * - ``cg_trap.cp_cause``
      - Commit slots with ``trap``
      - Eight exception causes and three interrupt causes
-     - ``trap_alone``, ``irq_alone`` and the mixes. Missed: instruction
-       access fault, store access fault and external interrupt
+     - ``trap_alone``, ``irq_alone`` and the mixes. Instruction access
+       fault, store access fault and external interrupt only in
+       ``cov_fault_alone`` and ``cov_three_threads``
    * - ``cg_interrupt.cp_thread``
      - Commit slots with an interrupt cause
      - Thread
-     - ``irq_alone`` (thread 0), ``reset_mid_traffic`` (thread 2),
-       ``mix_four`` (thread 3). Thread 1 missed
+     - ``irq_alone`` (thread 0), ``cov_three_threads`` (thread 1),
+       ``reset_mid_traffic`` (thread 2), ``mix_four`` (thread 3)
    * - ``cg_redirect.cp_cause``, ``cg_redirect.cp_thread``
      - Redirect port
      - The five causes, and thread
@@ -823,8 +859,9 @@ bin that run missed.
    * - ``cg_status.cp_suspended``
      - STATUS reads
      - SUSP_TID of a read with SUSP_VALID set
-     - ``susp_corner`` for threads 0, 1 and 3. Thread 2 missed, because it
-       runs ``alu_regs`` and is never the highest occupant
+     - ``susp_corner`` for threads 0, 1 and 3. Thread 2, whose ``alu_regs``
+       in ``susp_corner`` is seldom the highest occupant, is left to
+       ``cov_susp_thread2``, whose coverage run has timed out so far
    * - ``cg_corner_suspend.cp_offset``
      - STATUS reads and the redirect port
      - A mispredict of the thread that STATUS shows suspended, resolved in
@@ -849,7 +886,8 @@ bin that run missed.
      - Commit slots with an exception
      - Checkpoints available, the thread's requests at its limit of six, or
        all threads' requests at 16
-     - Checkpoints available only. The two other bins missed
+     - Checkpoints available in the tests that trap. The thread's limit and
+       the pool are left to ``cov_ckpt_fault`` and have not been seen yet
    * - ``cg_corner_park.cp_kind``
      - THREAD_EN writes that change the ROB partition
      - A parked thread with uops buffered or in flight, a parked thread
@@ -859,6 +897,60 @@ bin that run missed.
 Instruction misalignment has no bin, because with the C extension every
 target is aligned. Cross bins that cannot occur are left out by coding both
 values into one cover point, because Verilator 5.052 ignores ``binsof``.
+
+Cover-point tests
+~~~~~~~~~~~~~~~~~
+
+Four tests of the top-level list exist for bins that the other tests miss.
+Their two programs match Spike like every other program.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Contents
+   * - ``cov_fault``
+     - Four rounds of a jump to an address without memory (instruction access
+       fault, the handler returns to ``ra``) and a doubleword and a word store
+       there (store access faults). Then mie.MEIE and mstatus.MIE are set for
+       a 2,000-iteration loop, and the handler masks MEIE when the external
+       line interrupts. Spike raises no external interrupt, so the program
+       does not count them
+   * - ``cov_ckpt_fault``
+     - 16 rounds of a missing load, a load from an address without memory
+       whose base waits on the miss, and eight branches on a second miss
+       behind it. The load access fault reaches the ROB head while the
+       branches still wait, and the handler resumes after the faulting load
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Threads and programs
+     - Options
+     - Bins
+   * - ``cov_fault_alone``
+     - full, management
+     - ``cov_fault``
+     - ``+ext_irq=5``
+     - Instruction and store access faults, external interrupt
+   * - ``cov_three_threads``
+     - full
+     - ``alumem``, ``irq``, ``cov_fault``, thread 3 idle
+     - ``+park_at=50 +park_mask=7 +ext_irq=5``
+     - Three threads enabled at every commit width, an interrupt on thread 1
+   * - ``cov_ckpt_fault``
+     - full, management
+     - ``cov_ckpt_fault`` on every thread
+     - none
+     - An exception at the head with the thread's requests at six and with
+       all threads' requests at 16
+   * - ``cov_susp_thread2``
+     - full
+     - ``alu``, ``ilp``, ``ptrchase``, ``alumem``
+     - ``+ctrl=3 +window=256 +th_o=0 +th_ih=0 +susp_watch=1``
+     - Thread 2 suspended, because its chase holds the most registers
 
 RTL cover properties
 ~~~~~~~~~~~~~~~~~~~~
@@ -886,8 +978,11 @@ a cover property over its generate indices.
      - An entry returned to waiting by a cancel a second time
    * - ``c_ckpt_thread_limit``, ``c_ckpt_pool_empty``
      - rks_rename
-     - A branch renamed with ``ckpt_none`` because its thread holds six
-       checkpoints, or because none is free
+     - A branch renamed with ``ckpt_none`` while another thread can still
+       take a checkpoint, so its own thread holds six, or while no thread can
+       take one. The second means an empty pool only where the threads'
+       limits add up to the pool or more, so it never fires in the management
+       build, whose two threads hold at most 12 of the 16 checkpoints
    * - ``c_shadow_hit_int0`` to ``c_shadow_hit_fp``,
        ``c_shadow_miss_int0`` to ``c_shadow_miss_fp``
      - rks_iq
@@ -895,20 +990,24 @@ a cover property over its generate indices.
        shadow
    * - ``c_corner_suspend_mispredict``
      - rks_top
-     - A mispredict of a thread resolves in the cycle in which the suspension
-       decision suspends that thread
+     - A mispredict redirect of a thread in the first cycle in which STATUS
+       shows a new suspension of that thread. Both show an event of the
+       previous cycle, so the mispredict resolved in the decision cycle
    * - ``c_corner_miss_squashed``
      - rks_replay
-     - A miss cancel for a slot whose dependents had issued and were all
-       killed by an earlier squash
+     - A miss cancel of a load whose thread had a mispredict squash in the
+       four cycles before the cancel, which is the load's shadow. The load
+       survived the squash, so the squash killed only younger uops. Whether
+       dependents had issued is not seen in rks_replay
    * - ``c_corner_reserve_four``
      - rks_disp
      - A group with four integer destinations admitted with the free count
        minus four equal to the reserves of the other active threads
    * - ``c_corner_exception_no_ckpt``
      - rks_top
-     - An exception chosen at a ROB head while its thread can take no
-       checkpoint
+     - A trap redirect of a thread that could take no checkpoint in the cycle
+       in which the trap was chosen at its ROB head. Every interrupt line was
+       low in the cycle before, so the trap is an exception
    * - ``c_corner_park_repartition``
      - rks_rob
      - The partitions change at the end of a drain in which a parked thread
@@ -951,59 +1050,192 @@ reach the events that make the checks meaningful, such as a free, a restore
 of a nonempty vector, a suspension and a thread passed over for 16 cycles.
 
 Run ``make formal`` from the repository root. You need SymbiYosys, Yosys with
-``read_slang``, ``yosys-abc`` and Yices. The script runs the tasks one after
-another and prints one line per property or cover point. It exits non-zero on
-a failed or undecided check, an unreached cover point, a missing tool, or a
-task that runs longer than ``FORMAL_TIMEOUT`` seconds (1,800 by default). All
-tasks run side by side, and the bounded check of the free list is the longest
-(seven minutes beside other builds).
+``read_slang``, ``yosys-abc`` and Yices. The script runs ``JOBS`` tasks at a
+time, longest first, and prints one line per property or cover point with its
+depth and run time. It exits non-zero on a failed or undecided check, an
+unreached cover point, a missing tool, or a task that runs longer than
+``FORMAL_TIMEOUT`` seconds (1,800 by default).
 
 A bounded result of depth *d* means that no assertion fails in the first *d*
-cycles after reset, the reset cycle included.
+cycles after reset, the reset cycle included. Because an assertion is sampled
+at a clock edge, a state is checked one cycle after it is reached, so a fault
+needs one cycle of margin beyond its first bad state.
+
+ROB checker
+~~~~~~~~~~~
+
+``formal/rks_rob_check.sv`` keeps a shadow of every ROB entry from the ports
+of rks_rob alone: the DS writes, completions, squashes, commits and walk
+frees. Its properties are:
 
 .. list-table::
    :header-rows: 1
 
-   * - Job
+   * - Property
+     - Rule
+   * - a_commit_in_order
+     - Each commit slot names the next entry of its thread after the
+       previous commit, in slot order. A trap slot names the head.
+   * - a_commit_done
+     - A committed entry was written at DS, completed and not killed in the
+       cycle it retired. A trap slot needs a written, live head.
+   * - a_commit_in_part
+     - A committed entry lies in its thread's partition of the active set.
+   * - a_commit_release
+     - A commit slot carries the destination, class, new register and
+       previous mapping written at DS, and a trap slot carries no
+       destination. An entry retires once, so each previous mapping is
+       released exactly once.
+   * - a_walk_frees_owed
+     - Each walk free names the new register of an entry of that thread
+       killed by a walk or trap squash and not yet freed. A restore covers
+       the registers that a cancelled walk has not freed.
+   * - a_walk_not_on_restore
+     - No walk free of a thread is sent in the cycle of its restore squash.
+   * - a_ds_entry_free
+     - A DS write never lands on an entry that is live, or killed and still
+       owed to the walk, so no register is lost.
+   * - a_head_progress
+     - A done, live head that is not a store or system uop commits or traps
+       within ``HEAD_BOUND`` cycles (``NUM_THREADS`` + 1, so 3 in the formal
+       build and 5 in the full build).
+
+The checker drives no signal of rks_rob. In simulation,
+``formal/rks_rob_bind.sv`` binds it into every rks_rob, so its properties run
+as concurrent assertions. Add both files to a Verilator build of rks_rob, or
+pass them with ``--link`` to ``dv/top/run.py``. ``make test`` does not add
+them yet. The rob job leaves the ROB's own ``RKS_ASSERT_INV`` checks to the
+simulations, because they double the solver time.
+
+The formal harness ``formal/rks_rob_formal.sv`` models the neighbors. Both
+threads are enabled, so the partitions never change. RN1 groups of one to four
+uops take ROB credits as rks_disp counts them (at most the partition size less
+one, returned through ``release_o``) and wait out squashes, walks and drains,
+and each group is written at DS in the next cycle. Uops are ALU ops, branches
+and no-ops, with distinct new registers. Completions come from ALU0 and the
+load port, a load fault is the only completion exception, and DS may mark an
+illegal instruction. Every written, live entry completes within three cycles,
+and a branch resolves once, before its completion. Interrupts, CSR accesses,
+refetch marks and stores are off. Under this fair completion, a head is
+done within three cycles of its DS write and commits within three more.
+
+Jobs and results
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job and task
      - Units
      - Checked properties
      - Engine
      - Depth
-   * - free
+     - Run time (CPU)
+   * - free bmc
      - rks_free
      - a_conservation, a_pop_present, a_promise_range, a_queue_bound,
-       a_queue_exclusive
+       a_queue_count, a_queue_exclusive
      - abc bmc3
      - 7
-   * - free
+     - 532 s (145 s)
+   * - free count
      - rks_free
-     - a_free_count
+     - a_free_count, a_queue_count
      - abc bmc3
      - 4
-   * - ckpt
+     - 27 s (10 s)
+   * - ckpt bmc
      - rks_ckpt
-     - a_count_is_population, a_per_thread_limit, a_next_id_free
+     - a_count_is_population, a_per_thread_limit, a_next_id_free,
+       a_restore_read
      - abc bmc3
      - 4
-   * - progress
+     - 23 s (7 s)
+   * - ckpt walk
+     - rks_ckpt
+     - as ckpt bmc, with allocations and walk frees in x0 to x7 of the
+       physical file
+     - abc bmc3
+     - 6
+     - 317 s (66 s)
+   * - progress bmc
      - rks_disp, rks_alloc
      - a_progress, a_admit_int, a_admit_prefix, a_admit_rob,
        a_prio_permutation, a_window_cycle, a_total_sum
      - abc bmc3
      - 132
+     - 1,654 s (445 s)
+   * - rob bmc
+     - rks_rob
+     - a_commit_in_order, a_commit_done, a_commit_in_part, a_commit_release,
+       a_ds_entry_free, a_head_progress
+     - abc bmc3
+     - 8
+     - 353 s (72 s)
+   * - rob walk
+     - rks_rob
+     - a_walk_frees_owed, a_walk_not_on_restore
+     - abc bmc3
+     - 7
+     - 120 s (35 s)
 
-Every result is bounded. k-induction and PDR do not close on the counting
-properties (a count equal to the population of a 48-bit vector), and bounded
-checks of them stall at depth 5. Depth 4 is too shallow to catch a count that
-is not lowered when a walk clears checkpoint bits.
+Run times are wall-clock seconds of one ``make formal JOBS=2`` on a shared
+eight-core machine under a load average of about 30, with the CPU seconds that
+SymbiYosys reports beside them. That run took 28 minutes, and the cover tasks
+took 10 to 126 s each (67 s of CPU in all). The tasks need 850 s of CPU
+together, of which the progress task takes 445 s, so with two jobs the others
+fit beside it. The progress task came within 150 s of ``FORMAL_TIMEOUT`` under
+that load.
 
-No double free, restore counts and occupancy underflow are assumptions at
-unit level, and no top-level job proves them. The checkpoint job also assumes
-``a_restore_held_by_older``, which depends on the release logic of
-``rks_ckpt``. The progress check starts from reset: the bound of 128 cycles is
-exceeded only after 129 cycles of waiting, so only waits that begin in the
-first cycles after reset are followed to their full length. The ROB rules (one
-squash a cycle, commit in order) have no formal job.
+Every result is bounded, and no property is proved for all depths.
+k-induction of the free job (two steps, with the pick and limit invariants
+that ``a_pop_present`` needs) did not finish within six minutes with Yices or
+fifteen with Bitwuzla and Boolector, and PDR without those invariants did not
+converge within fifteen. The solvers stall on the counting properties (a count
+equal to the population of a 48-bit vector). The checkpoint counts stall at
+depth 5 over the full register file, so the walk task keeps allocations and
+walk frees in eight registers. Every register bit of ``rks_ckpt_vec`` has the same logic, so
+the narrower range exercises the same update rules, but it is not a check of
+the other 40 bits.
+
+Faults applied to a copy of the RTL, never to the design, show the depth
+that each task needs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Caught by
+     - First failing step
+   * - Walk frees not lowering a checkpoint count (``rks_ckpt_vec``)
+     - ckpt walk, a_count_is_population
+     - 4, so depth 5 is needed. ckpt bmc at depth 4 passes it.
+   * - Walk frees not counted in the free count (``rks_free_list``)
+     - free bmc, a_conservation
+     - 4. a_free_count also fails at step 4, one step beyond the depth of
+       free count.
+   * - Walk frees the previous mapping instead of the new register
+       (``rks_rob_walk``)
+     - rob walk, a_walk_frees_owed
+     - 6
+
+The ROB jobs start from reset with an empty ROB. At depth 8 the commits of
+the first three cycles in which an entry can retire are checked, and at depth
+7 the first cycle of walk frees. Deeper runs did not fit the time budget of
+``make formal``.
+
+No double free is checked where frees are produced, within rks_rob:
+``a_commit_release`` and ``a_walk_frees_owed`` allow one release per entry,
+of the register written at DS, and ``a_walk_not_on_restore`` keeps walk frees
+out of the cycle in which a restore returns its vector. Whether the previous
+mapping or a restore vector holds a register that is already free depends on
+the rename maps and checkpoints, which share no job with rks_rob and
+rks_free. ``a_no_double_free``, restore counts and occupancy underflow
+therefore stay assumptions of the free job, and the checkpoint job also
+assumes ``a_walk_frees_held`` and ``a_restore_held_by_older``. The progress
+check starts from reset: the bound of 128 cycles is exceeded only after 129
+cycles of waiting, so only waits that begin in the first cycles after reset
+are followed to their full length.
 
 Thread suspension
 -----------------

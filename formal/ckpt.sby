@@ -2,20 +2,26 @@
 
 [tasks]
 bmc
+walk
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 4
+walk: mode bmc
+walk: depth 6
 cover: mode cover
 cover: depth 4
 
 [engines]
 bmc: abc bmc3
+walk: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I . rks_pkg.sv rks_ckpt_vec.sv rks_ckpt.sv rks_ckpt_formal.sv --top rks_ckpt_formal
+bmc: read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I . rks_pkg.sv rks_ckpt_vec.sv rks_ckpt.sv rks_ckpt_formal.sv --top rks_ckpt_formal
+cover: read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I . rks_pkg.sv rks_ckpt_vec.sv rks_ckpt.sv rks_ckpt_formal.sv --top rks_ckpt_formal
+walk: read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -D RKS_FORMAL_LOW_REGS -I . rks_pkg.sv rks_ckpt_vec.sv rks_ckpt.sv rks_ckpt_formal.sv --top rks_ckpt_formal
 prep -top rks_ckpt_formal
 flatten
 # Assume the unit's input checks, which state what its neighbors guarantee

@@ -48,6 +48,15 @@ module rks_ckpt_formal
     started_q <= 1'b1;
   end
 
+  // Registers that allocations and walks may name. The walk task keeps them
+  // to the first eight, so that the solver reaches the depth at which a walk
+  // free first lowers a count.
+`ifdef RKS_FORMAL_LOW_REGS
+  localparam int unsigned REG_LIMIT = 8;
+`else
+  localparam int unsigned REG_LIMIT = NUM_PREG_INT;
+`endif
+
   // Constrain the neighbors. The free list pops distinct integer registers
   // and the walk frees distinct ones. The checkpoint unit's own input checks
   // are turned into assumptions by the proof script.
@@ -56,7 +65,7 @@ module rks_ckpt_formal
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       if (alloc_i[k].valid) begin
         assume (alloc_i[k].rclass == RC_INT);
-        assume (int'(alloc_i[k].preg) < int'(NUM_PREG_INT));
+        assume (int'(alloc_i[k].preg) < int'(REG_LIMIT));
         for (int j = 0; j < k; j++) begin
           assume (!alloc_i[j].valid || (alloc_i[j].preg != alloc_i[k].preg));
         end
@@ -65,7 +74,7 @@ module rks_ckpt_formal
     for (int w = 0; w < WALK_WIDTH; w++) begin
       if (walk_i[w].valid) begin
         assume (walk_i[w].rclass == RC_INT);
-        assume (int'(walk_i[w].preg) < int'(NUM_PREG_INT));
+        assume (int'(walk_i[w].preg) < int'(REG_LIMIT));
         for (int j = 0; j < w; j++) begin
           assume (!walk_i[j].valid || (walk_i[j].preg != walk_i[w].preg));
         end

@@ -49,6 +49,8 @@ module rks_progress_formal
       .rb_need_i    (rb_need_i),
       .int_limit_i  (int_limit_i),
       .fp_limit_i   ('0),
+      .int_free_i   ('0),
+      .int_occ_i    ('0),
       .prio_i       (prio),
       .susp_i       (susp),
       .iq_release_i (iq_release_i),

@@ -13,15 +13,20 @@ limit=${FORMAL_TIMEOUT:-1800}
 parallel=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
-# Jobs as file and task. Every task but cover is a bounded check.
+# Jobs as file and task, longest first. Every task but cover is a bounded
+# check.
 jobs=(
+  "progress bmc"
   "free bmc"
+  "rob walk"
+  "rob bmc"
+  "ckpt walk"
+  "rob cover"
+  "progress cover"
   "free count"
   "free cover"
   "ckpt bmc"
   "ckpt cover"
-  "progress bmc"
-  "progress cover"
 )
 
 # Check the tools

@@ -10,3 +10,5 @@ rtl/rks_rob_trap.sv
 rtl/rks_rob_entries.sv
 rtl/rks_rob.sv
 dv/unit/rks_rob/tb_rks_rob.sv
+formal/rks_rob_check.sv
+formal/rks_rob_bind.sv
