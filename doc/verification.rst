@@ -1,22 +1,126 @@
 Verification
 ============
 
-The top-level testbench drives ``rks_top`` through its ports only. A small
-SystemVerilog module (``tb_top``) instantiates the block and hands every port
-to models written in C over DPI: a front end, a load-store unit, the interrupt
-lines and a reference model of each thread. Every committed uop is checked
-against the reference model, and every store the block releases is checked
-against the store the model expected. The same testbench builds for the full
-and the management build.
+The top-level testbench drives ``rks_top`` through its ports only. The
+module ``tb_top`` instantiates the block, one interface per port group and a
+test class, and every neighbor model is a SystemVerilog class on its port
+group's virtual interface. Every committed uop is checked against a reference
+model of its thread, and every store the block releases is checked against the
+store the model expected. The same testbench builds for the full and the
+management build.
 
 The reference model is a transaction-level RV64IMAFDC machine per thread in
-machine mode. In the management build it has no F and D, so every FP
-instruction and FP CSR access traps there. It is itself checked against Spike
-on every test program before any top-level test runs, so a top-level failure
-points at the design or at a neighbor model, not at the model. Its FP
-arithmetic is written with integer operations of the host, independent of the
-block, and is checked against Spike on random and boundary operands before the
-programs run.
+machine mode, written in C. In the management build it has no F and D, so
+every FP instruction and FP CSR access traps there. The models call it, its FP
+arithmetic, the instruction decoder and the ELF loader through DPI
+(``rks_tb_dpi.c``). The loader's memory image is the LSU model's memory, which
+the LSU model reads and writes through the same glue, and nothing else of the
+testbench is C. The reference model is itself checked against Spike on every
+test program before any top-level test runs, so a top-level failure points at
+the design or at a neighbor model, not at the model. Its FP arithmetic is
+written with integer operations of the host, independent of the block, and is
+checked against Spike on random and boundary operands before the programs
+run.
+
+Testbench structure
+-------------------
+
+Each interface has a clocking block on the falling edge of the clock. The
+models read the block's outputs of a cycle through it and drive the inputs of
+the next cycle, so the block samples stable inputs at its rising edge. One
+environment (``rks_tb_env``) builds the classes below and steps them once a
+cycle in a fixed order: outputs to the front end, the watchers and the
+scoreboard, then the LSU and the FP pipes, then the inputs of the next
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - File
+     - Port group
+     - Role
+   * - ``rks_tb_fe``
+     - ``rks_tb_fe.svh``
+     - ``rks_tb_fe_if``
+     - Decode slots, credits, prediction, injected mispredicts,
+       redirects with turnaround
+   * - ``rks_tb_lsu``
+     - ``rks_tb_lsu.svh``
+     - ``rks_tb_lsu_if``
+     - Results at four cycles, misses and fills, fill
+       pending, store queue with forwarding, release and drain, violations,
+       release backpressure, squash, interrupt lines
+   * - ``rks_tb_fp``
+     - ``rks_tb_fp.svh``
+     - ``rks_tb_fp_if``
+     - FP pipes at their fixed latencies, port rules, the FP request check at
+       commit (full build only)
+   * - ``rks_tb_apb``
+     - ``rks_tb_apb.svh``
+     - ``rks_tb_apb_if``
+     - APB4 requester, one transfer at a time
+   * - ``rks_tb_scoreboard``
+     - ``rks_tb_scoreboard.svh``
+     - ``rks_tb_trace_if``
+     - Commit check against the reference model, store check, end-of-run
+       checks
+   * - ``rks_tb_flow``
+     - ``rks_tb_flow.svh``
+     - none
+     - Uop counts per thread at the ports and the rename-loss check
+   * - ``rks_tb_watch``
+     - ``rks_tb_watch.svh``
+     - none
+     - Suspension watch, rename progress check, measurement interval and
+       FREE samples
+   * - ``rks_tb_stats``
+     - ``rks_tb_stats.svh``
+     - none
+     - Recovery latency, idle rename cycles and redirect counts
+
+The classes are in the package ``rks_tb_pkg``, the interfaces in
+``rks_tb_if.sv``. ``rks_tb_fp_if`` and the FP pipe model are built only in
+the full build.
+
+Random choices come from one 64-bit xorshift generator seeded by ``+seed``
+and drawn in a fixed order every cycle, so a seed replays a run exactly.
+``randomize()`` is not used, because it is slow in Verilator.
+
+A test is a class selected by ``+class``. All of them run every thread's
+program to its end with every check on, and each adds its own sequence and
+targets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``+class``
+     - Class
+     - Adds
+   * - ``run`` (default)
+     - ``rks_tb_test``
+     - Nothing
+   * - ``throughput``
+     - ``rks_tb_test_throughput``
+     - ``+thread_en``, ``+thread_en_addr`` and the target ``+target_ipc``
+   * - ``reset``
+     - ``rks_tb_test_reset``
+     - ``+reset_at`` and ``+apb_after_reset``
+   * - ``park``
+     - ``rks_tb_test_park``
+     - ``+park_at``, ``+park_mask``, ``+unpark_at`` and ``+thread_en_addr``
+   * - ``recovery``
+     - ``rks_tb_test_recovery``
+     - ``+icount_off``, ``+free_sample`` and the targets
+       ``+target_recovery`` and ``+loss_check`` with ``+min_recoveries``
+   * - ``policy``
+     - ``rks_tb_test_policy``
+     - The suspension options, ``+poll``, ``+poll_every``, ``+free_sample``
+       and ``+min_coincidences``
+
+A test fails when it is given a plusarg of another class, because that
+plusarg would be ignored. The other plusargs set the neighbor models and work
+with every class.
 
 Running the tests
 -----------------
@@ -48,7 +152,8 @@ example:
 .. code-block:: sh
 
    build/top/obj_full/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
-     +test=debug +prog0=build/top/prog/ilp_t0.elf +mispredict=100
+     +test=debug +class=recovery +prog0=build/top/prog/ilp_t0.elf +mispredict=100 \
+     +target_recovery=4
 
 The testbench is built with ``--x-initial unique --x-assign unique`` and
 assertions on, and every test runs with ``+verilator+rand+reset+2``, so the
@@ -192,6 +297,15 @@ fmv.x.w and fsw take bits 31:0 as they are), and the illegal-instruction rules
 of the Interface page (FS off, reserved static or dynamic rounding modes, no
 F and D in the management build).
 
+The scoreboard also follows the committed map of every thread from the commit
+trace, starting from the map the block has after reset. A destination that is
+still in any thread's committed map when its uop commits fails the test,
+because a register is exactly one of free, committed and in-flight
+destination. One hundred cycles after every program has ended, the testbench
+reads FREE and requires every register outside the committed maps to be free
+(68 integer and 32 FP registers in the full build, 34 and none in the
+management build), so a register lost or freed twice fails the test.
+
 The Spike check runs each program with ``--priv=m``, the hart id of its thread
 and ``--log-commits``, with ``--isa=rv64imac`` for the integer programs and
 ``--isa=rv64imafdc`` for the FP programs (the model then has F and D), and
@@ -281,6 +395,9 @@ Options
    * - Plusarg
      - Default
      - Meaning
+   * - ``+class=NAME``
+     - ``run``
+     - Test class
    * - ``+progN=ELF``
      - none
      - Program of thread N; a thread without one stays idle

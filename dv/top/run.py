@@ -32,13 +32,16 @@ FP_CFLAGS = ["-march=rv64gc", "-mabi=lp64d"]
 FP_ISA = "rv64imafdc"
 FP_NAMES = {os.path.splitext(p)[0] for p in FP_PROGRAMS}
 RANDOM_SEEDS = [1, 2, 3]
-MODEL_SOURCES = ["rks_tb.c", "rks_iss.c", "rks_decode.c", "rks_elf.c", "rks_fpu.c"]
+MODEL_SOURCES = ["rks_tb_dpi.c", "rks_iss.c", "rks_decode.c", "rks_elf.c", "rks_fpu.c"]
+TB_SOURCES = ["rks_tb_if.sv", "rks_tb_pkg.sv", "tb_top.sv"]
 
-# Top-level tests: name, builds, programs per thread, plusargs
+# Top-level tests: name, builds, programs per thread, plusargs. +class names the
+# SystemVerilog test class, which is the plain run when it is absent.
 FAST = ["+miss=0", "+mispredict=0", "+slot_empty=0", "+release_block=0", "+drain_delay=2"]
 TESTS = [
-    ("alu_alone", ["full", "mgmt"], ["alu"], FAST + ["+thread_en=1"]),
-    ("alumem_target", ["full", "mgmt"], ["alumem"], FAST + ["+target_ipc=3.5", "+thread_en=1"]),
+    ("alu_alone", ["full", "mgmt"], ["alu"], FAST + ["+class=throughput", "+thread_en=1"]),
+    ("alumem_target", ["full", "mgmt"], ["alumem"],
+     FAST + ["+class=throughput", "+target_ipc=3.5", "+thread_en=1"]),
     ("ilp_alone", ["full", "mgmt"], ["ilp"], []),
     ("ptrchase_alone", ["full", "mgmt"], ["ptrchase"], []),
     ("trap_alone", ["full", "mgmt"], ["trap"], []),
@@ -58,29 +61,32 @@ TESTS = [
     ("release_backpressure", ["full", "mgmt"], ["ilp", "random3"],
      ["+release_block=70", "+drain_delay=40"]),
     ("reset_mid_traffic", ["full", "mgmt"], ["ilp", "ptrchase", "irq", "random1"],
-     ["+reset_at=3000", "+apb_after_reset=0"]),
+     ["+class=reset", "+reset_at=3000", "+apb_after_reset=0"]),
     ("mispredict_latency", ["full"], ["alu", "alumem", "alu", "alumem"],
-     ["+mispredict=100", "+turnaround=0", "+slot_empty=0", "+miss=0", "+target_recovery=4"]),
+     ["+class=recovery", "+mispredict=100", "+turnaround=0", "+slot_empty=0", "+miss=0",
+      "+target_recovery=4"]),
     ("mispredict_latency_icount_off", ["full"], ["alu", "alumem", "alu", "alumem"],
-     ["+mispredict=100", "+turnaround=0", "+slot_empty=0", "+miss=0", "+target_recovery=4",
-      "+icount_off=1"]),
+     ["+class=recovery", "+mispredict=100", "+turnaround=0", "+slot_empty=0", "+miss=0",
+      "+target_recovery=4", "+icount_off=1"]),
     ("violation_refetch", ["full"], ["ilp", "random1"], ["+viol=20"]),
     ("park_unpark", ["full", "mgmt"], ["ilp", "random2", "alu", "alumem"],
-     ["+park_at=2000", "+unpark_at=6000"]),
+     ["+class=park", "+park_at=2000", "+unpark_at=6000"]),
     ("susp_corner", ["full"], ["ilp_regs", "ilp_regs", "alu_regs", "ilp_regs"],
-     ["+ctrl=3", "+window=256", "+th_o=0", "+th_ih=0", "+susp_watch=1", "+progress_check=1",
-      "+mispredict=1000", "+miss=20", "+min_coincidences=1"]),
+     ["+class=policy", "+ctrl=3", "+window=256", "+th_o=0", "+th_ih=0", "+susp_watch=1",
+      "+progress_check=1", "+mispredict=1000", "+miss=20", "+min_coincidences=1"]),
     # Mispredicts on thread 0 only, its wrong path held in the front end, so that every
     # count at the ports is exact; the other threads run work the ports take at 4 a cycle
     ("recovery_rename_loss", ["full", "mgmt"],
      ["branchy", "alumem_steady", "alumem_steady", "alumem_steady"],
-     ["+mispredict=100", "+mispredict_threads=1", "+hold_wrong_path=1", "+loss_check=1",
+     ["+class=recovery", "+mispredict=100", "+mispredict_threads=1", "+hold_wrong_path=1",
+      "+loss_check=1",
       "+min_recoveries=200", "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0",
       "+drain_delay=2", "+target_recovery=4"]),
     # The same with the wrong path presented, so that it can be picked before the squash
     ("recovery_rename_loss_wrong_path", ["full"],
      ["branchy", "alumem_steady", "alumem_steady", "alumem_steady"],
-     ["+mispredict=100", "+mispredict_threads=1", "+loss_check=1", "+min_recoveries=200",
+     ["+class=recovery", "+mispredict=100", "+mispredict_threads=1", "+loss_check=1",
+      "+min_recoveries=200",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2",
       "+target_recovery=4"]),
     # The same beside two threads whose divides hold most of the shared registers, so
@@ -89,9 +95,9 @@ TESTS = [
     # share of FREE samples at the reserve limit is printed for cycles 4,096 to 36,864.
     ("recovery_rename_loss_regs", ["full"],
      ["branchy", "div_hold", "div_hold", "alumem_steady"],
-     ["+mispredict=100", "+mispredict_threads=1", "+loss_check=1", "+min_recoveries=200",
-      "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2",
-      "+measure_from=4096", "+measure_cycles=32768", "+free_sample=64"]),
+     ["+class=recovery", "+mispredict=100", "+mispredict_threads=1", "+loss_check=1",
+      "+min_recoveries=200", "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0",
+      "+drain_delay=2", "+measure_from=4096", "+measure_cycles=32768", "+free_sample=64"]),
     # FP programs alone, on every thread base, beside integer programs, and in recovery
     ("fp_kernels_alone", ["full"], ["fp_kernels"], []),
     ("fp_special_alone", ["full"], ["fp_special"], []),
@@ -116,7 +122,8 @@ TESTS = [
 # value (72%, the best overall threshold of the reference's section 5.1). TH_IH is 0, which
 # section 5.2 reports as no worse than 40% at 160 and 192 registers; the reset value (60%)
 # never suspends in these mixes, because no thread holds 60% of the registers in flight.
-SUSP_RUN = ["+miss=0", "+window=1024", "+measure_from=16384", "+measure_cycles=122880",
+SUSP_RUN = ["+class=policy", "+miss=0", "+window=1024", "+measure_from=16384",
+            "+measure_cycles=122880",
             "+susp_watch=1", "+progress_check=1"]
 SUSP_TESTS = [
     ("susp_gain_chase", ["chase_regs", "chase_regs", "alu_regs", "alu_regs"], (184, 0)),
@@ -144,7 +151,7 @@ SUSP_BOUND_TESTS = [
 # Fairness: an ALU stream beside three missing pointer chases, suspension off, must keep
 # half the commits a cycle it reaches with the other three threads enabled and idle. The
 # same mix with suspension on (window 1,024, TH_O 184, TH_IH 103) is reported beside it.
-FAIR_RUN = ["+miss=0", "+measure_from=4096", "+measure_cycles=24576"]
+FAIR_RUN = ["+class=policy", "+miss=0", "+measure_from=4096", "+measure_cycles=24576"]
 FAIR_SHARE = 0.5
 FAIR_TESTS = [
     ("fair_alu_chase", ["alu_fair", "ptrchase", "ptrchase", "ptrchase"]),
@@ -155,7 +162,7 @@ FAIR_TESTS = [
 # of four beside FP kernels. FREE is read every 64 cycles, and a sample is at the reserve
 # limit when its FP count is at most the reserves of the four threads. The test fails
 # unless FP_RESERVE_SAMPLES samples are.
-FP_RESERVE_RUN = ["+poll=01c", "+poll_every=64", "+progress_check=1"]
+FP_RESERVE_RUN = ["+class=policy", "+poll=01c", "+poll_every=64", "+progress_check=1"]
 FP_RESERVE_LIMIT = 16
 FP_RESERVE_SAMPLES = 10
 # A thread that has ended holds no FP destination, so from a few cycles after its tohost
@@ -292,7 +299,7 @@ def build_model(out):
     ref = os.path.join(out, "rks_ref")
     result = run(["gcc", "-O2", "-Wall", "-Wextra", "-std=c11", "-o", ref,
                   os.path.join(TOP, "rks_ref.c")] +
-                 [os.path.join(TOP, s) for s in MODEL_SOURCES if s != "rks_tb.c"])
+                 [os.path.join(TOP, s) for s in MODEL_SOURCES if s != "rks_tb_dpi.c"])
     if result.returncode != 0:
         say(f"FAIL: compile rks_ref:\n{result.stdout}")
         return None
@@ -322,14 +329,15 @@ def build_tb(build, library, out, top_source, link, reuse):
     cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
            "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
            "-CFLAGS", "-O1 -std=c++17", "--Mdir", mdir, "-o", "Vtb_top", "--top-module",
-           "tb_top", f"-I{os.path.join(ROOT, 'rtl')}"]
+           "tb_top", f"-I{os.path.join(ROOT, 'rtl')}", f"-I{TOP}"]
     if top_source:
         cmd += [os.path.join(ROOT, "rtl", "rks_pkg.sv"), top_source]
         if build == "mgmt":
             cmd += ["+define+RKS_BUILD_MGMT"]
     else:
         cmd += ["-f", flist]
-    cmd += [os.path.join(TOP, "tb_top.sv")] + [os.path.abspath(p) for p in link] + [library]
+    cmd += [os.path.join(TOP, source) for source in TB_SOURCES]
+    cmd += [os.path.abspath(p) for p in link] + [library]
     # Remove the old binary, because Verilator's make does not relink on a changed library
     binary = os.path.join(mdir, "Vtb_top")
     if reuse and os.path.exists(binary):

@@ -1,0 +1,415 @@
+// Rakvere-SMT top-level test classes
+
+// Run every thread's program to its end with every check on
+class rks_tb_test;
+  rks_tb_env env;
+  string     name;
+  int        watchdog;
+  longint    max_cycles;
+  longint    idle_cycles;
+  bit        finished;
+  bit        timed_out;
+  bit        failed;
+  int        free_every;
+
+  // Plusargs that only some test classes read
+  static string test_knobs[$] = '{"target_ipc", "thread_en", "thread_en_addr", "reset_at",
+                                  "apb_after_reset", "park_at", "unpark_at", "park_mask",
+                                  "target_recovery", "icount_off", "ctrl_addr", "ctrl_value",
+                                  "ctrl", "window", "th_o", "th_ih", "susp_watch",
+                                  "min_coincidences", "progress_check", "poll", "poll_every",
+                                  "free_sample", "loss_check", "min_recoveries"};
+
+  function new(rks_tb_env env);
+    this.env = env;
+  endfunction
+
+  virtual function string kind();
+    return "run";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return 1'b0;
+  endfunction
+
+  // Read the test's own plusargs and queue the transfers of the first cycles
+  virtual function void configure();
+  endfunction
+
+  // Actions at the start of a cycle, before the models run it
+  virtual function void at_cycle();
+  endfunction
+
+  // Targets judged after the report
+  virtual function void judge();
+  endfunction
+
+  function int plusarg_int(string knob, int value);
+    int read;
+    if ($value$plusargs({knob, "=%d"}, read)) return read;
+    return value;
+  endfunction
+
+  // Read FREE at a fixed interval for the share of samples at the reserve limit
+  function void configure_free_sample();
+    free_every = plusarg_int("free_sample", 0);
+    env.cfg.free_sample = free_every > 0;
+    env.apb.free_quiet = free_every > 0;
+  endfunction
+
+  function void sample_free();
+    if (free_every > 0 && env.cycle > 0 && env.cycle % free_every == 0) env.apb.read(REG_FREE);
+  endfunction
+
+  function int plusarg_hex(string knob, int value);
+    int read;
+    if ($value$plusargs({knob, "=%h"}, read)) return read;
+    return value;
+  endfunction
+
+  // Fail on a plusarg that this test class would silently ignore
+  function void check_knobs();
+    foreach (test_knobs[i]) begin
+      if (!reads(test_knobs[i]) && $test$plusargs({test_knobs[i], "="})) begin
+        $display("ERROR: test class %s does not read +%s", kind(), test_knobs[i]);
+        failed = 1'b1;
+      end
+    end
+  endfunction
+
+  task run();
+    env.cfg.read_plusargs();
+    if (!$value$plusargs("test=%s", name)) name = "unnamed";
+    watchdog = plusarg_int("watchdog", 20000);
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    check_knobs();
+    $display("INFO: test %s, %0d threads, %s build, %s test", name, NUM_THREADS,
+             either(HAS_FP, "full", "management"), kind());
+
+    // Reset from random state, then run until every program ended
+    env.start();
+    configure();
+    forever begin
+      // Skip a falling edge at time 0, which the random initial value of the
+      // clock can make, so that the first reset cycle follows a rising edge
+      @(env.sys.cb);
+      if ($time == 0) continue;
+      at_cycle();
+      check_progress();
+      if (finished) break;
+      env.step();
+    end
+
+    // Report, then judge the targets that the test names
+    if (finished && !timed_out && env.errors() <= MAX_ERRORS && !env.apb.final_free_done) begin
+      env.log.error("the FREE read after the end of every program did not complete");
+    end
+    env.report();
+    judge();
+    if (env.stats.redirects_by_cause[RDR_REFETCH] == 0 && env.lsu.violations > 0) begin
+      $display("ERROR: %0d memory-order violations raised and no refetch redirect seen",
+               env.lsu.violations);
+      failed = 1'b1;
+    end
+    if (env.errors() != 0 || timed_out || env.port_errors + env.apb.errors != 0 || failed) begin
+      $display("FAIL: %s (%0d errors)", name, env.errors() + env.port_errors + env.apb.errors);
+    end else begin
+      $display("PASS: %s", name);
+    end
+    $finish;
+  endtask
+
+  // Watchdog on commits, the end of the run and the STATUS reads of the watch
+  function void check_progress();
+    if (env.watch.status_due()) env.apb.read(REG_STATUS);
+    if (env.cycle > 0 && env.cycle % 20000 == 0) begin
+      $display("INFO: cycle %0d, %0d cycles since the last commit", env.cycle,
+               env.since_commit());
+    end
+    if (env.done()) begin
+      idle_cycles++;
+      if (idle_cycles == 100) begin
+        env.apb.final_free = 1'b1;
+        env.apb.read(REG_FREE);
+      end
+      if (idle_cycles > 200) finished = 1'b1;
+    end
+    if (env.reset_cycles == 0 && env.since_commit() > watchdog && !env.done()) begin
+      $display("ERROR: cycle %0d: no commit for %0d cycles", env.cycle, watchdog);
+      timed_out = 1'b1;
+      finished = 1'b1;
+    end
+    if (env.cycle >= max_cycles) begin
+      $display("ERROR: cycle %0d: cycle limit reached", env.cycle);
+      timed_out = 1'b1;
+      finished = 1'b1;
+    end
+    if (env.errors() > MAX_ERRORS) finished = 1'b1;
+  endfunction
+endclass
+
+// Single-thread throughput against a target, with the other threads enabled
+// or disabled from the first cycle
+class rks_tb_test_throughput extends rks_tb_test;
+  real target_ipc;
+
+  function new(rks_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function string kind();
+    return "throughput";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return knob inside {"target_ipc", "thread_en", "thread_en_addr"};
+  endfunction
+
+  // Hold the front end until the drain that THREAD_EN starts has ended
+  virtual function void configure();
+    int thread_en;
+    if (!$value$plusargs("target_ipc=%f", target_ipc)) target_ipc = 0.0;
+    thread_en = plusarg_hex("thread_en", -1);
+    if (thread_en >= 0) begin
+      env.cfg.fe_start = 8;
+      env.apb.write(12'(plusarg_hex("thread_en_addr", REG_THREAD_EN)), 32'(thread_en));
+    end
+  endfunction
+
+  virtual function void judge();
+    real ipc;
+    if (target_ipc <= 0.0) return;
+    ipc = env.sb.ipc(0);
+    $display("INFO: target: thread 0 at %.3f commits a cycle, target %.2f", ipc, target_ipc);
+    if (ipc < target_ipc) begin
+      $display("ERROR: throughput target missed");
+      failed = 1'b1;
+    end
+  endfunction
+endclass
+
+// Reset in mid-traffic, with an APB read in the first cycle after each reset
+class rks_tb_test_reset extends rks_tb_test;
+  longint reset_at;
+  int     apb_after_reset;
+
+  function new(rks_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function string kind();
+    return "reset";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return knob inside {"reset_at", "apb_after_reset"};
+  endfunction
+
+  virtual function void configure();
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    apb_after_reset = plusarg_hex("apb_after_reset", -1);
+    if (apb_after_reset >= 0) env.apb.read(12'(apb_after_reset));
+  endfunction
+
+  virtual function void at_cycle();
+    if (env.cycle == reset_at) begin
+      $display("INFO: cycle %0d: reset in mid-traffic", env.cycle);
+      env.reset_now();
+      reset_at = -1;
+      if (apb_after_reset >= 0) env.apb.read(12'(apb_after_reset));
+    end
+  endfunction
+endclass
+
+// Threads parked through THREAD_EN and enabled again
+class rks_tb_test_park extends rks_tb_test;
+  longint park_at;
+  longint unpark_at;
+  int     park_mask;
+  int     park_addr;
+
+  function new(rks_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function string kind();
+    return "park";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return knob inside {"park_at", "unpark_at", "park_mask", "thread_en_addr"};
+  endfunction
+
+  // Park the even threads unless told otherwise
+  virtual function void configure();
+    int even = 0;
+    if (!$value$plusargs("park_at=%d", park_at)) park_at = -1;
+    if (!$value$plusargs("unpark_at=%d", unpark_at)) unpark_at = -1;
+    for (int t = 0; t < NUM_THREADS; t += 2) even |= 1 << t;
+    park_mask = plusarg_hex("park_mask", even);
+    park_addr = plusarg_hex("thread_en_addr", REG_THREAD_EN);
+  endfunction
+
+  virtual function void at_cycle();
+    if (park_at >= 0 && env.cycle == park_at) env.apb.write(12'(park_addr), 32'(park_mask));
+    if (unpark_at >= 0 && env.cycle == unpark_at) begin
+      env.apb.write(12'(park_addr), 32'((1 << NUM_THREADS) - 1));
+    end
+  endfunction
+endclass
+
+// Mispredict recovery: latency to the first correct-path rename and the
+// rename cycles other threads lose meanwhile
+class rks_tb_test_recovery extends rks_tb_test;
+  int target_recovery;
+
+  function new(rks_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function string kind();
+    return "recovery";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return knob inside {"target_recovery", "icount_off", "ctrl_addr", "ctrl_value", "loss_check",
+                        "min_recoveries", "free_sample"};
+  endfunction
+
+  // Write 0 to CTRL in the first cycle to switch ICOUNT off when asked
+  virtual function void configure();
+    target_recovery = plusarg_int("target_recovery", -1);
+    configure_free_sample();
+    if (plusarg_int("icount_off", 0) != 0) begin
+      env.apb.write(12'(plusarg_hex("ctrl_addr", REG_CTRL)), 32'(plusarg_hex("ctrl_value", 0)));
+    end
+  endfunction
+
+  virtual function void at_cycle();
+    sample_free();
+  endfunction
+
+  virtual function void judge();
+    int over;
+    if (target_recovery >= 0) begin
+      over = env.stats.recoveries_over(target_recovery);
+      if (over > 0) begin
+        $display("ERROR: %0d mispredict recoveries took more than %0d cycles", over,
+                 target_recovery);
+        failed = 1'b1;
+      end
+    end
+    if (env.flow.failed()) begin
+      $display("ERROR: rename cycles lost or undecided during recoveries");
+      failed = 1'b1;
+    end
+  endfunction
+endclass
+
+// Policy registers written in the first window, suspensions followed through
+// STATUS, per-thread commits in a measurement interval and FREE samples
+class rks_tb_test_policy extends rks_tb_test;
+  int min_coincidences;
+  int poll_addr;
+  int poll_every;
+
+  function new(rks_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function string kind();
+    return "policy";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return knob inside {"ctrl", "window", "th_o", "th_ih", "susp_watch", "min_coincidences",
+                        "progress_check", "poll", "poll_every", "free_sample"};
+  endfunction
+
+  virtual function void configure();
+    int window;
+    int th_o;
+    int th_ih;
+    int ctrl;
+    window = plusarg_int("window", -1);
+    th_o = plusarg_int("th_o", -1);
+    th_ih = plusarg_int("th_ih", -1);
+    ctrl = plusarg_int("ctrl", -1);
+    min_coincidences = plusarg_int("min_coincidences", -1);
+    poll_addr = plusarg_hex("poll", -1);
+    poll_every = plusarg_int("poll_every", 1024);
+    configure_free_sample();
+    env.cfg.window = window > 0 ? window : WINDOW_RESET;
+    env.cfg.susp_watch = plusarg_int("susp_watch", 0);
+    env.cfg.progress_bound = plusarg_int("progress_check", 0) != 0 ?
+                             WINDOW_MAX + 4 * STARVE_LIMIT : 0;
+    env.apb.status_quiet = env.cfg.susp_watch != 0;
+
+    // Calibrate the window count, then set the policy registers in the first window
+    if (env.cfg.susp_watch != 0) env.apb.read(REG_CYCLE_LO);
+    if (window > 0) env.apb.write(REG_WINDOW, 32'(window));
+    if (th_o >= 0) env.apb.write(REG_TH_O, 32'(th_o));
+    if (th_ih >= 0) env.apb.write(REG_TH_IH, 32'(th_ih));
+    if (ctrl >= 0) env.apb.write(REG_CTRL, 32'(ctrl));
+  endfunction
+
+  virtual function void at_cycle();
+    if (poll_addr >= 0 && env.cycle > 0 && env.cycle % poll_every == 0) env.apb.read(12'(poll_addr));
+    sample_free();
+  endfunction
+
+  virtual function void judge();
+    int last_before;
+    int decision;
+    int first;
+    if (min_coincidences < 0) return;
+    last_before = env.watch.coincidences(-1);
+    decision = env.watch.coincidences(4);
+    first = env.watch.coincidences(5);
+    $display("INFO: target: %0d suspensions, mispredicts of the suspended thread resolved at the window boundary that suspends it:",
+             env.watch.suspension_count());
+    $display("INFO: target: %0d in the last cycle before, %0d in the decision cycle, %0d in the first suspended cycle, required at least %0d",
+             last_before, decision, first, min_coincidences);
+    if (last_before < min_coincidences || decision < min_coincidences || first < min_coincidences) begin
+      $display("ERROR: too few coincidences of mispredict, window boundary and suspension");
+      failed = 1'b1;
+    end
+  endfunction
+endclass
+
+// Test class by name
+function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
+  rks_tb_test_throughput throughput;
+  rks_tb_test_reset      reset;
+  rks_tb_test_park       park;
+  rks_tb_test_recovery   recovery;
+  rks_tb_test_policy     policy;
+  rks_tb_test            run;
+  case (kind)
+    "throughput": begin
+      throughput = new(env);
+      return throughput;
+    end
+    "reset": begin
+      reset = new(env);
+      return reset;
+    end
+    "park": begin
+      park = new(env);
+      return park;
+    end
+    "recovery": begin
+      recovery = new(env);
+      return recovery;
+    end
+    "policy": begin
+      policy = new(env);
+      return policy;
+    end
+    "run": begin
+      run = new(env);
+      return run;
+    end
+    default: return null;
+  endcase
+endfunction
