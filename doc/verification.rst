@@ -467,6 +467,10 @@ Options
    * - ``+target_recovery=N``
      - none
      - Fail if any mispredict recovery takes more than N cycles
+   * - ``+min_walks=N``
+     - none
+     - Fail if fewer than N mispredicts are seen to recover by a walk (any
+       class)
    * - ``+mispredict_threads=M``
      - 15
      - Threads (a decimal bit mask) that get injected mispredicts. The draws

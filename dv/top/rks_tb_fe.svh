@@ -256,6 +256,7 @@ class rks_tb_fe;
       slot_uop[s] = queue[t][head[t]];
       slot_valid[s] = 1'b1;
       flow.present(t, slot_uop[s], injected[t][head[t]], injected_target[t][head[t]]);
+      stats.present(t, slot_uop[s], injected[t][head[t]], injected_target[t][head[t]]);
       head[t] = (head[t] + 1) % FE_QUEUE;
       count[t]--;
       credits[t]--;

@@ -14,6 +14,7 @@ class rks_tb_stats;
   int          buffered_prev[NUM_THREADS];
   int          credit_now[NUM_THREADS];
   longint      flushed_at[NUM_THREADS];
+  bit [63:0]   walk_targets[NUM_THREADS][$];
 
   // Figures over the whole run, kept across a reset
   longint      mispredicts;
@@ -24,6 +25,7 @@ class rks_tb_stats;
   longint      idle_cycles[2];
   longint      idle_by_offset[8];
   longint      redirects_by_cause[8];
+  longint      walks;
 
   function new(rks_tb_cfg cfg, rks_tb_log log);
     this.cfg = cfg;
@@ -39,7 +41,15 @@ class rks_tb_stats;
       buffered_prev[t] = 0;
       credit_now[t] = 0;
       flushed_at[t] = -1;
+      walk_targets[t].delete();
     end
+  endfunction
+
+  // A mispredicted uop presented without ckpt_req (a JAL) can only recover by a
+  // ROB walk. Its target is kept until the thread's next redirect, which flushes
+  // it unless the redirect is its own.
+  function void present(int t, dec_uop_t u, bit injected, bit [63:0] target);
+    if (injected && !u.ckpt_req) walk_targets[t].push_back(target);
   endfunction
 
   function void credit(int t, int returned);
@@ -49,6 +59,15 @@ class rks_tb_stats;
   function void redirect(int t, bit [63:0] pc, redirect_cause_e cause);
     redirects_by_cause[int'(cause)]++;
     flushed_at[t] = log.cycle;
+    if (cause == RDR_MISPREDICT) begin
+      foreach (walk_targets[t][i]) begin
+        if (walk_targets[t][i] == pc) begin
+          walks++;
+          break;
+        end
+      end
+    end
+    walk_targets[t].delete();
     if (cause == RDR_MISPREDICT) begin
       mispredicts++;
       redirect_cycle[t] = log.cycle;
@@ -131,6 +150,8 @@ class rks_tb_stats;
              redirects_by_cause[RDR_MISPREDICT], redirects_by_cause[RDR_TRAP],
              redirects_by_cause[RDR_TRAP_RET], redirects_by_cause[RDR_FENCE_I],
              redirects_by_cause[RDR_REFETCH]);
+    $display("INFO: walks: %0d mispredicts of uops presented without a checkpoint request",
+             walks);
   endfunction
 
   function void report_recovery();

@@ -11,6 +11,7 @@ class rks_tb_test;
   bit        timed_out;
   bit        failed;
   int        free_every;
+  int        min_walks;
 
   // Plusargs that only some test classes read
   static string test_knobs[$] = '{"target_ipc", "thread_en", "thread_en_addr", "reset_at",
@@ -82,6 +83,7 @@ class rks_tb_test;
     if (!$value$plusargs("test=%s", name)) name = "unnamed";
     watchdog = plusarg_int("watchdog", 20000);
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    min_walks = plusarg_int("min_walks", 0);
     check_knobs();
     $display("INFO: test %s, %0d threads, %s build, %s test", name, NUM_THREADS,
              either(HAS_FP, "full", "management"), kind());
@@ -106,6 +108,13 @@ class rks_tb_test;
     end
     env.report();
     judge();
+    if (min_walks > 0) begin
+      $display("INFO: target: %0d walks, required at least %0d", env.stats.walks, min_walks);
+      if (env.stats.walks < min_walks) begin
+        $display("ERROR: too few mispredicts recovered by a walk");
+        failed = 1'b1;
+      end
+    end
     if (env.stats.redirects_by_cause[RDR_REFETCH] == 0 && env.lsu.violations > 0) begin
       $display("ERROR: %0d memory-order violations raised and no refetch redirect seen",
                env.lsu.violations);
