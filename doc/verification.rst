@@ -806,11 +806,12 @@ the management build.
        from checkpoints
    * - ``fp_walk``
      - ``fp_chase``, ``ckpt``, ``fp_special``, ``ckpt``
-     - ``+jal_mispredict=200 +mispredict=150``
+     - ``+jal_mispredict=200 +mispredict=150 +min_walks=150``
      - FP work on mispredicted paths recovered by the walk: mispredicted JALs
        (``fp_special`` calls its check routine about 200 times), and branches
        renamed while the ``ckpt`` threads and the FP compares waiting on
-       misses hold the checkpoints
+       misses hold the checkpoints. At least 150 walks after mispredicted JALs
+       must be seen (see Limitations)
    * - ``fp_trap_mix``
      - ``fp_trap``, ``fp_chase``, ``trap``, ``fp_kernels``
      - ``+mispredict=100``
@@ -1051,6 +1052,15 @@ credits. ``recovery_rename_loss`` judges admissibility from the ports with the
 wrong path held, and ``recovery_rename_loss_wrong_path`` without. Queue room
 and the pre-pick queue are judged by the bounds given in that section, not
 seen.
+
+The walk count that ``+min_walks`` judges covers only the mispredicts that
+the ports show must be walks: a mispredict redirect to the target of an
+injected JAL presented without ``ckpt_req`` since the thread's previous
+redirect. A branch or JALR that found no free checkpoint also recovers by a
+walk, but the ports do not show which checkpoints are free, so those walks
+are not counted. A JAL older than the thread's previous redirect is not
+counted either. The count is therefore a lower bound, unless the mispredict
+of another uop of the thread redirects to the same target.
 
 Formal checks
 -------------

@@ -110,7 +110,7 @@ TESTS = [
     ("fp_mispredict", ["full"], ["fp_chase", "fp_kernels", "fp_special", "fp_chase"],
      ["+mispredict=300"]),
     ("fp_walk", ["full"], ["fp_chase", "ckpt", "fp_special", "ckpt"],
-     ["+jal_mispredict=200", "+mispredict=150"]),
+     ["+jal_mispredict=200", "+mispredict=150", "+min_walks=150"]),
     ("fp_trap_mix", ["full"], ["fp_trap", "fp_chase", "trap", "fp_kernels"],
      ["+mispredict=100"]),
     ("fp_illegal_alone", ["mgmt"], ["fp_illegal"], []),
