@@ -152,6 +152,7 @@ killed each row is listed.
 | M38 | rks_exu | data | killed | Multiplier result differs from the model |
 | M39 | rks_free | data | killed | Allocation limit differs from the model |
 | M40 | rks_iq | data | killed | Released entry count differs from the model |
+| M41 | rks_prf | data | not yet run | |
 
 Each unit bench is still the shortest test of its rows, because a bench runs
 in under 20 s and its rebuild, not its run, takes most of a row's time, so no
@@ -168,6 +169,10 @@ M06, M07, M08, M09, M10, M11, M14, M17, M23 and M29 left the table because
 their lines are gone from the RTL after the squash was moved to a register and
 admission was rebuilt. M31 to M40 were drawn to keep thirty rows, with the same
 split of control and data rows, and committed before they were run.
+
+M20 left the table because its line is gone from rks_prf, whose read-port
+arbitration moved to the select stage of rks_iq. M41, a data row of rks_prf,
+was drawn to replace it and committed before it was run.
 
 ## Waivers
 
