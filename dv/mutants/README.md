@@ -133,7 +133,6 @@ killed each row is listed.
 | M16 | rks_iq | control | killed | Issue slot differs from the model |
 | M18 | rks_prf | control | killed | Ready bit differs from the model |
 | M19 | rks_prf | data | killed | ALU operand differs from the model |
-| M20 | rks_prf | data | killed | Store data differs from the model |
 | M21 | rks_regs | control | killed | Register read differs from the model |
 | M22 | rks_regs | data | killed | Register read differs from the model |
 | M24 | rks_replay | control | killed | Offered shadow slot is not free |
