@@ -55,8 +55,8 @@ These are built and covered by the tests below.
   four-entry-a-cycle ROB walk for branches that got none.
 - Admission from registered state, ICOUNT thread select with a starvation
   guard, per-thread queue caps with a reserve of two entries of every queue
-  for every active thread (four for 16 cycles after a thread's group was cut
-  by a queue's room), steering by the thread's own queue rooms when the queues
+  for every active thread (raised to four, as far as the free entries allow,
+  for 16 cycles after a thread's group was cut by a queue's room), steering by the thread's own queue rooms when the queues
   are short, a thread with a branch in ALU0's register read ordered last in
   the pick, all 16 LQ and SQ entries of a thread usable, ROB
   partitions of 32, 64 or 128 entries by the number of active threads, and
@@ -69,8 +69,10 @@ These are built and covered by the tests below.
   frm), results to the FP or integer file, fflags accrued at commit,
   mstatus.FS with illegal-instruction traps while it is off, and reserved
   rounding modes trapped. Every FP instruction traps in the management build.
-- Read-port arbitration in which a refused part keeps a retry bit, so a load,
-  store or FP part is refused at most seven times in a row.
+- Read-port arbitration at select in rks_iq, which writes the read port of
+  every source into the issue register, so rks_prf only reads. A refused part
+  keeps a retry bit and books nothing, so a load, store or FP part is refused
+  at most four times in a row (twice in the management build).
 - Three ALUs, branch resolution in ALU0, a three-stage multiplier and a
   66-cycle divider.
 - Four-wide commit across threads, precise exceptions and interrupts, mret,
@@ -81,6 +83,9 @@ These are built and covered by the tests below.
   register bank with occupancy, accumulator, suspension and commit counters.
 - The management build: two threads, 96 integer registers, 64-entry ROB, no
   FP ports.
+- A top-level testbench of SystemVerilog classes (front end, load-store unit,
+  FP pipes, APB requester, commit scoreboard, watchers and statistics) around
+  the C reference model, ELF loader and decoder over DPI.
 
 ## Running
 
@@ -130,10 +135,13 @@ is not a fresh-machine figure.
 
 `make synth` synthesizes both builds at full size with the OpenROAD flow
 scripts on ASAP7 and times them at 400 MHz. You point `FLOW_HOME` at the flow
-scripts. Each unit is synthesized alone through the stock flow, and `rks_top`
-is synthesized with the units as black boxes, so no single run holds a whole
-build. OpenSTA then links the twelve netlists of a build and times them as one
-design, setup at the slow corner and hold at the fast corner. Paths between
+scripts. Each unit is synthesized alone through the stock flow. Its storage and
+queue instances (register files, ROB payload and committed maps, issue queues,
+rename maps and buffers, checkpoint vectors) are split off as parts, each with
+a flat run of its own under its instance's parameters, and the unit is timed
+with its parts linked. `rks_top` is synthesized with the units as black boxes,
+so no single run holds a whole build. OpenSTA then links the netlists of the
+top, the units and their parts and times them as one design, setup at the slow corner and hold at the fast corner. Paths between
 units are timed end to end against the block's port constraints.
 
 | Script | What it does |
@@ -151,9 +159,11 @@ rename-buffer needs, which leave `rks_rename` from flops, get 15% on the
 the unit runs. The unit runs are a guide for designers, and the linked run is
 the check.
 
-The number of runs at a time is the smaller of `nproc` and the available
-memory divided by `RKS_SYN_JOB_GB` (4 GB unless you set it), because Yosys and
-ABC run one thread each. On a shared machine you can set `RKS_SYN_LAUNCH` to a
+The number of unit runs at a time is the smaller of `nproc`, the available
+memory divided by `RKS_SYN_JOB_GB` (4 GB unless you set it) and
+`RKS_SYN_JOBS` if you set it, because Yosys and ABC run one thread each. A
+unit run maps the unit and its parts `NUM_CORES` at a time (2 unless you set
+it). On a shared machine you can set `RKS_SYN_LAUNCH` to a
 command that is put in front of every run, such as a lock wrapper.
 
 Yosys peaks between 150 and 300 MB for most units, near 1 GB for `rks_iq` and

@@ -151,7 +151,7 @@ killed each row is listed.
 | M38 | rks_exu | data | killed | Multiplier result differs from the model |
 | M39 | rks_free | data | killed | Allocation limit differs from the model |
 | M40 | rks_iq | data | killed | Released entry count differs from the model |
-| M41 | rks_prf | data | not yet run | |
+| M41 | rks_prf | data | killed | RTL assertion `Fp1NoResultCollision` |
 
 Each unit bench is still the shortest test of its rows, because a bench runs
 in under 20 s and its rebuild, not its run, takes most of a row's time, so no
@@ -186,7 +186,7 @@ At most two rows may be waived, each with a reason in this section.
 The kind of a row follows its operator's group, not the role of the signal. M01 flips the
 increment constant of an ICOUNT rank and is counted as a control row for that reason.
 
-Five rows (M02, M04, M05, M15 and M28) were killed by concurrent assertions in the RTL, not by a
+Six rows (M02, M04, M05, M15, M28 and M41) were killed by concurrent assertions in the RTL, not by a
 testbench compare. Whether the testbenches alone would catch these faults was not run.
 
 The rows were run before the commits that added them to the table, against the rule that the
