@@ -415,7 +415,7 @@ only when no other thread can rename, and its loss at RN1 in the squash cycle
 costs nobody a rename cycle.
 
 Every path between units starts or ends at a flop. Besides the RN0 pick, the
-three paths below pass through a unit with no flop on them. Each starts and
+five paths below pass through a unit with no flop on them. Each starts and
 ends at flops of the neighbouring units, so the cycle must hold all three
 parts. A unit synthesized alone gives such a path no time, because both of its
 ports take half the cycle, and the linked timing of ``make synth`` checks it.
@@ -442,6 +442,15 @@ ports take half the cycle, and the linked timing of ``make synth`` checks it.
      - Operand select of ALU0 (``csr_req_o``) and the CSR read of rks_rob
        (``csr_rsp_o``)
      - CSR file of rks_rob and the ALU0 WB flop
+   * - Wakeup
+     - Queue entries of rks_iq and the miss-cancel flops of rks_replay
+       (``ld_cancel_o``)
+     - Age-matrix select and wakeup bus of rks_iq (``wakeup_o``)
+     - Entry ready bits of rks_iq and the scoreboard of rks_prf
+   * - DS ready read
+     - DS register of rks_rename (``ds_uop_o``)
+     - Scoreboard read of rks_prf (``ds_rdy_o``)
+     - Queue entries of rks_iq
 
 In the squash cycle of thread *t*:
 

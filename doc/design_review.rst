@@ -400,7 +400,9 @@ sections of the microarchitecture document.
        the raised reserves.
      - rks_disp unit test (two threads held at the INT0 cap while two others
        ask for raises, each of which must keep renaming),
-       ``a_queue_reserve``, ``fair_alu_chase``, ``fair_alu_deps``
+       ``a_queue_reserve``, ``fair_alu_chase``, ``fair_alu_deps``,
+       ``review_queue_reserve`` (passes, but does not show that it reaches
+       the state)
    * - R6-2
      - With INT0 and INT1 rooms of (1, 1 to 4) or (2, 2), steering by the
        thread's own rooms admits fewer uops than the rooms allow, and the
@@ -419,7 +421,8 @@ sections of the microarchitecture document.
        the demotion ahead of starvation would grow the progress bound by the
        queue size and needs a new formal depth. Listed in the README's known
        issues.
-     - None
+     - ``review_starved_recovery``, which fails on seed 1 with one rename
+       cycle lost and one undecided at *R* + 1 in 277 judged recoveries
    * - R6-4
      - A restore mark takes the pick ahead of the demotion, so a restored
        thread whose older branch is resolving can win the pick with a group
@@ -504,7 +507,10 @@ microarchitecture document.
        rks_prf reads the ports it is given and refuses nothing, so the
        register-file read starts from issue-register fields.
      - rks_iq and rks_prf unit tests, assertions ``ReadPortGiven`` and
-       ``a_read_port_wait_bounded``, unit synthesis of rks_prf and rks_iq
+       ``a_read_port_wait_bounded``, unit synthesis of rks_prf (the
+       arbitration path is gone, +1,188 ps flop to flop; the worst path
+       left is the DS ready read, -907 ps in the unit run, a pass-through
+       path)
    * - R7-2
      - A source made ready at DS from the scoreboard, whose producer woke it
        in the cycle before DS, is on bypass level 2 when its uop is selected
@@ -521,9 +527,13 @@ microarchitecture document.
        in the select cycle, and its grant feeds the part state, the issue
        register, the load wakeup pipe, FP port 1's write slots and the
        release count, which lengthens the select path of rks_iq.
-     - medium
+     - high
      - The order of the refused parts comes from flops, the retry bit of a
        port's select is a flop, and the grant enters the release count and
-       the retry flops through one AND-OR. Whether the cycle holds is shown
-       only by the unit synthesis of rks_iq.
+       the retry flops through one AND-OR. The unit synthesis
+       of rks_iq at full size shows that the cycle does not hold: the worst
+       flop-to-flop path misses by 3,681 ps, from the FP divider count
+       through the INT0 select and the port counts of the arbitration to the
+       part state of the FP queue (management build: 176 ps). The grants
+       must be formed from flops a cycle ahead, which is not done.
      - Unit synthesis of rks_iq

@@ -166,14 +166,14 @@ unit run maps the unit and its parts `NUM_CORES` at a time (2 unless you set
 it). On a shared machine you can set `RKS_SYN_LAUNCH` to a
 command that is put in front of every run, such as a lock wrapper.
 
-Yosys peaks between 150 and 300 MB for most units, near 1 GB for `rks_iq` and
-`rks_rob`, and past 2 GB for `rks_prf` of either build. A unit takes 1 to 30
-minutes on a loaded machine, nearly all of it in ABC. OpenSTA needs about
-5 KB a cell (850 MB for 180,000 linked cells), so the linked run of a whole
-build needs several GB and the builds are linked one after the other. A whole
-`make synth` has not completed yet: with four runs at a time, rks_rob and
-rks_prf of the full build took 171 and 183 minutes (rks_prf peaked at 6.8 GB),
-and rks_iq ran past two hours.
+Yosys peaks between 150 and 300 MB for most designs, near 1 GB for `rks_rob`
+and past 6 GB for `rks_prf` without its register files. With the parts split
+off, a full-size unit run took 21 minutes for rks_iq, 31 for rks_prf and 33
+for rks_rob, with six unit runs sharing eight cores (the same units took
+three hours or more before the split). Nearly all of the time is ABC.
+OpenSTA needs about 5 KB a cell (850 MB for 180,000 linked cells), so the
+linked run of a whole build needs several GB and the builds are linked one
+after the other. A whole `make synth` has not completed yet.
 
 Each build gets `build/syn/BUILD/summary.txt` with the worst setup and hold
 slack of the linked design, cells and area per unit and in total, the share of
@@ -190,24 +190,24 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Programs matching Spike commit by commit | every program, every thread | 25 programs on 4 thread bases, six of them FP, and 12 FP top-level tests matching at commit | `make top` |
+| Programs matching Spike commit by commit | every program, every thread | 30 programs on 4 thread bases, six of them FP, and 12 FP top-level tests matching at commit | `make top` |
 | FP arithmetic of the testbench against Spike | every operation | about 320,000 random and edge-case operations, value and flags | `make top` (FP arithmetic check) |
 | Top-level tests, full and management builds | all pass | all pass except the known failures below | `make top` |
 | One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.95 (management build 2.65) | `make top` (`alumem_target`) |
-| One thread alone, ALU-only work, for reference | none | 2.94 | `make top` (`alu_alone`) |
+| One thread alone, ALU-only work, for reference | none | 2.72 (2.94 before this landing's RTL changes; the cause is not isolated) | `make top` (`alu_alone`) |
 | Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off | `make top` (`mispredict_latency`) |
-| Rename cycles lost by other threads in a recovery, wrong path held | none | 0 of 3,140 cycles in 785 recoveries (management build: 0 of 3,124) | `make top` (`recovery_rename_loss`) |
-| The same, wrong path presented | none | 0 of 3,008 cycles in 752 recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
-| The same, free list at the reserve limit | none | 0 of 3,183 cycles in 794 recoveries, free list at the reserve limit in 97.9% of samples | `make top` (`recovery_rename_loss_regs`) |
-| ALU stream beside three missing chases, against the same stream alone | at least half | 69.2% beside `ptrchase`, 55.0% beside `chase_deps`, the same with suspension on | `make top` (`fair_alu_*`) |
-| Suspension on against off, register-bound mixes, window 1,024, TH_IH 103 | summed IPC at least +10%, harmonic no lower | `susp_bound_two` +43.1% summed and +0.8% harmonic, `susp_bound_mixed` +40.3% and +0.9% (smallest over seeds 1 to 3; free list at the reserve limit in 100% of samples with suspension off); `susp_bound_one` -0.2% (known issue) | `make top` (`susp_bound_*`) |
+| Rename cycles lost by other threads in a recovery, wrong path held | none | 0 of 3,228 cycles in 807 recoveries (management build: 0 of 3,172 in 793) | `make top` (`recovery_rename_loss`) |
+| The same, wrong path presented | none | 0 of 3,256 cycles in 814 recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
+| The same, free list at the reserve limit | none | 0 of 3,298 cycles in 821 recoveries, free list at the reserve limit in 97.7% of samples | `make top` (`recovery_rename_loss_regs`) |
+| ALU stream beside three missing chases, against the same stream alone | at least half | 68.5% beside `ptrchase`, 54.9% beside `chase_deps`, the same with suspension on | `make top` (`fair_alu_*`) |
+| Suspension on against off, register-bound mixes, window 1,024, TH_IH 103 | summed IPC at least +10%, harmonic no lower | `susp_bound_two` +43.1% summed and +0.8% harmonic, `susp_bound_mixed` +40.2% and +0.9% (smallest over seeds 1 to 3); `susp_bound_one` -0.2% (known issue) | `make top` (`susp_bound_*`) |
 | The same at the reset thresholds, for reference | none | +0.0% on every mix and seed 1 to 3 (no thread suspended) | `make top` (`susp_bound_*`) |
-| Suspension on against off, earlier mixes at TH_IH 0 | summed IPC at least +10%, harmonic no lower | -0.2%, -2.1%, -1.0% summed (known issue) | `make top` (`susp_gain_*`) |
+| Suspension on against off, earlier mixes at TH_IH 0 | summed IPC at least +10%, harmonic no lower | +1.3%, +1.3%, +2.5% summed, with harmonic IPC lower (known issue) | `make top` (`susp_gain_*`) |
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, M34 waived (equivalent at the unit outputs, not proved by eqy) | `make mutants` |
-| Formal checks at two threads and 48 registers | proofs | bounded only: free list depth 7, free count and checkpoints depth 4, progress depth 132 | `make formal` |
-| Line and branch coverage of the RTL | 90% each | top-level tests only, measured before the FP and admission changes: 99.8% of lines, 90.7% of branches; unit benches not run with coverage | `make coverage` |
-| Test-plan cover points | every point | 164 of 176 cover-group bins; the 22 RTL cover properties do not exist yet (known issue) | `make coverage` |
-| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | rks_free +145 ps, rks_ckpt +83 ps, rks_replay +739 ps, rks_alloc +86 ps, rks_disp -694 ps (RN0 pick only), rks_rename -719 ps and rks_exu -1,248 ps (pass-through paths only), rks_rob -874 ps and rks_prf -4,565 ps before their FP and retry changes, rks_iq not measured (see known issues) | `syn/synth.sh full rks_<unit>` |
+| Formal checks at two threads and 48 registers | proofs | bounded only: free list depth 7, free count and checkpoints depth 4 (checkpoints depth 6 over eight registers), ROB commit rules depth 8 and walk frees depth 7, progress depth 132 | `make formal` |
+| Line and branch coverage of the RTL | 90% each | 100% of lines and 99.4% of branches, from all unit benches and 28 top-level tests run in pieces and merged on RTL from before the last changes; no whole run finished | `make coverage` |
+| Test-plan cover points | every point | 166 of 176 cover-group bins; 4 of the 22 RTL cover properties hit, 1 not hit, 17 not yet run (known issue) | `make coverage` |
+| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | rks_free +145 ps, rks_ckpt +83 ps, rks_replay +739 ps, rks_alloc +86 ps, rks_disp -735 ps (inputs only, +817 ps flop to flop), rks_rename -719 ps and rks_exu -1,248 ps (pass-through paths only), rks_prf -907 ps (DS ready read, a pass-through path; +1,188 ps flop to flop), rks_rob -867 ps, rks_iq -4,852 ps (-3,681 ps flop to flop); management build: rks_prf -817 ps, rks_rob -688 ps (CSR pass-through), rks_iq -1,344 ps (-176 ps flop to flop) | `syn/synth.sh full rks_<unit>` |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | not measured: `make synth` did not finish (see known issues) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | not measured linked; 636 um2 alone, 0.44% of the sum of the unit runs without rks_iq and rks_regs | `syn/synth.sh full rks_<unit>` |
 
@@ -216,37 +216,54 @@ in `doc/verification.rst`.
 
 ## Known issues
 
-- Timing is not closed, and `make synth` did not complete. Its unit runs of
-  the RTL at the start of this work took 171 minutes for rks_rob and 183 for
-  rks_prf at full size, and rks_iq's ABC mapping ran past two hours and was
-  stopped, so the linked timing of both builds is not measured. The worst
-  unit figures are real logic depth, not budget effects: rks_prf misses by
-  4,565 ps (full) and 1,062 ps (management) on the read-port arbitration in
-  RR, from the issue register through the refusal to `rr_refuse_o` and the
-  register-file read flops, and rks_rob by 874 ps on the path from
-  `st_release_ready_i` through the commit select to the committed map and
-  minstret. Both need a pipeline change (arbitration a stage earlier, and the
-  release ready as the last select before the commit registers) that is not
-  made. The unit runs also fail the paths that pass through a unit with no
-  flop by design (RN1 allocation through rks_rename, branch resolution and
-  the CSR access through rks_exu, the CSR read through rks_rob); a partial
-  link of rks_exu, rks_rename, rks_ckpt, rks_free and rks_replay gave those
-  +741 ps and more. rks_rob, rks_prf and rks_iq changed after their runs and
-  were not synthesized again, against the rule that a changed unit is
-  synthesized alone before it lands. Hold misses by up to 15 ps at top-level
-  inputs that feed a flop directly, under the SDC's 20 ps neighbour
-  clock-to-output.
+- 
+- Timing is not closed, and `make synth` has not completed: a run of the
+  previous RTL was stopped after its rks_prf and rks_rob units, so no linked
+  figure exists. Unit runs at full size of the landed RTL, with the storage
+  parts split off, give these real misses. rks_iq misses by 3,681 ps flop to
+  flop (management build 176 ps), because the read-port arbitration moved
+  from RR into its select stage, and its chain of port counts now follows the
+  age-matrix selects (R7-3). The grants must be formed from flops a cycle
+  ahead, which is not done. rks_rob misses by 867 ps flop to flop, from the
+  partition flags through the commit select into minstret. Moving the store
+  release ready to the last select before the commit registers took that
+  input off the path but did not shorten it. rks_prf no longer has the
+  arbitration path (it was -4,565 ps). Its worst path is now the DS ready
+  read (-907 ps, management -817 ps), which passes through the unit with no
+  flop and is judged only by the linked run. Flop to flop it has +1,188 ps.
+  The management rks_rob's worst path (-688 ps) is the stated CSR
+  pass-through.
+  rks_disp misses by 735 ps only from the squash and suspension inputs under
+  the unit run's half-cycle input budget (+817 ps flop to flop). The unit
+  runs also fail the paths that pass through a unit with no flop by design
+  (RN1 allocation through rks_rename, branch resolution and the CSR access
+  through rks_exu, the CSR read through rks_rob, the wakeup through rks_iq
+  and the DS ready read through rks_prf). A partial link of rks_exu,
+  rks_rename, rks_ckpt, rks_free and rks_replay gave the first three +741 ps
+  and more. Hold misses by up to 15 ps at top-level inputs that feed a flop
+  directly. The SDC's minimum input delay is already below the library's
+  fastest clock-to-output, so these are left to hold repair in layout.
 - rks_alloc's share of the full build's area is measured only against the
   sum of the unit runs (0.44% of 145,592 um2 without rks_iq and rks_regs),
   not in a linked `make synth` run.
-- Review finding R6-1: raising a thread's queue reserve from two to four
-  after a cut is not checked against the free entries, so two ALU threads
-  with the raised reserve can block each other behind two pointer chases for
-  the length of a miss. No test shows it yet. R6-2 to R6-8 (steering that
-  admits less than the rooms allow, the starvation exemption and the restore
-  mark overriding the demotion, the raised reserve outliving a squash, no
-  formal check of the raised reserve, and the progress bound as stated) are
-  open too.
+- Review findings R6-2, R6-3, R6-4 and R6-7 are open (steering that admits
+  less than the rooms allow, the starvation exemption and the restore mark
+  taking the pick ahead of the demotion, and a progress assertion that covers
+  only admissible threads and the largest window). R6-5 is reduced: a raised
+  queue reserve outlives a squash, walk or serializing block by at most 16
+  cycles. R6-6 is checked by the rks_disp unit bench, not by formal. R6-1 is
+  fixed in rks_disp. `review_queue_reserve` aims at its case and passes
+  before and after the fix, with no ALU thread held off rename for more than
+  27 cycles, but the ports do not show whether the raised reserves ever met a
+  full queue, so it is not shown to reach the state. R6-4 would need a loss
+  check for a thread with two pending mispredicts, which does not exist.
+- `review_starved_recovery` fails, showing review finding R6-3: a recovering
+  thread at its starvation limit is exempt from the demotion, so its
+  wrong-path group can win the pick of the resolution cycle, and another
+  thread loses that rename cycle (one cycle lost and one undecided, both at
+  *R* + 1, in 277 judged recoveries on seed 1). It passed on the RTL of the
+  previous landing, and which change of this one exposed the coincidence was
+  not isolated.
 - Review finding R3-4 is reduced, not removed: the squashed thread's RN1
   group can still hold registers in the squash cycle when no other thread
   was admissible in the resolution cycle.
@@ -270,45 +287,60 @@ in `doc/verification.rst`.
   at window cycle 7. That offset was reasoned from the logs, not checked in a
   waveform.
 - The single-thread target is met in the full build (3.95) but not in the
-  management build (2.65, `alumem_target_mgmt`), whose 34 shared registers
-  look like the limit. Not analysed further.
+  management build (2.65, `alumem_target_mgmt`). The 34-register shared pool
+  is the limit: registers cut the thread's group in 4,416 of about 6,200
+  cycles and the ROB and queues in none, with 26 destinations in flight on
+  average, about 12 cycles each from RN1 to commit. Holding 3.5 a cycle would
+  need about 34 in flight. The same test with 128 registers reaches 3.77,
+  where the 64-entry ROB becomes the limit. A disabled thread keeps no
+  reserve.
 - The LSU squash port names the new tail and a none flag, and the LSU finds
   the dropped range from its own LQ head and oldest unreleased SQ entry.
   Carrying drop counts in `lsu_squash_t` would make the port self-contained.
-- The read-port bound (`RR_REFUSE_MAX`, seven refusals in the full build) was
-  found by reasoning and is checked by an assertion in simulation, not
-  proved.
-- A refused FP divide or square root keeps the divider time it booked, so it
-  waits 20 cycles for its next select (R5-3), and a dependent FP uop waits the
-  pipe latency plus four cycles (R5-7).
+- The read-port bound (`RR_REFUSE_MAX`, four refusals in the full build and
+  two in the management build) was found by reasoning and is checked by an
+  assertion in simulation, not proved. The arbitration at select is
+  conservative (R7-2): a source woken in the cycle before DS gets a read
+  port that it would not use, so a load can be refused while a port is idle.
+- A dependent FP uop waits the pipe latency plus four cycles (R5-7). R5-3,
+  the refused FP divide that kept its divider booking, is fixed by the
+  arbitration at select, which books nothing for a refused part.
 - The FS and frm check at DS is exact only because CSR uops stay
   serializing, and the management build finds FP instructions by register
   class, so the front end must send an invalid register with class
   `RC_INT`.
 - The FP pipe model and the reference model share their FP arithmetic. It is
   checked against Spike on about 320,000 random and edge-case operations,
-  not on every operand pair. `fp_walk` does not count the walks it causes,
-  and `fp_reserve` judges the FP reserve from the free count only.
-- `make coverage` fails: none of the 22 RTL cover properties that the test
-  plan needs for points the ports cannot show exists yet, 12 of the 176
-  cover-group bins are never hit (for example three threads enabled, an
-  instruction access fault, an exception at the head with six checkpoints
-  held), and three exclusion rules no longer match an RTL line. Its figures
-  come from the top-level tests only, and it is not in CI.
-- The top-level testbench is still the C neighbour models and scoreboard in
-  `dv/top/rks_tb.c` behind a thin SystemVerilog shell. A move into
-  SystemVerilog classes ran the integer suite but not the FP pipe model or
-  the newest tests, and is not merged.
-- Formal results are bounded, not proofs: conservation to depth 7, the free
-  count and checkpoint counts to depth 4 (too shallow to catch a missed count
-  update on a walk), progress to depth 132 from reset. No double free is an
-  assumption at unit level, and the ROB rules have no formal job.
+  not on every operand pair. `fp_walk` counts only the walks after
+  mispredicted JALs (at least 150 on seed 1), because the ports do not show
+  which branches found no checkpoint, and `fp_reserve` judges the FP reserve
+  from the free count only.
+- `make coverage` fails, and no whole run of it has finished. Its pieces, run
+  separately and merged (all unit benches and 28 top-level tests, mostly of
+  the full build), give 100% of lines and 99.4% of branches and 166 of 176
+  cover-group bins. The two bins of an exception at the head with no
+  checkpoint left are still missed, and a fix of how the cover group reads
+  the checkpoint counts is not yet run. Five of the 22 RTL cover properties
+  were run (four hit); the other 17 were added to rks_iq, rks_rob and
+  rks_disp after that run. Five top-level tests ran past the runner's
+  600-second limit under coverage on a loaded machine.
+- Formal results are bounded, not proofs: free-list conservation to depth 7,
+  the free count to depth 4, checkpoint counts to depth 4 over all 48
+  registers and to depth 6 over eight of them, the ROB commit rules to depth
+  8 and walk frees to depth 7, progress to depth 132 from reset. k-induction
+  and PDR did not close. No double free is checked within rks_rob but stays
+  an assumption of the free-list job. The ROB job keeps both threads
+  enabled, takes completions from two ports, and has no interrupts, CSR
+  accesses, refetches or stores. `make formal` took 17 minutes at two jobs on
+  a loaded machine, and the progress task's time-out of 30 minutes was
+  nearly reached once under heavier load.
 - The unit benches build the full configuration in CI. Run by hand in the
   formal build, the rks_ckpt bench fails, because its nested-restore case needs
   a larger ROB partition than the formal build's eight entries.
 - The earlier mutant rows were run before the commits that added them to the
   table. Ten rows left the table because their lines were gone after the
-  squash change, and ten rows were drawn to replace them before any run.
+  squash change, and ten rows were drawn to replace them before any run. M20
+  left it when the read-port arbitration moved to rks_iq, and M41 replaced it.
 - Interrupts wait while any serializing uop is at the head, including ecall,
   so the interrupt boundary can differ from Spike's. The reference model takes
   the interrupt where the design took it, after checking that it was pending
@@ -316,12 +348,15 @@ in `doc/verification.rst`.
 - The reference models of the unit benches were written by the designers of
   the units, so a misreading shared by unit and model is not caught there. The
   top-level model and tests were written from the specification alone.
-- rks_rob is about 800 lines, past the split size of the house style.
+- rks_disp is about 880 lines and rks_iq and rks_iq_queue about 650, past the
+  split size of the house style. rks_rob was split into retire, trap and
+  walk modules. The top-level testbench classes are not Verible-formatted.
 - The CI wall-time targets are missed: the last clean-copy run of `.ci/run`
   took 40 minutes on eight cores (26 for lint, elab and test), against 30 with
-  coverage included and 10 for the test command. The register-bound
-  suspension simulations now run side by side, the FP tests add 13
-  simulations, and no clean-copy run of the final main and no two-core run
-  were timed. `make coverage` is not in CI.
+  coverage included and 10 for the test command. Since then the ROB formal
+  job and eight top-level tests were added, and no clean-copy run of the
+  final main and no two-core run were timed. `make coverage` is not in CI: a
+  whole run would take more than two and a half hours on a loaded
+  eight-core machine.
 - `make pnr` does not exist yet. Hold at input ports and the reset recovery
   checks are left to layout.
