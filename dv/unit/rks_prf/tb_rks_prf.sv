@@ -5,6 +5,7 @@
 module tb_rks_prf;
   import rks_pkg::*;
   import tb_rks_prf_model::*;
+  import tb_rks_read_arb::*;
 
   localparam longint WATCHDOG_CYCLES = 40000;
   localparam int RUN_CYCLES = 12000;
