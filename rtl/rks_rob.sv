@@ -75,7 +75,7 @@ module rks_rob
   logic    [ NUM_THREADS-1:0][ROB_CNT_W-1:0] release_d;
   logic    [ NUM_THREADS-1:0][  OUTST_W-1:0] outst_d;
 
-  part_t   [ NUM_THREADS-1:0]                part;
+  part_t   [ NUM_THREADS-1:0]                part_q;
   part_t   [ NUM_THREADS-1:0]                part_next;
   tmask_t                                    target;
   squash_t                                   squash_q;
@@ -84,10 +84,12 @@ module rks_rob
   // ---------------------------------------------------------------------------
   // Partitions
   // ---------------------------------------------------------------------------
+  // Keep the partitions in flops, loaded at the repartition, because the head
+  // windows and the commit select behind them would otherwise start from the
+  // decode of the active set
   always_comb begin
     target = (cfg_i.thread_en == '0) ? tmask_t'(1) : cfg_i.thread_en;
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin
-      part[t]      = part_of(active_q, t);
       part_next[t] = part_of(target, t);
     end
   end
@@ -108,10 +110,10 @@ module rks_rob
   always_comb begin
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin
       read_start[t] = head_q[t];
-      read_mask[t]  = part[t].mask;
+      read_mask[t]  = part_q[t].mask;
     end
     read_start[WALK_READ] = walk_read_pos;
-    read_mask[WALK_READ]  = part[walk_read_tid].mask;
+    read_mask[WALK_READ]  = part_q[walk_read_tid].mask;
   end
 
   // FP instructions that trap at DS, from the thread's CSR flops
@@ -130,10 +132,10 @@ module rks_rob
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .squash_i     (squash_q),
-      .squash_mask_i(part[squash_q.tid].mask),
+      .squash_mask_i(part_q[squash_q.tid].mask),
       .alloc_valid_i(rn1_live),
       .alloc_tail_i (tail_q[rn1_sum_i.tid]),
-      .alloc_mask_i (part[rn1_sum_i.tid].mask),
+      .alloc_mask_i (part_q[rn1_sum_i.tid].mask),
       .alloc_count_i(rn1_sum_i.count),
       .ds_uop_i     (ds_uop_i),
       .ds_illegal_i (ds_illegal),
@@ -172,7 +174,7 @@ module rks_rob
       .count_i      (count_q),
       .outst_i      (outst_q),
       .head_i       (head_q),
-      .part_i       (part),
+      .part_i       (part_q),
       .head_info_i  (head_info),
       .head_status_i(head_status),
       .complete_i   (complete_i),
@@ -240,14 +242,14 @@ module rks_rob
 
   // Start a trap walk after the trap's own retirement, since the thread
   // retires nothing else while its trap is out
-  assign trap_stop = rob_step(head_q[trap_q.tid], robid_t'(trap_q.retire), part[trap_q.tid].mask);
+  assign trap_stop = rob_step(head_q[trap_q.tid], robid_t'(trap_q.retire), part_q[trap_q.tid].mask);
 
   always_comb begin
     walk_req = '0;
     walk_req.valid = squash_q.valid && (squash_q.kind == SQ_WALK);
     walk_req.tid = squash_q.tid;
     walk_req.stop = squash_q.first;
-    walk_req.empty = ((tail_q[squash_q.tid] - squash_q.first) & part[squash_q.tid].mask) == '0;
+    walk_req.empty = ((tail_q[squash_q.tid] - squash_q.first) & part_q[squash_q.tid].mask) == '0;
 
     trap_walk_req = '0;
     trap_walk_req.valid = trap_q.valid;
@@ -263,7 +265,7 @@ module rks_rob
   rks_rob_walk u_walk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .part_i      (part),
+      .part_i      (part_q),
       .tail_i      (tail_q),
       .walk_req_i  (walk_req),
       .cancel_i    (squash_q.valid && (squash_q.kind == SQ_RESTORE)),
@@ -295,17 +297,17 @@ module rks_rob
     drain_d = (target != active_d);
 
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin
-      head_d[t]         = rob_step(head_q[t], robid_t'(retired[t]), part[t].mask);
+      head_d[t]         = rob_step(head_q[t], robid_t'(retired[t]), part_q[t].mask);
       tail_d[t]         = tail_q[t];
       squash_release[t] = '0;
 
       if (rn1_live && (rn1_sum_i.tid == tid_t'(t))) begin
-        tail_d[t] = rob_step(tail_q[t], robid_t'(rn1_sum_i.count), part[t].mask);
+        tail_d[t] = rob_step(tail_q[t], robid_t'(rn1_sum_i.count), part_q[t].mask);
       end
 
       if (squash_q.valid && (squash_q.kind == SQ_RESTORE) && (squash_q.tid == tid_t'(t))) begin
         tail_d[t]         = squash_q.first;
-        squash_release[t] = ROB_CNT_W'((tail_q[t] - squash_q.first) & part[t].mask);
+        squash_release[t] = ROB_CNT_W'((tail_q[t] - squash_q.first) & part_q[t].mask);
       end
 
       if (walk_done.valid && (walk_done.tid == tid_t'(t))) begin
@@ -314,7 +316,7 @@ module rks_rob
           squash_release[t] = count_q[t];
         end else begin
           tail_d[t]         = walk_done.stop;
-          squash_release[t] = ROB_CNT_W'((tail_q[t] - walk_done.stop) & part[t].mask);
+          squash_release[t] = ROB_CNT_W'((tail_q[t] - walk_done.stop) & part_q[t].mask);
         end
       end
 
@@ -367,6 +369,7 @@ module rks_rob
         head_q[t]     <= part_of('1, t).base;
         head_out_q[t] <= part_of('1, t).base;
         tail_q[t]     <= part_of('1, t).base;
+        part_q[t]     <= part_of('1, t);
       end
       count_q     <= '0;
       cmt_q       <= '0;
@@ -390,6 +393,9 @@ module rks_rob
       irq_q       <= irq_i;
       rr_q        <= rr_q + 1'b1;
       park_busy_q <= park_busy_d;
+      if (repartition) begin
+        part_q <= part_next;
+      end
     end
   end
 
@@ -483,7 +489,7 @@ module rks_rob
   // ---------------------------------------------------------------------------
   assign tail_o       = tail_q;
   assign head_o       = head_out_q;
-  assign part_o       = part;
+  assign part_o       = part_q;
   assign active_o     = active_q;
   assign drain_o      = drain_q;
   assign squash_o     = squash_q;
@@ -513,20 +519,22 @@ module rks_rob
   // Assertions
   // ---------------------------------------------------------------------------
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert_thread
+    // Check the partition flops against the active set
+    `RKS_ASSERT_INV(a_part_matches, part_q[t] == part_of(active_q, t))
     // Check heads, tails and counts against the partition
-    `RKS_ASSERT_INV(a_head_in_part, !active_q[t] || ((head_q[t] & ~part[t].mask) == part[t].base))
-    `RKS_ASSERT_INV(a_tail_in_part, !active_q[t] || ((tail_q[t] & ~part[t].mask) == part[t].base))
-    `RKS_ASSERT_INV(a_count_fits, count_q[t] <= ROB_CNT_W'(part[t].mask) + 1'b1)
+    `RKS_ASSERT_INV(a_head_in_part, !active_q[t] || ((head_q[t] & ~part_q[t].mask) == part_q[t].base))
+    `RKS_ASSERT_INV(a_tail_in_part, !active_q[t] || ((tail_q[t] & ~part_q[t].mask) == part_q[t].base))
+    `RKS_ASSERT_INV(a_count_fits, count_q[t] <= ROB_CNT_W'(part_q[t].mask) + 1'b1)
     `RKS_ASSERT_INV(
         a_count_matches,
-        ((tail_q[t] - head_q[t]) & part[t].mask) == (robid_t'(count_q[t]) & part[t].mask))
+        ((tail_q[t] - head_q[t]) & part_q[t].mask) == (robid_t'(count_q[t]) & part_q[t].mask))
     `RKS_ASSERT_INV(a_parked_empty, active_q[t] || (count_q[t] == '0))
     // Check that releases never exceed what the thread holds
     `RKS_ASSERT_INV(a_release_covered, count_q[t] >= ROB_CNT_W'(retired[t]) + squash_release[t])
     `RKS_ASSERT_INV(a_rn1_fits,
                     !(rn1_live && (rn1_sum_i.tid == tid_t'(t))) ||
                     (count_q[t] + ROB_CNT_W'(rn1_sum_i.count) <=
-                     ROB_CNT_W'(part[t].mask) + 1'b1 + ROB_CNT_W'(retired[t]) + squash_release[t]))
+                     ROB_CNT_W'(part_q[t].mask) + 1'b1 + ROB_CNT_W'(retired[t]) + squash_release[t]))
     `RKS_ASSERT_INV(a_outstanding_no_underflow,
                     !st_drain_i[t] || (outst_q[t] != '0) || (st_rel_d[t] != '0))
   end
@@ -534,10 +542,10 @@ module rks_rob
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_assert_port
     // Check that completions name allocated entries of their thread
     `RKS_ASSERT_INV(a_complete_allocated, !complete_i[p].valid || (rob_age(
-                    complete_i[p].robid, head_q[complete_i[p].tid], part[complete_i[p].tid].mask
+                    complete_i[p].robid, head_q[complete_i[p].tid], part_q[complete_i[p].tid].mask
                     ) < robid_t'(count_q[complete_i[p].tid])) ||
                         (count_q[complete_i[p].tid] ==
-                         ROB_CNT_W'(part[complete_i[p].tid].mask) + 1'b1))
+                         ROB_CNT_W'(part_q[complete_i[p].tid].mask) + 1'b1))
   end
 
   // Cover a repartition after a drain that began with a parked thread's entries

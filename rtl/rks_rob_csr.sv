@@ -59,6 +59,7 @@ module rks_rob_csr
   logic  [2:0] frm_q;
   xlen_t       mcycle_q;
   xlen_t       minstret_q;
+  logic  [CMT_CNT_W-1:0] retire_q;
 
   logic        mie_d;
   logic        mpie_d;
@@ -85,11 +86,12 @@ module rks_rob_csr
   logic        do_write;
   xlen_t       instret_sum;
 
-  // Add the retire count to the low bits only and let their carry pick the
-  // upper bits or their increment, because the count settles late in the cycle
+  // Count retirements a cycle late from a registered count, because the
+  // count settles at the end of the commit select. Reads and the next value
+  // both take the pending count, so minstret reads exactly.
   always_comb begin
     logic [INSTRET_LOW_W:0] instret_low;
-    instret_low = {1'b0, minstret_q[INSTRET_LOW_W-1:0]} + (INSTRET_LOW_W + 1)'(retire_i);
+    instret_low = {1'b0, minstret_q[INSTRET_LOW_W-1:0]} + (INSTRET_LOW_W + 1)'(retire_q);
     instret_sum[INSTRET_LOW_W-1:0] = instret_low[INSTRET_LOW_W-1:0];
     if (instret_low[INSTRET_LOW_W]) begin
       instret_sum[XLEN-1:INSTRET_LOW_W] = minstret_q[XLEN-1:INSTRET_LOW_W] + 1'b1;
@@ -145,7 +147,7 @@ module rks_rob_csr
       CSR_MTVAL:                 rdata_o = mtval_q;
       CSR_MIP:                   rdata_o = mip;
       CSR_MCYCLE, CSR_CYCLE:     rdata_o = mcycle_q;
-      CSR_MINSTRET, CSR_INSTRET: rdata_o = minstret_q;
+      CSR_MINSTRET, CSR_INSTRET: rdata_o = instret_sum;
       CSR_MHARTID:               rdata_o = XLEN'(HART_ID);
       default:                   known = 1'b0;
     endcase
@@ -244,6 +246,7 @@ module rks_rob_csr
       frm_q      <= '0;
       mcycle_q   <= '0;
       minstret_q <= '0;
+      retire_q   <= '0;
     end else begin
       mie_q      <= mie_d;
       mpie_q     <= mpie_d;
@@ -258,6 +261,7 @@ module rks_rob_csr
       frm_q      <= HAS_FP ? frm_d : '0;
       mcycle_q   <= mcycle_d;
       minstret_q <= minstret_d;
+      retire_q   <= retire_i;
     end
   end
 
@@ -269,5 +273,8 @@ module rks_rob_csr
   // Check that a CSR write never meets a trap or mret of the thread
   `RKS_ASSERT_INV(a_csr_write_alone, !(do_write && (trap_i || mret_i)))
   `RKS_ASSERT_INV(a_csr_trap_or_mret, !(trap_i && mret_i))
+  // Check that a CSR write never meets a retirement of the thread, since the
+  // write drops the pending count of the cycle before but not this one
+  `RKS_ASSERT_INV(a_csr_write_no_retire, !(do_write && (retire_i != '0)))
 
 endmodule
