@@ -959,8 +959,24 @@ The ready bits then select one assignment in front of the commit register and
 the head, count, release and CSR updates. The committed maps are written from
 the commit register, one cycle after retirement. The copy that a trap of
 cycle *T* reads in *T* + 1 is still complete, because the thread retires
-nothing in *T*. minstret adds the retire count to its low three bits, and
-their carry selects between the upper bits and their increment.
+nothing in *T*.
+
+The retire counts leave the commit select into small registers, one per
+thread in its CSR file, and minstret adds the registered count one cycle
+later. A read of minstret or instret returns minstret plus that pending count,
+so it is exact in every cycle. The sum is formed from flops, the count into the
+low three bits and their carry selecting between the upper bits and their
+increment, and it is also the next value of minstret. A write of minstret
+replaces the sum, which drops the pending count of the cycle before. That
+count belongs to older uops of the thread, because a CSR uop runs at its
+head, and an assertion checks that no CSR write meets a retirement of its
+thread. The commit counters of rks_regs count from ``commit_o`` and need no
+change.
+
+The partition of each thread is held in flops that load at the repartition,
+so the head windows, the offers and the commit select start from flops and
+not from a decode of the active set. An assertion checks the flops against
+the active set.
 
 Traps start only at a head. At one head the priority is interrupt, exception,
 refetch, mret, then fence.i, and among threads the lowest-numbered thread with

@@ -552,7 +552,10 @@ in mtval.
    * - mcycle, minstret
      - 0
      - Count every cycle and every retired uop of the thread. cycle and
-       instret are read-only copies
+       instret are read-only copies. A read in cycle *c* counts every uop of
+       the thread retired up to *c* - 1, the last of them shown on
+       ``cmt_o`` in *c*. A write sets the value seen from *c* + 1, and uops
+       retired from *c* on are counted on top of it
    * - fflags, frm, fcsr
      - 0
      - fflags is bits 4:0 and frm bits 7:5 of fcsr. Full build only

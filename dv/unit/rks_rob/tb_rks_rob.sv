@@ -267,6 +267,8 @@ module tb_rks_rob;
   int             cov_commits;
   int             cov_walk_slots;
   int             cov_full_commit;
+  int             cov_instret_after_full;
+  int             full_tid;
   int             cov_ex_killed;
   int             cov_fp_illegal;
   int             cov_fp_rm_illegal;
@@ -646,6 +648,12 @@ module tb_rks_rob;
     end
     if (normal_sum + trap_slot == W) cov_full_commit++;
 
+    // Note a thread that retired four uops last cycle for the minstret probe
+    full_tid = -1;
+    for (int t = 0; t < NT; t++) begin
+      if (got[t] == W) full_tid = t;
+    end
+
     // Check store releases and queue their drains
     for (int t = 0; t < NT; t++) begin
       if (int'(st_release[t]) != stores[t]) begin
@@ -939,6 +947,14 @@ module tb_rks_rob;
       csr_req.op      = CSR_RS;
       csr_req.operand = '0;
       csr_req.write   = 1'b0;
+
+      // Read the retire counter of a thread in the cycle after it retired
+      // four uops, while that count is still pending in the DUT
+      if (full_tid >= 0) begin
+        csr_req.tid  = tid_t'(full_tid);
+        csr_req.addr = cov_instret_after_full[0] ? CSR_INSTRET : CSR_MINSTRET;
+        cov_instret_after_full++;
+      end
     end
     csr_exp = csr_read(int'(csr_req.tid), csr_req.addr, csr_req.write, csr_exp_illegal);
     if (csr_req.op == CSR_RS) csr_wdata = csr_exp | csr_req.operand;
@@ -2023,6 +2039,8 @@ module tb_rks_rob;
 
     $display("INFO commits %0d, walk slots %0d, full commit cycles %0d", cov_commits,
              cov_walk_slots, cov_full_commit);
+    $display("INFO minstret and instret reads right after a four-wide retirement %0d",
+             cov_instret_after_full);
     $display("INFO traps: exception %0d, interrupt %0d, mret %0d, fence.i %0d, refetch %0d",
              cov_traps[T_EXC], cov_traps[T_INT], cov_traps[T_MRET], cov_traps[T_FENCE_I],
              cov_traps[T_REFETCH]);
@@ -2056,6 +2074,8 @@ module tb_rks_rob;
       if (cov_sq_rn1[k] == 0)
         fail($sformatf("scenario not reached: squash kind %0d with an RN1 group", k));
     end
+    if (cov_instret_after_full < 20)
+      fail("scenario not reached: minstret read right after a four-wide retirement");
     if (cov_fence_wait == 0) fail("scenario not reached: fence waiting for drains");
     if (cov_irq_held == 0) fail("scenario not reached: interrupt held at a serializing head");
     if (cov_store_held == 0) fail("scenario not reached: store release backpressure");
