@@ -297,7 +297,7 @@ module rks_rob
     drain_d = (target != active_d);
 
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin
-      head_d[t]         = rob_step(head_q[t], robid_t'(retired[t]), part_q[t].mask);
+      logic [ROB_CNT_W-1:0] count_kept;
       tail_d[t]         = tail_q[t];
       squash_release[t] = '0;
 
@@ -320,12 +320,23 @@ module rks_rob
         end
       end
 
-      count_d[t] = count_q[t] - squash_release[t];
+      count_kept = count_q[t] - squash_release[t];
       if (rn1_live && (rn1_sum_i.tid == tid_t'(t))) begin
-        count_d[t] = count_d[t] + ROB_CNT_W'(rn1_sum_i.count);
+        count_kept = count_kept + ROB_CNT_W'(rn1_sum_i.count);
       end
-      count_d[t]   = count_d[t] - ROB_CNT_W'(retired[t]);
-      release_d[t] = ROB_CNT_W'(retired[t]) + squash_release[t];
+
+      // Step the head, count and release by every retire count, and let the
+      // retire count, which settles last, pick one
+      head_d[t]    = head_q[t];
+      count_d[t]   = count_kept;
+      release_d[t] = squash_release[t];
+      for (int unsigned r = 1; r <= COMMIT_WIDTH; r++) begin
+        if (retired[t] == CMT_CNT_W'(r)) begin
+          head_d[t]    = rob_step(head_q[t], robid_t'(r), part_q[t].mask);
+          count_d[t]   = count_kept - ROB_CNT_W'(r);
+          release_d[t] = squash_release[t] + ROB_CNT_W'(r);
+        end
+      end
 
       if (repartition) begin
         head_d[t]  = part_next[t].base;
@@ -522,8 +533,10 @@ module rks_rob
     // Check the partition flops against the active set
     `RKS_ASSERT_INV(a_part_matches, part_q[t] == part_of(active_q, t))
     // Check heads, tails and counts against the partition
-    `RKS_ASSERT_INV(a_head_in_part, !active_q[t] || ((head_q[t] & ~part_q[t].mask) == part_q[t].base))
-    `RKS_ASSERT_INV(a_tail_in_part, !active_q[t] || ((tail_q[t] & ~part_q[t].mask) == part_q[t].base))
+    `RKS_ASSERT_INV(a_head_in_part,
+                    !active_q[t] || ((head_q[t] & ~part_q[t].mask) == part_q[t].base))
+    `RKS_ASSERT_INV(a_tail_in_part,
+                    !active_q[t] || ((tail_q[t] & ~part_q[t].mask) == part_q[t].base))
     `RKS_ASSERT_INV(a_count_fits, count_q[t] <= ROB_CNT_W'(part_q[t].mask) + 1'b1)
     `RKS_ASSERT_INV(
         a_count_matches,

@@ -19,22 +19,36 @@ module rks_rob_commit
     output logic [ NUM_THREADS-1:0][CMT_CNT_W-1:0] take_o
 );
 
-  logic [NUM_THREADS-1:0][CMT_CNT_W-1:0] start;
+  localparam int unsigned SUM_W = $clog2(NUM_THREADS * COMMIT_WIDTH + 2);
 
-  // Give each thread in turn what it offers while slots remain
+  logic [NUM_THREADS-1:0][  CMT_CNT_W-1:0] start;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead;
+
+  // Mark the threads served ahead of each thread, from the pointer flops
   always_comb begin
-    logic [CMT_CNT_W-1:0] used;
-    logic [CMT_CNT_W-1:0] left;
-    tid_t                 t;
-    used   = CMT_CNT_W'(trap_slot_i);
-    take_o = '0;
-    start  = '0;
-    for (int j = 0; j < NUM_THREADS; j++) begin
-      t         = tid_t'(first_i + tid_t'(j));
-      left      = CMT_CNT_W'(COMMIT_WIDTH) - used;
-      start[t]  = used;
-      take_o[t] = (offer_i[t] < left) ? offer_i[t] : left;
-      used      = used + take_o[t];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        ahead[t][u] = tid_t'(tid_t'(u) - first_i) < tid_t'(tid_t'(t) - first_i);
+      end
+    end
+  end
+
+  // Give each thread in turn what it offers while slots remain. Each thread's
+  // first slot is the saturated sum of the offers ahead of it, formed for all
+  // threads in parallel, because the offers settle late.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [    SUM_W-1:0] sum;
+      logic [CMT_CNT_W-1:0] room;
+      sum = SUM_W'(trap_slot_i);
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (ahead[t][u]) begin
+          sum = sum + SUM_W'(offer_i[u]);
+        end
+      end
+      start[t] = (sum > SUM_W'(COMMIT_WIDTH)) ? CMT_CNT_W'(COMMIT_WIDTH) : CMT_CNT_W'(sum);
+      room = CMT_CNT_W'(COMMIT_WIDTH) - start[t];
+      take_o[t] = (offer_i[t] < room) ? offer_i[t] : room;
     end
   end
 

@@ -46,45 +46,45 @@ module rks_rob_csr
   localparam xlen_t MISA = HAS_FP ? MISA_FULL : MISA_INT;
   localparam int unsigned INSTRET_LOW_W = CMT_CNT_W;
 
-  logic        mie_q;
-  logic        mpie_q;
-  logic  [1:0] fs_q;
-  xlen_t       mtvec_q;
-  xlen_t       mepc_q;
-  xlen_t       mcause_q;
-  xlen_t       mtval_q;
-  xlen_t       mscratch_q;
-  logic  [2:0] irq_en_q;  // MEIE, MSIE, MTIE
-  logic  [4:0] fflags_q;
-  logic  [2:0] frm_q;
-  xlen_t       mcycle_q;
-  xlen_t       minstret_q;
+  logic                  mie_q;
+  logic                  mpie_q;
+  logic  [          1:0] fs_q;
+  xlen_t                 mtvec_q;
+  xlen_t                 mepc_q;
+  xlen_t                 mcause_q;
+  xlen_t                 mtval_q;
+  xlen_t                 mscratch_q;
+  logic  [          2:0] irq_en_q;  // MEIE, MSIE, MTIE
+  logic  [          4:0] fflags_q;
+  logic  [          2:0] frm_q;
+  xlen_t                 mcycle_q;
+  xlen_t                 minstret_q;
   logic  [CMT_CNT_W-1:0] retire_q;
 
-  logic        mie_d;
-  logic        mpie_d;
-  logic  [1:0] fs_d;
-  xlen_t       mtvec_d;
-  xlen_t       mepc_d;
-  xlen_t       mcause_d;
-  xlen_t       mtval_d;
-  xlen_t       mscratch_d;
-  logic  [2:0] irq_en_d;
-  logic  [4:0] fflags_d;
-  logic  [2:0] frm_d;
-  xlen_t       mcycle_d;
-  xlen_t       minstret_d;
+  logic                  mie_d;
+  logic                  mpie_d;
+  logic  [          1:0] fs_d;
+  xlen_t                 mtvec_d;
+  xlen_t                 mepc_d;
+  xlen_t                 mcause_d;
+  xlen_t                 mtval_d;
+  xlen_t                 mscratch_d;
+  logic  [          2:0] irq_en_d;
+  logic  [          4:0] fflags_d;
+  logic  [          2:0] frm_d;
+  xlen_t                 mcycle_d;
+  xlen_t                 minstret_d;
 
-  xlen_t       mstatus;
-  xlen_t       mip;
-  xlen_t       mie;
-  logic        fp_ok;
-  logic        known;
-  logic        read_only;
-  logic        fp_csr;
-  xlen_t       wdata;
-  logic        do_write;
-  xlen_t       instret_sum;
+  xlen_t                 mstatus;
+  xlen_t                 mip;
+  xlen_t                 mie;
+  logic                  fp_ok;
+  logic                  known;
+  logic                  read_only;
+  logic                  fp_csr;
+  xlen_t                 wdata;
+  logic                  do_write;
+  xlen_t                 instret_sum;
 
   // Count retirements a cycle late from a registered count, because the
   // count settles at the end of the commit select. Reads and the next value

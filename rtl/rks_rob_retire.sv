@@ -85,6 +85,7 @@ module rks_rob_retire
   tid_t [NUM_CASES-1:0][COMMIT_WIDTH-1:0]                case_tid;
   logic [NUM_CASES-1:0][COMMIT_WIDTH-1:0][          1:0] case_offset;
   logic [NUM_CASES-1:0][ NUM_THREADS-1:0][CMT_CNT_W-1:0] case_take;
+  logic [NUM_CASES-1:0][ NUM_THREADS-1:0][CMT_CNT_W-1:0] case_retired;
 
   for (genvar c = 0; c < NUM_CASES; c++) begin : g_case
     logic [NUM_THREADS-1:0][CMT_CNT_W-1:0] offer;
@@ -107,17 +108,24 @@ module rks_rob_retire
         .slot_offset_o(case_offset[c]),
         .take_o       (case_take[c])
     );
+
+    // Add an mret or fence.i in slot 0 before the ready select
+    always_comb begin
+      for (int unsigned t = 0; t < NUM_THREADS; t++) begin
+        case_retired[c][t] = case_take[c][t] +
+            CMT_CNT_W'(trap_i.valid && trap_i.retire && (trap_i.tid == tid_t'(t)));
+      end
+    end
   end
 
-  logic [COMMIT_WIDTH-1:0]                slot_valid;
-  tid_t [COMMIT_WIDTH-1:0]                slot_tid;
-  logic [COMMIT_WIDTH-1:0][          1:0] slot_offset;
-  logic [ NUM_THREADS-1:0][CMT_CNT_W-1:0] take;
+  logic [COMMIT_WIDTH-1:0]      slot_valid;
+  tid_t [COMMIT_WIDTH-1:0]      slot_tid;
+  logic [COMMIT_WIDTH-1:0][1:0] slot_offset;
 
   assign slot_valid  = case_valid[ready_i];
   assign slot_tid    = case_tid[ready_i];
   assign slot_offset = case_offset[ready_i];
-  assign take        = case_take[ready_i];
+  assign retired_o   = case_retired[ready_i];
 
   // ---------------------------------------------------------------------------
   // Commit records
@@ -156,10 +164,6 @@ module rks_rob_retire
           end
         end
       end
-    end
-
-    for (int unsigned t = 0; t < NUM_THREADS; t++) begin
-      retired_o[t] = take[t] + CMT_CNT_W'(trap_i.valid && trap_i.retire && (trap_i.tid == tid_t'(t)));
     end
   end
 
