@@ -956,7 +956,11 @@ commit path. Each thread's offer is formed from the head flops twice, with
 and without its stores, and the slots are assigned for every combination of
 the threads' ready bits (16 in the full build, 4 in the management build).
 The ready bits then select one assignment in front of the commit register and
-the head, count, release and CSR updates. The committed maps are written from
+the head, count, release and CSR updates. Within an assignment, each thread's
+first slot is the sum of the offers of the threads ahead of it, saturated at
+four, formed for all threads at once rather than thread after thread. The head,
+count and release of each thread are precomputed for every retire count, and
+the count selects one of them last. The committed maps are written from
 the commit register, one cycle after retirement. The copy that a trap of
 cycle *T* reads in *T* + 1 is still complete, because the thread retires
 nothing in *T*.
