@@ -112,11 +112,16 @@ targets:
    * - ``recovery``
      - ``rks_tb_test_recovery``
      - ``+icount_off``, ``+free_sample`` and the targets
-       ``+target_recovery`` and ``+loss_check`` with ``+min_recoveries``
+       ``+target_recovery`` and ``+loss_check`` with ``+min_recoveries``,
+       ``+two_pending`` and ``+min_pending``
    * - ``policy``
      - ``rks_tb_test_policy``
      - The suspension options, ``+poll``, ``+poll_every``, ``+free_sample``
        and ``+min_coincidences``
+   * - ``fp_chain``
+     - ``rks_tb_test_fp_chain``
+     - The dependent FP latency target ``+fp_dependent_extra`` with
+       ``+min_pairs`` (full build only)
 
 A test fails when it is given a plusarg of another class, because that
 plusarg would be ignored. The other plusargs set the neighbor models and work
@@ -254,6 +259,12 @@ anything after its ``tohost`` store fails the test.
      - Recovery
      - 600 iterations of a divide followed by six ALU uops and a
        never-taken branch that wait on the quotient
+   * - ``two_pending``
+     - Recovery
+     - 300 iterations of eight never-taken branches, each behind a multiply
+       and one to eight dependent ALU uops, with a shadow that only a
+       mispredicted path reaches: a branch on x0, never taken, then a loop
+       of ALU uops
 
 Loads into the cold region (between ``__cold_start`` and ``__cold_end``) always
 miss in the LSU model. Programs reach the interrupt controller only by storing
@@ -499,6 +510,16 @@ Options
      - 0, 0
      - Count the rename cycles lost during recoveries, and fail unless N
        recoveries are judged
+   * - ``+two_pending=1``, ``+min_pending=N``
+     - 0, 0
+     - Judge a redirect of any injected branch still in flight, join the
+       recovery windows of two pending mispredicts, and fail unless N of them
+       are judged with the restore mark pending (see `Rename loss in
+       recoveries`_)
+   * - ``+fp_dependent_extra=N``, ``+min_pairs=N``
+     - none, 1
+     - Cycles that a dependent FP uop waits beyond its producer's latency, and
+       the fewest dependent pairs to measure on each FP port
    * - ``+watchdog=N``, ``+max_cycles=N``
      - 20,000, 2,000,000
      - Cycles without a commit, and cycles in all, before the test fails
@@ -608,6 +629,13 @@ Tests
        it reaches the starvation limit (Design review, section Review of the
        steering and reserve rules, R6-3). The ports do not show whether it
        did
+   * - ``recovery_rename_loss_two_pending``
+     - full, management
+     - ``two_pending``, then ``alumem_steady`` on every other thread
+     - The rename-loss check with two mispredicts of one thread pending, the
+       older resolving while the restore mark of the younger one is pending
+       (Design review, section Review of the steering and reserve rules,
+       R6-4). See `Rename loss in recoveries`_
 
 Targets
 -------
@@ -711,6 +739,32 @@ still chooses the recovering thread, whose group is discarded at RN1 in the
 squash cycle, when no other thread is admissible in *R*. The test prints the
 lost cycles by RN1 cycle after *R*.
 
+``recovery_rename_loss_two_pending`` runs the check with two mispredicts of
+thread 0 in flight at once. Every conditional branch of thread 0 is injected
+(``+mispredict=1000``), and the wrong path is presented. In ``two_pending``
+each injected branch of the loop sends the front end to a shadow whose first
+branch compares x0 with itself. That younger branch is ready at DS and is
+selected ahead of the older one, which waits on a multiply and one to eight
+ALU uops, so the younger one resolves first and its checkpoint is restored.
+Its thread then wins the first pick in which its new group is admissible,
+the cycle *R* + 3 after that resolution at the earliest. When the older branch
+resolves in or after that cycle, the pick can take a group that the older
+branch's squash then discards (Design review, R6-4), and another thread loses
+that rename cycle.
+
+With ``+two_pending`` the testbench keeps every injected branch that was
+renamed and not yet resolved. A redirect resolves the oldest of them whose
+correct target it names and drops it and every younger one. A redirect that
+comes before its thread was seen renaming after the previous one extends that
+recovery window, and the joined window is judged only when both branches were
+shown to get a checkpoint. The restore mark counts as pending when the older
+branch's redirect comes three or more cycles after the younger one's and the
+trace of the same cycle shows no group of the thread. The test prints those
+recoveries by the cycles between the two redirects, and it fails on a lost or
+undecided cycle, on a recovery longer than four cycles (taken from the last
+redirect), when fewer than 200 recoveries are judged and when fewer than 50
+are judged with the restore mark pending.
+
 ``recovery_rename_loss_regs`` runs the same check with the wrong path
 presented beside two ``div_hold`` threads, which keep most of the shared
 integer registers in flight, and one ``alumem_steady`` thread. The free list
@@ -806,6 +860,10 @@ F and D chapters of the ISA manual and returns the count.
    * - ``fp_illegal``
      - FS written and read back as off, and 11 FP instructions and FP CSR
        accesses that trap in a build without FP
+   * - ``fp_dep_chain``
+     - 64 rounds of one dependent chain through one register: eight adds,
+       eight sign negations, then four multiplies by one, each followed by a
+       negation. Checked against the sum of the adds
 
 The FP tests run on the full build, except ``fp_illegal_alone``, which runs on
 the management build.
@@ -867,6 +925,28 @@ the management build.
      - ``fp_illegal``
      - none
      - FP instructions trap as illegal in the management build
+   * - ``fp_dependent_latency``
+     - ``fp_dep_chain``
+     - ``+class=fp_chain +fp_dependent_extra=4 +min_pairs=500``
+     - The wakeup of a dependent FP uop, measured at the FP ports (see
+       below)
+
+``fp_dependent_latency`` measures, for producers on each FP port, the
+cycles from a request on ``fp_valid_o`` to the request of the uop that
+depends on it. The FP pipe model pairs a request of add, subtract, multiply,
+fused multiply-add, sign injection, minimum or maximum with the thread's latest
+recent request of those operations whose result is one of its operands.
+``fp_dep_chain`` keeps one FP uop ready at a time, so no request waits for a
+port or a read port. The design review gives the wakeup of a dependent FP uop
+as the pipe latency *L* plus four cycles after the producer's select (R5-7),
+which the microarchitecture's table of memory and FP ports also gives (wakeup
+in *n* + 4 + *L*). The dependent is selected in the next cycle, and both
+requests follow their selects by three cycles, so every pair must be
+*L* + 5 cycles apart: 9 for port 0 and 7 for port 1. The extra cycles are
+``FP_DEPENDENT_EXTRA`` in ``dv/top/run.py``, passed as
+``+fp_dependent_extra``, and must follow the design review when the FP
+wakeup changes. The test fails when a pair is at another distance or when
+fewer than 500 pairs are measured on either port.
 
 Cover points
 ------------

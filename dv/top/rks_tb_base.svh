@@ -31,6 +31,8 @@ class rks_tb_cfg;
   int     hold_wrong_path = 0;
   int     loss_check = 0;
   int     min_recoveries = 0;
+  int     two_pending = 0;
+  int     min_pending = 0;
   int     free_sample = 0;
   string  programs[NUM_THREADS];
 
@@ -75,6 +77,8 @@ class rks_tb_cfg;
     hold_wrong_path = knob("hold_wrong_path", hold_wrong_path);
     loss_check = knob("loss_check", loss_check);
     min_recoveries = knob("min_recoveries", min_recoveries);
+    two_pending = knob("two_pending", two_pending);
+    min_pending = knob("min_pending", min_pending);
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!$value$plusargs($sformatf("prog%0d=%%s", t), programs[t])) programs[t] = "";
     end

@@ -74,6 +74,18 @@ class rks_tb_flow;
   int                 window_cycles[NUM_THREADS];
   int                 window_offsets[NUM_THREADS];
 
+  // Injected mispredicts renamed and not yet resolved, oldest first, and the
+  // window of a thread whose older mispredict resolved before it renamed after
+  // a younger one's restore
+  bit [63:0]          pending_target[NUM_THREADS][$];
+  bit                 pending_ckpt[NUM_THREADS][$];
+  bit                 window_open[NUM_THREADS];
+  longint             window_redirect[NUM_THREADS];
+  bit                 window_nested[NUM_THREADS];
+  longint             window_first[NUM_THREADS];
+  int                 window_gap[NUM_THREADS];
+  bit                 renamed_at_redirect[NUM_THREADS];
+
   // Results: window cycles are RN1 cycles from resolution to the recovering
   // thread's first correct-path rename
   longint             loss_windows;
@@ -85,6 +97,12 @@ class rks_tb_flow;
   longint             loss_other_idle[3];
   longint             loss_by_offset[8];
   int                 loss_printed;
+  longint             nested_windows;
+  longint             nested_pending;
+  longint             nested_lost;
+  longint             nested_undecided;
+  longint             nested_by_gap[8];
+  int                 nested_printed;
 
   function new(rks_tb_cfg cfg, rks_tb_log log);
     this.cfg = cfg;
@@ -108,6 +126,14 @@ class rks_tb_flow;
       window_undecided[t] = 0;
       window_cycles[t] = 0;
       window_offsets[t] = 0;
+      pending_target[t].delete();
+      pending_ckpt[t].delete();
+      window_open[t] = 1'b0;
+      window_redirect[t] = -1;
+      window_nested[t] = 1'b0;
+      window_first[t] = -1;
+      window_gap[t] = 0;
+      renamed_at_redirect[t] = 1'b0;
     end
     alu_writes_now = 0;
     for (int k = 0; k < SNAP_RING; k++) alu_writes_snap[k] = 0;
@@ -181,6 +207,10 @@ class rks_tb_flow;
         injected_target[t] = uop_target[t][idx];
         injected_ckpt[t] = (flags & FLOW_CKPT) != 0 && ckpt_free(t, now[t].renamed_ckpt);
       end
+      if ((flags & FLOW_INJECTED) != 0 && cfg.two_pending != 0) begin
+        pending_target[t].push_back(uop_target[t][idx]);
+        pending_ckpt[t].push_back((flags & FLOW_CKPT) != 0 && ckpt_free(t, now[t].renamed_ckpt));
+      end
       now[t].renamed++;
       now[t].renamed_dst += longint'((flags & FLOW_DST) != 0);
       now[t].renamed_load += longint'((flags & FLOW_LOAD) != 0);
@@ -253,9 +283,49 @@ class rks_tb_flow;
     flush[t] = 1'b1;
     held = cause == RDR_MISPREDICT && fe.held[t] && pc == fe.held_target[t];
     fence_due[t] = !held;
-    judge[t] = cause == RDR_MISPREDICT && injected_seen[t] && injected_ckpt[t] &&
-               pc == injected_target[t];
+    if (cfg.two_pending != 0) begin
+      redirect_pending(t, pc, cause);
+    end else begin
+      judge[t] = cause == RDR_MISPREDICT && injected_seen[t] && injected_ckpt[t] &&
+                 pc == injected_target[t];
+    end
     injected_seen[t] = 1'b0;
+  endfunction
+
+  // With two pending mispredicts a redirect may be that of any injected branch
+  // still in flight. It resolves that branch and kills every younger one, and a
+  // redirect that arrives before the thread renamed after the previous one
+  // extends that recovery window, judged only when both branches had a
+  // checkpoint.
+  function void redirect_pending(int t, bit [63:0] pc, redirect_cause_e cause);
+    int found;
+    bit nested;
+    found = -1;
+    if (cause == RDR_MISPREDICT) begin
+      foreach (pending_target[t][i]) begin
+        if (found < 0 && pending_target[t][i] == pc) found = i;
+      end
+    end
+    nested = cause == RDR_MISPREDICT && window_open[t];
+    judge[t] = found >= 0 && pending_ckpt[t][found] && (!nested || judge[t]);
+
+    // Keep only the older branches, none after a trap or an unknown redirect
+    if (found < 0) found = 0;
+    while (pending_target[t].size() > found) begin
+      void'(pending_target[t].pop_back());
+      void'(pending_ckpt[t].pop_back());
+    end
+
+    if (cause != RDR_MISPREDICT) return;
+    if (nested) begin
+      window_nested[t] = 1'b1;
+      window_gap[t] = int'(log.cycle - window_redirect[t]);
+    end else begin
+      window_first[t] = log.cycle;
+    end
+    window_open[t] = 1'b1;
+    window_redirect[t] = log.cycle;
+    renamed_at_redirect[t] = 1'b0;
   endfunction
 
   // Admissibility of the head uop of thread u at RN0 cycle p, from what the
@@ -395,6 +465,9 @@ class rks_tb_flow;
   function void rename_cycle(bit valid, int tid, int count);
     bit closing;
     if (valid && tid < cfg.threads) rename(tid, count);
+    if (valid && count > 0 && tid < cfg.threads && log.cycle == window_redirect[tid]) begin
+      renamed_at_redirect[tid] = 1'b1;
+    end
     for (int t = 0; t < cfg.threads; t++) begin
       if (flush[t]) begin
         now[t].presented = now[t].renamed;
@@ -418,6 +491,7 @@ class rks_tb_flow;
 
   // Close a recovery window at the recovering thread's first correct-path rename
   function void close(int t, bit judged);
+    bit mark_pending;
     if (!judged) begin
       loss_skipped++;
     end else begin
@@ -431,11 +505,30 @@ class rks_tb_flow;
                  log.cycle, t, stats.redirect_cycle[t], window_lost[t], window_undecided[t],
                  window_cycles[t]);
       end
+
+      // The restore mark of the younger branch was still pending when the older one
+      // resolved when its group could be buffered by then and was not yet shown picked
+      if (window_nested[t]) begin
+        mark_pending = window_gap[t] >= 3 && !renamed_at_redirect[t];
+        nested_windows++;
+        nested_pending += longint'(mark_pending);
+        nested_lost += window_lost[t];
+        nested_undecided += window_undecided[t];
+        nested_by_gap[window_gap[t] < 7 ? window_gap[t] : 7]++;
+        if ((window_lost[t] != 0 || window_undecided[t] != 0) && nested_printed++ < 5) begin
+          $display("INFO: cycle %0d: thread %0d redirected at cycle %0d for the younger mispredict and at cycle %0d for the older one, restore mark %s then; other threads lost %0d and left %0d undecided of %0d rename cycles",
+                   log.cycle, t, window_first[t], window_redirect[t],
+                   either(mark_pending, "pending", "not pending"), window_lost[t],
+                   window_undecided[t], window_cycles[t]);
+        end
+      end
     end
     window_lost[t] = 0;
     window_undecided[t] = 0;
     window_cycles[t] = 0;
     window_offsets[t] = 0;
+    window_open[t] = 1'b0;
+    window_nested[t] = 1'b0;
   endfunction
 
   // Verdict: judged recovery windows lose no rename cycle and leave none undecided
@@ -456,6 +549,22 @@ class rks_tb_flow;
         end
       end
       $display("%s", text);
+    end
+    if (cfg.two_pending != 0) begin
+      text = "INFO: target: two pending mispredicts: the older resolved before the thread renamed after the younger one's restore in";
+      text = {text, $sformatf(" %0d judged recoveries, %0d of them with the restore mark pending; by cycles between the redirects:",
+                              nested_windows, nested_pending)};
+      for (int k = 1; k < 8; k++) begin
+        if (nested_by_gap[k] != 0) text = {text, $sformatf(" %0d%s x%0d", k, either(k == 7, "+", ""), nested_by_gap[k])};
+      end
+      $display("%s", text);
+      $display("INFO: target: two pending mispredicts: %0d lost and %0d undecided rename cycles in those recoveries, target none lost",
+               nested_lost, nested_undecided);
+      if (nested_pending < cfg.min_pending) begin
+        $display("ERROR: %0d recoveries judged with the restore mark pending, fewer than %0d",
+                 nested_pending, cfg.min_pending);
+        return 1'b1;
+      end
     end
     if (loss_windows < cfg.min_recoveries) begin
       $display("ERROR: %0d recoveries judged, fewer than %0d", loss_windows, cfg.min_recoveries);

@@ -13,9 +13,19 @@ typedef struct packed {
   bit [4:0] fflags;
 } rks_tb_fp_issued_t;
 
+typedef struct packed {
+  bit        valid;
+  longint    cycle;
+  int        port;
+  bit        chain;
+  bit [63:0] data;
+} rks_tb_fp_recent_t;
+
 class rks_tb_fp;
   localparam int FP_PORTS = 2;
   localparam int FP_RING = 32;
+  localparam int FP_RECENT = 16;
+  localparam int FP_DISTANCE = 64;
 
   virtual rks_tb_fp_if vif;
   rks_tb_cfg           cfg;
@@ -28,6 +38,11 @@ class rks_tb_fp;
   longint              div_cycle;
   longint              requests[FP_PORTS];
   longint              divides;
+
+  // Request-to-request distances of dependent FP uops by the producer's port
+  rks_tb_fp_recent_t   recent[NUM_THREADS][FP_RECENT];
+  int                  recent_head[NUM_THREADS];
+  longint              chain_distance[FP_PORTS][FP_DISTANCE];
 
   function new(virtual rks_tb_fp_if vif, rks_tb_cfg cfg, rks_tb_log log);
     this.vif = vif;
@@ -43,6 +58,8 @@ class rks_tb_fp;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int i = 0; i < 256; i++) issued[t][i] = '0;
+      for (int i = 0; i < FP_RECENT; i++) recent[t][i] = '0;
+      recent_head[t] = 0;
     end
     div_cycle = -1;
     divides = 0;
@@ -50,6 +67,35 @@ class rks_tb_fp;
 
   static function bit int_result(fp_op_e op);
     return op inside {FP_EQ, FP_LT, FP_LE, FP_CLASS, FP_MV_X_F, FP_CVT_X_F};
+  endfunction
+
+  // Operations with FP operands and an FP result at the port's pipelined latency
+  static function bit chain_op(fp_op_e op);
+    return op inside {FP_ADD, FP_SUB, FP_MUL, FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD, FP_SGNJ,
+                      FP_SGNJN, FP_SGNJX, FP_MIN, FP_MAX};
+  endfunction
+
+  // A request whose operand is the result of one of the thread's recent requests
+  // depends on the latest such request. Distances are counted only between chain
+  // operations, whose values a test program keeps apart.
+  function void measure_chain(int t, int port, fp_req_t req, bit [63:0] result);
+    rks_tb_fp_recent_t r;
+    int                at;
+    int                distance;
+    bit                chain;
+    chain = chain_op(req.op);
+    for (int k = 1; k <= FP_RECENT && chain; k++) begin
+      r = recent[t][(recent_head[t] - k + FP_RECENT) % FP_RECENT];
+      if (!r.valid || (r.data != req.a && r.data != req.b && r.data != req.c)) continue;
+      if (r.chain) begin
+        distance = int'(log.cycle - r.cycle);
+        chain_distance[r.port][distance < FP_DISTANCE ? distance : FP_DISTANCE - 1]++;
+      end
+      break;
+    end
+    at = recent_head[t];
+    recent[t][at] = '{valid: 1'b1, cycle: log.cycle, port: port, chain: chain, data: result};
+    recent_head[t] = (at + 1) % FP_RECENT;
   endfunction
 
   // A request in cycle c is answered in c + latency, whatever the block does later
@@ -103,6 +149,7 @@ class rks_tb_fp;
                               int'(req.usign), req.a, req.b, req.c, result));
     r.data = result;
     pipe[port][slot] = r;
+    measure_chain(t, port, req, result);
     issued[t][int'(req.robid) % 256] = '{valid: 1'b1, op: int'(req.op), rm: int'(req.rm),
                                          fflags: r.fflags};
     requests[port]++;

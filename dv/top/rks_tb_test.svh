@@ -19,7 +19,9 @@ class rks_tb_test;
                                   "target_recovery", "icount_off", "ctrl_addr", "ctrl_value",
                                   "ctrl", "window", "th_o", "th_ih", "susp_watch",
                                   "min_coincidences", "progress_check", "poll", "poll_every",
-                                  "free_sample", "loss_check", "min_recoveries"};
+                                  "free_sample", "loss_check", "min_recoveries",
+                                  "two_pending", "min_pending", "fp_dependent_extra",
+                                  "min_pairs"};
 
   function new(rks_tb_env env);
     this.env = env;
@@ -282,7 +284,7 @@ class rks_tb_test_recovery extends rks_tb_test;
 
   virtual function bit reads(string knob);
     return knob inside {"target_recovery", "icount_off", "ctrl_addr", "ctrl_value", "loss_check",
-                        "min_recoveries", "free_sample"};
+                        "min_recoveries", "free_sample", "two_pending", "min_pending"};
   endfunction
 
   // Write 0 to CTRL in the first cycle to switch ICOUNT off when asked
@@ -386,6 +388,74 @@ class rks_tb_test_policy extends rks_tb_test;
   endfunction
 endclass
 
+`ifdef RKS_FP
+// Cycles from an FP request to the request of the uop that depends on it, for
+// each port's producers, against the figure the test is given
+class rks_tb_test_fp_chain extends rks_tb_test;
+  int extra;
+  int min_pairs;
+
+  function new(rks_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function string kind();
+    return "fp_chain";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return knob inside {"fp_dependent_extra", "min_pairs"};
+  endfunction
+
+  virtual function void configure();
+    extra = plusarg_int("fp_dependent_extra", -1);
+    min_pairs = plusarg_int("min_pairs", 1);
+    if (extra < 0) begin
+      $display("ERROR: no +fp_dependent_extra given");
+      failed = 1'b1;
+    end
+  endfunction
+
+  // The dependent wakes the latency plus the extra cycles after the producer's
+  // select and is selected in the next cycle, and both requests follow their
+  // selects by the same three cycles
+  virtual function void judge();
+    int     latency;
+    int     expected;
+    longint pairs;
+    longint on_figure;
+    string  text;
+    for (int p = 0; p < 2; p++) begin
+      latency = p == 0 ? FP0_LATENCY : FP1_LATENCY;
+      expected = latency + extra + 1;
+      pairs = 0;
+      on_figure = 0;
+      text = $sformatf("INFO: measure: FP port %0d producers, latency %0d: request-to-request distance of the dependent:",
+                       p, latency);
+      for (int d = 0; d < rks_tb_fp::FP_DISTANCE; d++) begin
+        if (env.fp.chain_distance[p][d] == 0) continue;
+        pairs += env.fp.chain_distance[p][d];
+        if (d == expected) on_figure += env.fp.chain_distance[p][d];
+        text = {text, $sformatf(" %0d%s x%0d", d, either(d == rks_tb_fp::FP_DISTANCE - 1, "+", ""),
+                                env.fp.chain_distance[p][d])};
+      end
+      $display("%s", text);
+      $display("INFO: target: FP port %0d: %0d of %0d dependent pairs at %0d cycles (latency %0d plus %0d, then the select after the wakeup), required all and at least %0d",
+               p, on_figure, pairs, expected, latency, extra, min_pairs);
+      if (pairs < min_pairs) begin
+        $display("ERROR: FP port %0d: %0d dependent pairs measured, fewer than %0d", p, pairs,
+                 min_pairs);
+        failed = 1'b1;
+      end else if (on_figure != pairs) begin
+        $display("ERROR: FP port %0d: %0d dependent pairs not at %0d cycles", p,
+                 pairs - on_figure, expected);
+        failed = 1'b1;
+      end
+    end
+  endfunction
+endclass
+`endif
+
 // Test class by name
 function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
   rks_tb_test_throughput throughput;
@@ -393,6 +463,9 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
   rks_tb_test_park       park;
   rks_tb_test_recovery   recovery;
   rks_tb_test_policy     policy;
+`ifdef RKS_FP
+  rks_tb_test_fp_chain   fp_chain;
+`endif
   rks_tb_test            run;
   case (kind)
     "throughput": begin
@@ -415,6 +488,12 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
       policy = new(env);
       return policy;
     end
+`ifdef RKS_FP
+    "fp_chain": begin
+      fp_chain = new(env);
+      return fp_chain;
+    end
+`endif
     "run": begin
       run = new(env);
       return run;

@@ -27,13 +27,18 @@ PROGRAMS = ["ptrchase.c", "ilp.c", "alu.S", "alumem.S", "trap.S", "irq.c", "ckpt
             "alumem_steady.S", "chase_deps.c", "chase_hold.c", "div_hold.S", "fp_illegal.S"]
 # FP programs are built for rv64gc and run on Spike with F and D. fp_illegal above is built
 # without them and checks that FP instructions trap in a build without FP.
-FP_PROGRAMS = ["fp_kernels.c", "fp_special.S", "fp_chase.c", "fp_hold.S", "fp_trap.S"]
+FP_PROGRAMS = ["fp_kernels.c", "fp_special.S", "fp_chase.c", "fp_hold.S", "fp_trap.S",
+               "fp_dep_chain.S"]
 FP_CFLAGS = ["-march=rv64gc", "-mabi=lp64d"]
 FP_ISA = "rv64imafdc"
 FP_NAMES = {os.path.splitext(p)[0] for p in FP_PROGRAMS}
 RANDOM_SEEDS = [1, 2, 3]
 MODEL_SOURCES = ["rks_tb_dpi.c", "rks_iss.c", "rks_decode.c", "rks_elf.c", "rks_fpu.c"]
 TB_SOURCES = ["rks_tb_if.sv", "rks_tb_pkg.sv", "tb_top.sv"]
+
+# Cycles that a dependent FP uop waits beyond its producer's pipe latency, as the design
+# review states it (R5-7, "the pipe latency plus four cycles")
+FP_DEPENDENT_EXTRA = 4
 
 # Top-level tests: name, builds, programs per thread, plusargs. +class names the
 # SystemVerilog test class, which is the plain run when it is absent.
@@ -125,6 +130,20 @@ TESTS = [
      ["+class=recovery", "+mispredict=300", "+mispredict_threads=1", "+loss_check=1",
       "+min_recoveries=200",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
+    # An older mispredict resolving while the thread's restore mark from a younger one is
+    # still pending: every branch of thread 0 is injected, so each never-taken branch behind a
+    # multiply chain sends the front end to a shadow branch that resolves first
+    ("recovery_rename_loss_two_pending", ["full", "mgmt"],
+     ["two_pending", "alumem_steady", "alumem_steady", "alumem_steady"],
+     ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
+      "+two_pending=1", "+min_pending=50", "+min_recoveries=200", "+turnaround=0",
+      "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2",
+      "+target_recovery=4"]),
+    # Dependent FP uops on both ports, one FP uop ready at a time, judged against the wakeup
+    # figure of the design review (R5-7)
+    ("fp_dependent_latency", ["full"], ["fp_dep_chain"],
+     ["+class=fp_chain", f"+fp_dependent_extra={FP_DEPENDENT_EXTRA}", "+min_pairs=500",
+      "+mispredict=0", "+miss=0", "+slot_empty=0"]),
     # Cover points: access faults and external interrupts, three threads enabled with an
     # interrupt on thread 1, faults behind branches holding every checkpoint, and a
     # suspension of thread 2
@@ -133,6 +152,10 @@ TESTS = [
      ["+class=park", "+park_at=50", "+park_mask=7", "+ext_irq=5"]),
     ("cov_ckpt_fault", ["full", "mgmt"],
      ["cov_ckpt_fault", "cov_ckpt_fault", "cov_ckpt_fault", "cov_ckpt_fault"], []),
+    # The same faults beside three chases whose waiting branches hold most checkpoints, so
+    # that a fault meets the thread's limit or an empty pool
+    ("cov_ckpt_pool", ["full"], ["cov_ckpt_fault", "review_chase", "review_chase", "review_chase"],
+     []),
     ("cov_susp_thread2", ["full"], ["alu", "ilp", "ptrchase", "alumem"],
      ["+class=policy", "+ctrl=3", "+window=256", "+th_o=0", "+th_ih=0", "+susp_watch=1"]),
 ]
@@ -144,7 +167,7 @@ PROGRAMS += ["cov_fault.S", "cov_ckpt_fault.S"]
 # ALU stream that holds fewer than its reserve of a queue can always obtain it, so it is
 # admissible once its own CSR read has drained its ROB partition (at most 32 cycles), and it
 # is then picked within 4 x STARVE_LIMIT cycles. A stall until a miss returns exceeds both.
-PROGRAMS += ["review_alu.S", "review_chase.c", "review_starve.S"]
+PROGRAMS += ["review_alu.S", "review_chase.c", "review_starve.S", "two_pending.S"]
 REVIEW_GAP_LIMITS = {
     "review_queue_reserve": ([0, 2], 32 + 4 * 16),
 }
