@@ -367,7 +367,8 @@ cases worked through cycle by cycle.
      - low
      - None. No FP throughput target is given. Listed in the README's known
        issues.
-     - None
+     - ``fp_dependent_latency`` (request-to-request distance of dependent FP
+       uops at both ports)
 
 Review of the steering and reserve rules
 ----------------------------------------
@@ -431,7 +432,9 @@ sections of the microarchitecture document.
      - None. The mark could wait one cycle while its thread resolves, but
        rks_disp does not see which thread resolves, and that flag would be a
        new input on the pick path. Listed in the README's known issues.
-     - None
+     - ``recovery_rename_loss_two_pending``, which fails on seed 1: every
+       judged recovery in which the older branch resolved with the restore
+       mark pending has a rename cycle lost or undecided at *R* + 1
    * - R6-5
      - The larger reserve stays raised through a squash, a walk or a block
        behind a serializing uop, and a wrong-path group in the squash cycle

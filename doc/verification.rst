@@ -1088,8 +1088,8 @@ bin that run missed.
      - Commit slots with an exception
      - Checkpoints available, the thread's requests at its limit of six, or
        all threads' requests at 16
-     - Checkpoints available in the tests that trap. The thread's limit and
-       the pool are left to ``cov_ckpt_fault`` and have not been seen yet
+     - Checkpoints available in the tests that trap, the thread's limit and
+       the pool in ``cov_ckpt_pool``
    * - ``cg_corner_park.cp_kind``
      - THREAD_EN writes that change the ROB partition
      - A parked thread with uops buffered or in flight, a parked thread
@@ -1103,7 +1103,7 @@ values into one cover point, because Verilator 5.052 ignores ``binsof``.
 Cover-point tests
 ~~~~~~~~~~~~~~~~~
 
-Four tests of the top-level list exist for bins that the other tests miss.
+Five tests of the top-level list exist for bins that the other tests miss.
 Their two programs match Spike like every other program.
 
 .. list-table::
@@ -1146,8 +1146,17 @@ Their two programs match Spike like every other program.
      - full, management
      - ``cov_ckpt_fault`` on every thread
      - none
+     - Exceptions at the head behind waiting branches. In the full build the
+       four threads run in step and share INT0's 16 entries, so no thread
+       has six branches renamed when its fault reaches the head
+   * - ``cov_ckpt_pool``
+     - full
+     - ``cov_ckpt_fault``, then ``review_chase`` on every other thread
+     - none
      - An exception at the head with the thread's requests at six and with
-       all threads' requests at 16
+       all threads' requests at 16. The chases keep up to the INT0 cap of
+       never-taken branches waiting on their misses, so they hold most of
+       the checkpoints when a fault of thread 0 reaches its head
    * - ``cov_susp_thread2``
      - full
      - ``alu``, ``ilp``, ``ptrchase``, ``alumem``

@@ -241,6 +241,12 @@ KNOWN_FAILING = {
     "review_starved_recovery_full": "review finding R6-3: a thread at its starvation limit is"
                                     " exempt from the demotion, so its wrong-path group can win"
                                     " the pick of the resolution cycle",
+    "recovery_rename_loss_two_pending_full": "review finding R6-4: the restore mark of a younger"
+                                             " mispredict takes the pick ahead of the demotion"
+                                             " while the older one resolves",
+    "recovery_rename_loss_two_pending_mgmt": "review finding R6-4 as in the full build, and one"
+                                             " restore of the younger branch renames after five"
+                                             " cycles",
 }
 
 
