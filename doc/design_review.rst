@@ -432,9 +432,10 @@ sections of the microarchitecture document.
      - None. The mark could wait one cycle while its thread resolves, but
        rks_disp does not see which thread resolves, and that flag would be a
        new input on the pick path. Listed in the README's known issues.
-     - ``recovery_rename_loss_two_pending``, which fails on seed 1: every
-       judged recovery in which the older branch resolved with the restore
-       mark pending has a rename cycle lost or undecided at *R* + 1
+     - ``recovery_rename_loss_two_pending``, which fails on seed 1. In the
+       full build each of the 166 judged recoveries in which the older branch
+       resolved with the restore mark pending has a rename cycle lost (88) or
+       undecided (78) at *R* + 1, and in the management build 18 of 436 do
    * - R6-5
      - The larger reserve stays raised through a squash, a walk or a block
        behind a serializing uop, and a wrong-path group in the squash cycle

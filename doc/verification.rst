@@ -933,14 +933,16 @@ the management build.
 
 ``fp_dependent_latency`` measures, for producers on each FP port, the
 cycles from a request on ``fp_valid_o`` to the request of the uop that
-depends on it. The FP pipe model pairs a request of add, subtract, multiply,
-fused multiply-add, sign injection, minimum or maximum with the thread's latest
-recent request of those operations whose result is one of its operands.
+depends on it. The FP pipe model pairs each request with the latest of the
+thread's last 16 requests whose result is one of its operands, and counts the
+pair when both are add, subtract, multiply, fused multiply-add, sign
+injection, minimum or maximum.
 ``fp_dep_chain`` keeps one FP uop ready at a time, so no request waits for a
-port or a read port. The design review gives the wakeup of a dependent FP uop
-as the pipe latency *L* plus four cycles after the producer's select (R5-7),
-which the microarchitecture's table of memory and FP ports also gives (wakeup
-in *n* + 4 + *L*). The dependent is selected in the next cycle, and both
+port or a read port. The wakeup of a dependent FP uop comes the pipe latency
+*L* plus four cycles after the producer's select (Design review, section
+Review of the FP path, R5-7), as the table of memory and FP ports under Cycle
+numbering in the microarchitecture document also gives (wakeup in
+*n* + 4 + *L*). The dependent is selected in the next cycle, and both
 requests follow their selects by three cycles, so every pair must be
 *L* + 5 cycles apart: 9 for port 0 and 7 for port 1. The extra cycles are
 ``FP_DEPENDENT_EXTRA`` in ``dv/top/run.py``, passed as

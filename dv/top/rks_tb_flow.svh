@@ -506,8 +506,9 @@ class rks_tb_flow;
                  window_cycles[t]);
       end
 
-      // The restore mark of the younger branch was still pending when the older one
-      // resolved when its group could be buffered by then and was not yet shown picked
+      // Count the younger branch's restore mark as pending at the older one's
+      // resolution when the thread could have buffered a group by then and was not
+      // shown picked
       if (window_nested[t]) begin
         mark_pending = window_gap[t] >= 3 && !renamed_at_redirect[t];
         nested_windows++;
