@@ -154,8 +154,8 @@ TESTS = [
      ["cov_ckpt_fault", "cov_ckpt_fault", "cov_ckpt_fault", "cov_ckpt_fault"], []),
     # The same faults beside three chases whose waiting branches hold most checkpoints, so
     # that a fault meets the thread's limit or an empty pool
-    ("cov_ckpt_pool", ["full"], ["cov_ckpt_fault", "review_chase", "review_chase", "review_chase"],
-     []),
+    ("cov_ckpt_pool", ["full"],
+     ["cov_ckpt_fault", "review_chase", "review_chase", "review_chase"], []),
     ("cov_susp_thread2", ["full"], ["alu", "ilp", "ptrchase", "alumem"],
      ["+class=policy", "+ctrl=3", "+window=256", "+th_o=0", "+th_ih=0", "+susp_watch=1"]),
 ]
