@@ -15,7 +15,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I . rks_pkg.sv rks_disp_admit.sv rks_disp.sv rks_alloc.sv rks_progress_formal.sv --top rks_progress_formal
+read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I . rks_pkg.sv rks_disp_pkg.sv rks_disp_admit.sv rks_disp_lsq.sv rks_disp_queue.sv rks_disp.sv rks_alloc.sv rks_progress_formal.sv --top rks_progress_formal
 prep -top rks_progress_formal
 flatten
 # Assume the units' input checks, which state what their neighbors guarantee
@@ -25,7 +25,10 @@ chformal -assert2assume */*.a_counter_range */*.a_pointer_range */*.a_occupancy_
 ../rtl/rks_defines.svh
 ../rtl/rks_assert.svh
 ../rtl/rks_pkg.sv
+../rtl/rks_disp_pkg.sv
 ../rtl/rks_disp_admit.sv
+../rtl/rks_disp_lsq.sv
+../rtl/rks_disp_queue.sv
 ../rtl/rks_disp.sv
 ../rtl/rks_alloc.sv
 rks_progress_formal.sv

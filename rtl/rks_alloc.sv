@@ -24,6 +24,9 @@ module rks_alloc
     input  pick_t                                    pick_i,
     // Only the valid bit, thread and class of ALU0's register-read uop are read
     input  issue_t                                   alu0_rr_i,
+    // Only the cover of a starved thread's mispredict reads the resolution,
+    // which synthesis leaves unconnected
+    input  br_res_t                                  br_res_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output tid_t   [NUM_THREADS-1:0]                 prio_o,
     output tmask_t                                   susp_o,
@@ -38,6 +41,7 @@ module rks_alloc
   localparam int unsigned DecideCycle = 4;
   localparam int unsigned ProdW = ACC_W + 8;
   localparam int unsigned StarveW = $clog2(STARVE_LIMIT + 1);
+  localparam int unsigned DemoteW = $clog2(IQ_SIZE + 1);
   localparam int unsigned OccSumW = PREG_CNT_W + TID_W;
 
   // Multiply a window length by the shared pool size, one adder per set bit
@@ -212,7 +216,10 @@ module rks_alloc
   tmask_t                                    starve_next;
   logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ic_less;
   logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ic_same;
-  tmask_t                                    resolving;
+  tmask_t                                    branch_rr;
+  tmask_t                                    exempt;
+  logic   [NUM_THREADS-1:0][    DemoteW-1:0] demote_q;
+  logic   [NUM_THREADS-1:0][    DemoteW-1:0] demote_d;
   tid_t                                      rr_q;
   tid_t                                      rr_d;
   tid_t   [  NUM_THREADS:0][NUM_THREADS-1:0] order;
@@ -246,22 +253,34 @@ module rks_alloc
 
   // A thread whose branch or jump reads its registers in this cycle resolves
   // in the next one, which is the cycle of this order. Put it behind the
-  // others, so that a pick of its possibly wrong path, which a mispredict
-  // discards at RN1, is made only when no other thread can rename. A thread
-  // at its starvation limit is left in place, which keeps the progress bound.
+  // others, starved or not, so that a pick of its possibly wrong path, which a
+  // mispredict discards at RN1, is made only when no other thread can rename.
+  // A waiting thread adds no INT0 entries, so it has at most IQ_SIZE branches
+  // left to resolve. The count of its starved demotions stops there and keeps
+  // the progress bound whatever ALU0's register read carries.
   always_comb begin
-    resolving = '0;
+    branch_rr = '0;
     if (alu0_rr_i.valid && ((alu0_rr_i.uclass == UC_BRANCH) || (alu0_rr_i.uclass == UC_JAL) ||
                             (alu0_rr_i.uclass == UC_JALR))) begin
-      resolving[alu0_rr_i.tid] = 1'b1;
+      branch_rr[alu0_rr_i.tid] = 1'b1;
     end
-    resolving = resolving & ~starve_next;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      exempt[t] = starve_next[t] && (demote_q[t] == DemoteW'(IQ_SIZE));
+      if (!active_i[t] || (pick_i.valid && (pick_i.tid == tid_t'(t)))) begin
+        demote_d[t] = '0;
+      end else if (branch_rr[t] && starve_next[t] && !exempt[t]) begin
+        demote_d[t] = demote_q[t] + 1'b1;
+      end else begin
+        demote_d[t] = demote_q[t];
+      end
+    end
   end
 
   // Rank every thread for each possible pick
   for (genvar v = 0; v <= NUM_THREADS; v++) begin : g_order
     tid_t                                rr_next;
     tmask_t                              starved;
+    tmask_t                              resolving;
     logic   [NUM_THREADS-1:0][TID_W-1:0] rr_distance;
     logic   [NUM_THREADS-1:0][TID_W-1:0] rank;
 
@@ -273,7 +292,8 @@ module rks_alloc
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
         starved[t] = cfg_i.icount_en && active_i[t] && starve_next[t] && (t != v);
-        rr_distance[t]    = TID_W'(tid_t'(t) - rr_next);
+        resolving[t] = branch_rr[t] && !(exempt[t] && (t != v));
+        rr_distance[t] = TID_W'(tid_t'(t) - rr_next);
       end
     end
 
@@ -285,10 +305,10 @@ module rks_alloc
           logic ahead;
           if (active_i[u] != active_i[t]) begin
             ahead = active_i[u];
-          end else if (starved[u] != starved[t]) begin
-            ahead = starved[u];
           end else if (resolving[u] != resolving[t]) begin
             ahead = resolving[t];
+          end else if (starved[u] != starved[t]) begin
+            ahead = starved[u];
           end else if (cfg_i.icount_en && !ic_same[u][t]) begin
             ahead = ic_less[u][t];
           end else begin
@@ -337,6 +357,7 @@ module rks_alloc
       susp_tid_q   <= '0;
       susp_count_q <= '0;
       starve_q     <= '0;
+      demote_q     <= '0;
       rr_q         <= '0;
       for (int i = 0; i < NUM_THREADS; i++) begin
         prio_q[i] <= tid_t'(i);
@@ -361,6 +382,7 @@ module rks_alloc
       susp_tid_q   <= susp_tid_d;
       susp_count_q <= susp_count_d;
       starve_q     <= starve_d;
+      demote_q     <= demote_d;
       rr_q         <= rr_d;
       prio_q       <= prio_d;
     end
@@ -399,6 +421,60 @@ module rks_alloc
       (cfg_i.window >= WINDOW_W'(WINDOW_MIN)) && (cfg_i.window <= WINDOW_W'(WINDOW_MAX)))
   `RKS_ASSERT_INV(a_window_cycle, cycle_q < win_q)
   `RKS_ASSERT_INV(a_total_sum, total_q <= ACC_W'(POOL_INT) * ACC_W'(win_q))
+  // Bound each suspension by the window in which it was decided
+  logic [NUM_THREADS-1:0][WINDOW_W:0] susp_run_q;
+  logic [   WINDOW_W-1:0]             susp_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      susp_run_q <= '0;
+      susp_len_q <= '0;
+    end else begin
+      if (cycle_q == WINDOW_W'(DecideCycle)) begin
+        susp_len_q <= win_q;
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        susp_run_q[t] <= susp_o[t] ? susp_run_q[t] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_susp_length
+    `RKS_ASSERT_INV(a_susp_length, !susp_o[t] || (susp_run_q[t] < (WINDOW_W + 1)'(susp_len_q)))
+  end
+
+`ifndef RKS_SBY
+  // Count starved threads put last for a branch that mispredicts. The order of
+  // the resolution cycle is formed in the cycle before it, and the resolution
+  // is registered in the cycle after it.
+  tmask_t      starved_branch_q;
+  tmask_t      starved_branch_r_q;
+  logic        starved_mispredict;
+  int unsigned starved_mispredicts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starved_branch_q      <= '0;
+      starved_branch_r_q    <= '0;
+      starved_mispredicts_q <= 0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        starved_branch_q[t] <= branch_rr[t] && starve_next[t] &&
+                               !(pick_i.valid && (pick_i.tid == tid_t'(t)));
+      end
+      starved_branch_r_q <= starved_branch_q;
+      if (starved_mispredict) begin
+        starved_mispredicts_q <= starved_mispredicts_q + 1;
+      end
+    end
+  end
+
+  assign starved_mispredict = br_res_i.valid && br_res_i.mispredict &&
+                              starved_branch_r_q[br_res_i.tid];
+
+  `RKS_COVER(c_starved_mispredict, starved_mispredict)
+`endif
+
   `RKS_ASSERT(
       a_susp_one_window,
       (susp_valid_q && (cycle_q == WINDOW_W'(DecideCycle))) |=> !susp_valid_q || (susp_tid_q != $past

@@ -5,6 +5,7 @@
 
 module rks_disp
   import rks_pkg::*;
+  import rks_disp_pkg::*;
 (
     input  logic                                                           clk_i,
     // Assertions sample the asynchronous reset in their disable condition
@@ -48,39 +49,8 @@ module rks_disp
     output lsu_squash_t                                                    lsu_squash_o
 );
 
-  localparam int unsigned ProgressBound = WINDOW_MAX + 4 * STARVE_LIMIT;
-  localparam int unsigned ProgressW = $clog2(ProgressBound + 2);
-  localparam int unsigned AvailMax = 2 * RENAME_WIDTH;
-  localparam int unsigned AvailW = $clog2(AvailMax + 1);
-  localparam int unsigned LeftW = ((ROB_CNT_W > IQ_CNT_W) ? ROB_CNT_W : IQ_CNT_W) + 2;
-  localparam int unsigned HoldW = $clog2(SHORT_HOLD + 1);
-
-  typedef logic [RENAME_WIDTH-1:0] room_t;
-  typedef logic [GRP_CNT_W-1:0] count_t;
-  typedef logic [AvailW-1:0] avail_t;
-  typedef logic signed [LeftW-1:0] left_t;
-  typedef logic [LQ_IDX_W:0] lq_ptr_t;
-  typedef logic [SQ_IDX_W:0] sq_ptr_t;
-
-  // Entries left under a limit, saturated to what two groups can use
-  function automatic avail_t avail_of(left_t left);
-    if (left <= 0) begin
-      return '0;
-    end
-    if (left >= left_t'(AvailMax)) begin
-      return avail_t'(AvailMax);
-    end
-    return avail_t'(left);
-  endfunction
-
-  // Room as a thermometer code after a group takes sub entries
-  function automatic room_t room_after(avail_t avail, count_t sub);
-    room_t room;
-    for (int j = 0; j < RENAME_WIDTH; j++) begin
-      room[j] = {1'b0, avail} > ({1'b0, avail_t'(sub)} + (AvailW + 1)'(j));
-    end
-    return room;
-  endfunction
+  localparam int unsigned AdmissibleBound = WINDOW_MAX + PROGRESS_BOUND;
+  localparam int unsigned ProgressW = $clog2(AdmissibleBound + 2);
 
   // Sum the release counts of one thread over the queues as a balanced tree
   function automatic logic [ICOUNT_W-1:0] queue_sum(logic [NUM_IQ-1:0][IQ_CNT_W-1:0] count);
@@ -90,18 +60,6 @@ module rks_disp
     end
     for (int step = 1; step < NUM_IQ; step = step * 2) begin
       for (int i = 0; i + step < NUM_IQ; i = i + 2 * step) begin
-        level[i] = level[i] + level[i+step];
-      end
-    end
-    return level[0];
-  endfunction
-
-  // Sum the release counts of one queue over the threads as a balanced tree
-  function automatic logic [IQ_CNT_W-1:0] thread_sum(logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] count);
-    logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] level;
-    level = count;
-    for (int step = 1; step < NUM_THREADS; step = step * 2) begin
-      for (int i = 0; i + step < NUM_THREADS; i = i + 2 * step) begin
         level[i] = level[i] + level[i+step];
       end
     end
@@ -127,31 +85,18 @@ module rks_disp
   logic        [NUM_THREADS-1:0][   ROB_CNT_W-1:0]               rob_used_q;
   logic        [NUM_THREADS-1:0][   ROB_CNT_W-1:0]               rob_used_d;
   logic        [     NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_thread_q;
-  logic        [     NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_thread_d;
-  logic        [     NUM_IQ-1:0][    IQ_CNT_W-1:0]               iq_total_q;
+  // Only the integer queue totals are read, to steer plain ALU uops
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [     NUM_IQ-1:0][    IQ_CNT_W-1:0]               iq_total_d;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [NUM_THREADS-1:0][    ICOUNT_W-1:0]               icount_q;
   logic        [NUM_THREADS-1:0][    ICOUNT_W-1:0]               icount_d;
-
-  lq_ptr_t     [NUM_THREADS-1:0]                                 lq_head_q;
-  lq_ptr_t     [NUM_THREADS-1:0]                                 lq_head_d;
-  lq_ptr_t     [NUM_THREADS-1:0]                                 lq_tail_q;
-  lq_ptr_t     [NUM_THREADS-1:0]                                 lq_tail_d;
-  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_head_q;
-  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_head_d;
-  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_rel_q;
-  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_rel_d;
-  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_tail_q;
-  sq_ptr_t     [NUM_THREADS-1:0]                                 sq_tail_d;
 
   room_t       [NUM_THREADS-1:0]                                 rob_room_q;
   room_t       [NUM_THREADS-1:0]                                 rob_room_d;
   room_t       [NUM_THREADS-1:0][      NUM_IQ-1:0]               iq_room_q;
-  room_t       [NUM_THREADS-1:0][      NUM_IQ-1:0]               iq_room_d;
   room_t       [NUM_THREADS-1:0]                                 lq_room_q;
-  room_t       [NUM_THREADS-1:0]                                 lq_room_d;
   room_t       [NUM_THREADS-1:0]                                 sq_room_q;
-  room_t       [NUM_THREADS-1:0]                                 sq_room_d;
   logic                                                          int1_first_q;
   logic                                                          int1_first_d;
 
@@ -159,8 +104,6 @@ module rks_disp
   tmask_t                                                        ser_block_d;
   tmask_t                                                        restore_wait_q;
   tmask_t                                                        restore_wait_d;
-  logic        [NUM_THREADS-1:0][      NUM_IQ-1:0][   HoldW-1:0] short_q;
-  logic        [NUM_THREADS-1:0][      NUM_IQ-1:0][   HoldW-1:0] short_d;
 
   // Copy of the group now at RN1
   logic                                                          rn1_valid_q;
@@ -170,9 +113,6 @@ module rks_disp
   count_t                                                        rn1_queued_q;
   count_t                                                        rn1_loads_q;
   count_t                                                        rn1_stores_q;
-
-  lsu_squash_t                                                   lsu_squash_q;
-  lsu_squash_t                                                   lsu_squash_d;
 
   // ---------------------------------------------------------------------------
   // Per-thread admission of the head group
@@ -309,10 +249,8 @@ module rks_disp
   // Counters
   // ---------------------------------------------------------------------------
   // Counts after the cycle's releases and returns, before this cycle's pick
-  logic [NUM_THREADS-1:0][  ROB_CNT_W-1:0]               rob_base;
-  logic [     NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_base;
-  logic [     NUM_IQ-1:0][   IQ_CNT_W-1:0]               total_base;
-  logic [NUM_THREADS-1:0][   ICOUNT_W-1:0]               icount_base;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] rob_base;
+  logic [NUM_THREADS-1:0][ ICOUNT_W-1:0] icount_base;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -325,15 +263,9 @@ module rks_disp
       ic_returned  = mine_return ? ICOUNT_W'(rn1_queued_q) : '0;
       for (int q = 0; q < NUM_IQ; q++) begin
         released[q] = iq_release_i[q][t];
-        iq_base[q][t] = iq_thread_q[q][t] - (iq_release_i[q][t] +
-                                             (mine_return ? IQ_CNT_W'(rn1_iq_q[q]) : '0));
       end
       rob_base[t]    = rob_used_q[t] - (rob_release_i[t] + rob_returned);
       icount_base[t] = icount_q[t] - (queue_sum(released) + ic_returned);
-    end
-    for (int q = 0; q < NUM_IQ; q++) begin
-      total_base[q] = iq_total_q[q] -
-          (thread_sum(iq_release_i[q]) + (rn1_return ? IQ_CNT_W'(rn1_iq_q[q]) : '0));
     end
   end
 
@@ -342,62 +274,30 @@ module rks_disp
     for (int t = 0; t < NUM_THREADS; t++) begin
       rob_used_d[t] = rob_base[t] + (pick_hot[t] ? ROB_CNT_W'(grp_count[t]) : '0);
       icount_d[t]   = icount_base[t] + (pick_hot[t] ? ICOUNT_W'(grp_queued[t]) : '0);
-      for (int q = 0; q < NUM_IQ; q++) begin
-        iq_thread_d[q][t] = iq_base[q][t] + (pick_hot[t] ? IQ_CNT_W'(grp_iq[t][q]) : '0);
-      end
-    end
-    for (int q = 0; q < NUM_IQ; q++) begin
-      iq_total_d[q] = total_base[q] + IQ_CNT_W'(pick_iq[q]);
     end
   end
 
-  // LQ and SQ pointers. A mispredict restores index-only tails, and the wrap
-  // bit is rebuilt from the current tail: the drop is the index distance back
-  // from the tail, and a distance of zero on a full queue drops every entry,
-  // because admission never places a branch behind a full LQ or SQ.
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      lq_ptr_t loads_retired;
-      lq_idx_t lq_mark;
-      sq_idx_t sq_mark;
-      lq_idx_t lq_cut;
-      sq_idx_t sq_cut;
-      lq_ptr_t lq_in_use;
-      sq_ptr_t sq_in_use;
-      loads_retired = '0;
-      for (int k = 0; k < COMMIT_WIDTH; k++) begin
-        if (commit_i[k].valid && commit_i[k].load && !commit_i[k].trap &&
-            (commit_i[k].tid == tid_t'(t))) begin
-          loads_retired = loads_retired + 1'b1;
-        end
-      end
-      lq_head_d[t] = lq_head_q[t] + loads_retired;
-      sq_head_d[t] = sq_head_q[t] + sq_ptr_t'(st_drain_i[t]);
-      sq_rel_d[t]  = sq_rel_q[t] + sq_ptr_t'(st_release_i[t]);
-
-      lq_mark      = (squash_i.kind == SQ_RESTORE) ? restore_i.lq_tail : br_res_i.lq_tail;
-      sq_mark      = (squash_i.kind == SQ_RESTORE) ? restore_i.sq_tail : br_res_i.sq_tail;
-      lq_cut       = lq_idx_t'(lq_tail_q[t]) - lq_mark;
-      sq_cut       = sq_idx_t'(sq_tail_q[t]) - sq_mark;
-      lq_in_use    = lq_tail_q[t] - lq_head_q[t];
-      sq_in_use    = sq_tail_q[t] - sq_head_q[t];
-
-      lq_tail_d[t] = lq_tail_q[t];
-      sq_tail_d[t] = sq_tail_q[t];
-      if (squash_thread[t]) begin
-        if (squash_i.kind == SQ_TRAP) begin
-          lq_tail_d[t] = lq_head_d[t];
-          sq_tail_d[t] = sq_rel_d[t];
-        end else begin
-          lq_tail_d[t] = lq_tail_q[t] - {lq_in_use[LQ_IDX_W] && (lq_cut == '0), lq_cut};
-          sq_tail_d[t] = sq_tail_q[t] - {sq_in_use[SQ_IDX_W] && (sq_cut == '0), sq_cut};
-        end
-      end else if (rn1_sum_i.valid && (rn1_sum_i.tid == tid_t'(t))) begin
-        lq_tail_d[t] = lq_tail_q[t] + lq_ptr_t'(rn1_sum_i.loads);
-        sq_tail_d[t] = sq_tail_q[t] + sq_ptr_t'(rn1_sum_i.stores);
-      end
-    end
-  end
+  // LQ and SQ pointers and rooms
+  rks_disp_lsq u_lsq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .commit_i    (commit_i),
+      .st_release_i(st_release_i),
+      .st_drain_i  (st_drain_i),
+      .squash_i    (squash_i),
+      .restore_i   (restore_i),
+      .br_res_i    (br_res_i),
+      .rn1_sum_i   (rn1_sum_i),
+      .pick_hot_i  (pick_hot),
+      .loads_i     (grp_loads),
+      .stores_i    (grp_stores),
+      .lq_room_o   (lq_room_q),
+      .sq_room_o   (sq_room_q),
+      .lq_tail_o   (lq_tail_o),
+      .sq_tail_o   (sq_tail_o),
+      .sq_any_o    (sq_any_o),
+      .lsu_squash_o(lsu_squash_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Rooms for the next cycle's admission
@@ -405,201 +305,49 @@ module rks_disp
   // Every room is formed from what is known before the pick, minus what the
   // pick takes, so the pick only reaches a small subtract ahead of the flops.
   left_t part_limit;
-  logic  capped;
 
+  // Keep one entry of each partition free so that the entry after a
+  // mispredicting branch is never the head, which the squash encodes
   always_comb begin
-    capped     = thread_count(active_i) >= TCNT_W'(2);
-    // Keep one entry of each partition free so that the entry after a
-    // mispredicting branch is never the head, which the squash encodes
     part_limit = left_t'(part_size(active_i) - 1);
-  end
-
-  // ROB, LQ and SQ
-  always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      lq_ptr_t lq_used;
-      sq_ptr_t sq_used;
-      lq_used = lq_tail_d[t] - lq_head_d[t];
-      sq_used = sq_tail_d[t] - sq_head_d[t];
       rob_room_d[t] =
           room_after(avail_of(part_limit - left_t'(rob_base[t])), pick_hot[t] ? grp_count[t] : '0);
-      lq_room_d[t] = room_after(avail_of(left_t'(LQ_PER_THREAD) - left_t'(lq_used)),
-                                pick_hot[t] ? grp_loads[t] : '0);
-      sq_room_d[t] = room_after(avail_of(left_t'(SQ_PER_THREAD) - left_t'(sq_used)),
-                                pick_hot[t] ? grp_stores[t] : '0);
     end
   end
 
-  // Issue queues: the per-thread cap, and the entry reserve of the other
-  // active threads. A group of thread t may take k entries of queue q only if
-  // free - k >= sum over other active threads u of max(0, reserve[u] -
-  // held[u]). With deficit[u] = max(0, reserve[u] - held[u]) and
-  // spare = free - sum of every deficit, the room of t is spare + deficit[t].
-  // A pick of p taking a entries lowers the room of p by a and that of every
-  // other thread by max(0, a - deficit[p]).
-  localparam int unsigned RaiseMax = QUEUE_RESERVE_SHORT - QUEUE_RESERVE;
-  localparam int unsigned RaiseW = $clog2(RaiseMax + 2);
+  // Issue-queue counts, reserves and rooms
+  rks_disp_queue u_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .active_i       (active_i),
+      .drain_i        (drain_i),
+      .susp_i         (susp_i),
+      .walk_busy_i    (walk_busy_i),
+      .ser_block_i    (ser_block_q),
+      .squash_thread_i(squash_thread),
+      .iq_release_i   (iq_release_i),
+      .rn1_return_i   (rn1_return),
+      .rn1_tid_i      (rn1_tid_q),
+      .rn1_iq_i       (rn1_iq_q),
+      .pick_hot_i     (pick_hot),
+      .pick_iq_i      (pick_iq),
+      .grp_iq_i       (grp_iq),
+      .short_i        (grp_short),
+      .ahead_i        (ahead),
+      .iq_room_o      (iq_room_q),
+      .iq_thread_o    (iq_thread_q),
+      .iq_total_next_o(iq_total_d)
+  );
 
-  typedef logic [$clog2(QUEUE_RESERVE_SHORT + 1)-1:0] deficit_t;
-  typedef logic [RaiseW-1:0] raise_t;
-
-  raise_t   [NUM_THREADS-1:0][NUM_IQ-1:0] raise_q;
-  raise_t   [NUM_THREADS-1:0][NUM_IQ-1:0] raise_d;
-  tmask_t                                 raise_keep;
-  tmask_t                                 raise_renew;
-  deficit_t [NUM_THREADS-1:0][NUM_IQ-1:0] reserve;
-  deficit_t [NUM_THREADS-1:0][NUM_IQ-1:0] deficit;
-  count_t   [NUM_THREADS-1:0][NUM_IQ-1:0] beyond;
-  count_t   [     NUM_IQ-1:0]             pick_beyond;
-  left_t    [     NUM_IQ-1:0]             spare;
-  tmask_t   [     NUM_IQ-1:0]             raise_ask;
-  raise_t   [NUM_THREADS-1:0][NUM_IQ-1:0] raise_need;
-  tmask_t   [     NUM_IQ-1:0]             raise_cand;
-  left_t    [     NUM_IQ-1:0]             raise_cost;
-
-  // A thread whose head group was cut by its room in a queue asks for a
-  // larger reserve of that queue for the next SHORT_HOLD cycles. While the
-  // thread cannot rename (squash cycle, walk or serializing uop) a cut does
-  // not renew the request and nothing is granted, so a raise runs out within
-  // SHORT_HOLD cycles. It is kept that long, because a thread behind a short
-  // block needs its entries when it resumes. Suspension and a drain end it.
+  // Send plain ALU uops to INT1 first while it holds fewer per port
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      raise_keep[t]  = active_i[t] && !drain_i && !susp_i[t];
-      raise_renew[t] = raise_keep[t] && !walk_busy_i[t] && !ser_block_q[t] && !squash_thread[t];
-      for (int q = 0; q < NUM_IQ; q++) begin
-        short_d[t][q] = '0;
-        if (raise_renew[t] && grp_short[t][q]) begin
-          short_d[t][q] = HoldW'(SHORT_HOLD);
-        end else if (raise_keep[t] && (short_q[t][q] != '0)) begin
-          short_d[t][q] = short_q[t][q] - 1'b1;
-        end
-        reserve[t][q] = deficit_t'(QUEUE_RESERVE);
-        if (!susp_i[t]) begin
-          reserve[t][q] = deficit_t'(QUEUE_RESERVE) + deficit_t'(raise_q[t][q]);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int q = 0; q < NUM_IQ; q++) begin
-        deficit[t][q] = '0;
-        if (active_i[t] && (iq_base[q][t] < IQ_CNT_W'(reserve[t][q]))) begin
-          deficit[t][q] = deficit_t'(IQ_CNT_W'(reserve[t][q]) - iq_base[q][t]);
-        end
-        beyond[t][q] = '0;
-        if (grp_iq[t][q] > count_t'(deficit[t][q])) begin
-          beyond[t][q] = grp_iq[t][q] - count_t'(deficit[t][q]);
-        end
-      end
-    end
-    pick_beyond = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (pick_hot[t]) begin
-        pick_beyond = pick_beyond | beyond[t];
-      end
-    end
-  end
-
-  // Grant raises like admissions. The steps of a raise that the thread's own
-  // entries already cover cost nothing and are granted to every asking
-  // thread. The other steps go to one asking thread per queue, the first in
-  // pick order, as far as the free entries left after this cycle's pick
-  // cover them beyond every deficit. Their cost is taken from the count
-  // before the pick, which can only overstate it.
-  always_comb begin
-    for (int q = 0; q < NUM_IQ; q++) begin
-      logic  [NUM_THREADS-1:0][IQ_CNT_W-1:0] owed;
-      left_t                                 cand_need;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        owed[t] = IQ_CNT_W'(deficit[t][q]);
-        raise_ask[q][t] = raise_renew[t] && (short_q[t][q] != '0) &&
-                          (raise_q[t][q] != raise_t'(RaiseMax));
-        raise_need[t][q] = '0;
-        if (iq_base[q][t] < IQ_CNT_W'(reserve[t][q])) begin
-          raise_need[t][q] = raise_t'(RaiseMax) - raise_q[t][q];
-        end else if (iq_base[q][t] < IQ_CNT_W'(QUEUE_RESERVE_SHORT)) begin
-          raise_need[t][q] = raise_t'(IQ_CNT_W'(QUEUE_RESERVE_SHORT) - iq_base[q][t]);
-        end
-      end
-      spare[q]  = left_t'(IQ_SIZE) - left_t'(total_base[q]) - left_t'(thread_sum(owed));
-      cand_need = '0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        logic beaten;
-        beaten = 1'b0;
-        for (int u = 0; u < NUM_THREADS; u++) begin
-          beaten = beaten || ((u != t) && raise_ask[q][u] && (raise_need[u][q] != '0) &&
-                              ahead[u][t]);
-        end
-        raise_cand[q][t] = raise_ask[q][t] && (raise_need[t][q] != '0) && !beaten;
-        if (raise_cand[q][t]) begin
-          cand_need = left_t'(raise_need[t][q]);
-        end
-      end
-
-      // Form the cost for every count the pick can take beyond its deficit,
-      // so that the late pick only selects one
-      raise_cost[q] = '0;
-      for (int b = 0; b <= RENAME_WIDTH; b++) begin
-        left_t after;
-        after = spare[q] - left_t'(b);
-        if ((int'(pick_beyond[q]) == b) && (after > 0)) begin
-          raise_cost[q] = (after < cand_need) ? after : cand_need;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int q = 0; q < NUM_IQ; q++) begin
-        raise_d[t][q] = raise_q[t][q];
-        if (short_d[t][q] == '0) begin
-          raise_d[t][q] = '0;
-        end else if (raise_ask[q][t]) begin
-          raise_d[t][q] = raise_t'(RaiseMax) - raise_need[t][q];
-          if (raise_cand[q][t]) begin
-            raise_d[t][q] = raise_d[t][q] + raise_t'(raise_cost[q]);
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int q = 0; q < NUM_IQ; q++) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        count_t sub;
-        left_t  avail;
-        room_t  shared_room;
-        room_t  cap_room;
-        avail_t cap_avail;
-        sub = pick_hot[t] ? grp_iq[t][q] : pick_beyond[q];
-        avail = spare[q] + left_t'(deficit[t][q]);
-
-        // Take the cost of another thread's raise from this room, formed for
-        // every cost and selected last
-        shared_room = room_after(avail_of(avail), sub);
-        for (int c = 1; c <= RaiseMax; c++) begin
-          if (!raise_cand[q][t] && (raise_cost[q] == left_t'(c))) begin
-            shared_room = room_after(avail_of(avail - left_t'(c)), sub);
-          end
-        end
-        cap_avail = capped ? avail_of(left_t'(cfg_i.queue_cap[q]) - left_t'(iq_base[q][t])) :
-            avail_t'(AvailMax);
-        cap_room = room_after(cap_avail, pick_hot[t] ? grp_iq[t][q] : '0);
-        iq_room_d[t][q] = shared_room & cap_room;
-      end
-    end
-
-    // Send plain ALU uops to INT1 first while it holds fewer per port
     int1_first_d = ({1'b0, iq_total_d[IQ_INT1]} << 1) < {1'b0, iq_total_d[IQ_INT0]};
   end
 
   // ---------------------------------------------------------------------------
-  // Serialization, restore priority and LSU squash
+  // Serialization and restore priority
   // ---------------------------------------------------------------------------
   always_comb begin
     ser_block_d    = ser_block_q;
@@ -624,16 +372,6 @@ module rks_disp
     end
   end
 
-  always_comb begin
-    lsu_squash_d         = '0;
-    lsu_squash_d.valid   = squash_i.valid;
-    lsu_squash_d.tid     = squash_i.tid;
-    lsu_squash_d.lq_tail = lq_idx_t'(lq_tail_d[squash_i.tid]);
-    lsu_squash_d.lq_none = lq_tail_d[squash_i.tid] == lq_tail_q[squash_i.tid];
-    lsu_squash_d.sq_tail = sq_idx_t'(sq_tail_d[squash_i.tid]);
-    lsu_squash_d.sq_none = sq_tail_d[squash_i.tid] == sq_tail_q[squash_i.tid];
-  end
-
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -642,23 +380,11 @@ module rks_disp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rob_used_q     <= '0;
-      iq_thread_q    <= '0;
-      iq_total_q     <= '0;
       icount_q       <= '0;
-      lq_head_q      <= '0;
-      lq_tail_q      <= '0;
-      sq_head_q      <= '0;
-      sq_rel_q       <= '0;
-      sq_tail_q      <= '0;
       rob_room_q     <= '0;
-      iq_room_q      <= '0;
-      lq_room_q      <= '0;
-      sq_room_q      <= '0;
       int1_first_q   <= 1'b0;
       ser_block_q    <= '0;
       restore_wait_q <= '0;
-      short_q        <= '0;
-      raise_q        <= '0;
       rn1_valid_q    <= 1'b0;
       rn1_tid_q      <= '0;
       rn1_count_q    <= '0;
@@ -666,26 +392,13 @@ module rks_disp
       rn1_queued_q   <= '0;
       rn1_loads_q    <= '0;
       rn1_stores_q   <= '0;
-      lsu_squash_q   <= '0;
     end else begin
       rob_used_q     <= rob_used_d;
-      iq_thread_q    <= iq_thread_d;
-      iq_total_q     <= iq_total_d;
       icount_q       <= icount_d;
-      lq_head_q      <= lq_head_d;
-      lq_tail_q      <= lq_tail_d;
-      sq_head_q      <= sq_head_d;
-      sq_rel_q       <= sq_rel_d;
-      sq_tail_q      <= sq_tail_d;
       rob_room_q     <= rob_room_d;
-      iq_room_q      <= iq_room_d;
-      lq_room_q      <= lq_room_d;
-      sq_room_q      <= sq_room_d;
       int1_first_q   <= int1_first_d;
       ser_block_q    <= ser_block_d;
       restore_wait_q <= restore_wait_d;
-      short_q        <= short_d;
-      raise_q        <= raise_d;
       rn1_valid_q    <= pick_any;
       rn1_tid_q      <= pick_tid;
       rn1_count_q    <= pick_count;
@@ -693,20 +406,10 @@ module rks_disp
       rn1_queued_q   <= pick_queued;
       rn1_loads_q    <= pick_loads;
       rn1_stores_q   <= pick_stores;
-      lsu_squash_q   <= lsu_squash_d;
     end
   end
 
-  assign icount_o     = icount_q;
-  assign lsu_squash_o = lsu_squash_q;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      lq_tail_o[t] = lq_idx_t'(lq_tail_q[t]);
-      sq_tail_o[t] = sq_idx_t'(sq_tail_q[t]);
-      sq_any_o[t]  = sq_tail_q[t] != sq_head_q[t];
-    end
-  end
+  assign icount_o = icount_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -714,18 +417,12 @@ module rks_disp
 `ifndef SYNTHESIS
   // Flag counters that would wrap
   logic count_wrap;
-  logic pointer_wrap;
-  logic reserve_kept;
 
   always_comb begin
-    count_wrap   = 1'b0;
-    pointer_wrap = 1'b0;
+    count_wrap = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       int signed rob_next;
       int signed ic_next;
-      int signed sq_unreleased;
-      int signed sq_released;
-      int signed lq_held;
       rob_next = int'(rob_used_q[t]) - int'(rob_release_i[t]);
       ic_next  = int'(icount_q[t]);
       if (pick_hot[t]) begin
@@ -736,66 +433,16 @@ module rks_disp
       end
       count_wrap = count_wrap || (rob_next < 0) || (rob_next > ROB_SIZE);
       for (int q = 0; q < NUM_IQ; q++) begin
-        int signed thread_next;
-        thread_next = int'(iq_thread_q[q][t]) - int'(iq_release_i[q][t]);
-        ic_next     = ic_next - int'(iq_release_i[q][t]);
+        ic_next = ic_next - int'(iq_release_i[q][t]);
         if (rn1_return && (rn1_tid_q == tid_t'(t))) begin
-          thread_next = thread_next - int'(rn1_iq_q[q]);
-          ic_next     = ic_next - int'(rn1_iq_q[q]);
+          ic_next = ic_next - int'(rn1_iq_q[q]);
         end
-        count_wrap = count_wrap || (thread_next < 0);
       end
       count_wrap = count_wrap || (ic_next < 0);
-
-      // Pointers stay within one queue length, and releases and drains
-      // stay within what the thread holds
-      lq_held = int'(lq_ptr_t'(lq_tail_q[t] - lq_head_q[t]));
-      sq_unreleased = int'(sq_ptr_t'(sq_tail_q[t] - sq_rel_q[t]));
-      sq_released = int'(sq_ptr_t'(sq_rel_q[t] - sq_head_q[t]));
-      pointer_wrap  = pointer_wrap || (lq_held > LQ_PER_THREAD) ||
-                      (sq_unreleased + sq_released > SQ_PER_THREAD) ||
-                      (int'(st_release_i[t]) > sq_unreleased) ||
-                      (int'(st_drain_i[t]) > sq_released + int'(st_release_i[t])) ||
-                      (int'(lq_ptr_t'(lq_head_d[t] - lq_head_q[t])) > lq_held);
-    end
-    for (int q = 0; q < NUM_IQ; q++) begin
-      count_wrap = count_wrap || (iq_total_q[q] > IQ_CNT_W'(IQ_SIZE));
-    end
-  end
-
-  // A raise stays within the larger reserve and lasts only while it is asked for
-  logic raise_ok;
-
-  always_comb begin
-    raise_ok = 1'b1;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int q = 0; q < NUM_IQ; q++) begin
-        raise_ok = raise_ok && (raise_q[t][q] <= raise_t'(RaiseMax)) &&
-                   ((raise_q[t][q] == '0) || (short_q[t][q] != '0));
-      end
-    end
-  end
-
-  // Free entries cover the reserve deficits of every active thread, raised
-  // reserves included
-  always_comb begin
-    reserve_kept = 1'b1;
-    for (int q = 0; q < NUM_IQ; q++) begin
-      int signed owed;
-      owed = 0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        int signed kept;
-        kept = QUEUE_RESERVE + (susp_i[t] ? 0 : int'(raise_q[t][q]));
-        if (active_i[t] && (int'(iq_thread_q[q][t]) < kept)) begin
-          owed = owed + kept - int'(iq_thread_q[q][t]);
-        end
-      end
-      reserve_kept = reserve_kept && (owed <= int'(IQ_SIZE) - int'(iq_total_q[q]));
     end
   end
 
   `RKS_ASSERT_INV(a_counter_range, !count_wrap)
-  `RKS_ASSERT_INV(a_pointer_range, !pointer_wrap)
   `RKS_ASSERT_INV(a_pick_onehot,
                   ((pick_hot & (pick_hot - 1'b1)) == '0) && (pick_any == (pick_hot != '0)))
   `RKS_ASSERT(a_pick_eligible, pick_o.valid |-> elig[pick_o.tid])
@@ -805,9 +452,6 @@ module rks_disp
   `RKS_ASSERT(
       a_pick_count,
       pick_o.valid |-> (pick_o.count != '0) && rb_need_i[pick_o.tid][pick_o.count-1'b1].valid)
-  `RKS_ASSERT_INV(a_raise_held, raise_ok)
-  `RKS_ASSERT(a_queue_reserve, ($stable(active_i) && $past($stable(active_i)) && $past
-                               (reserve_kept)) |-> reserve_kept)
   `RKS_ASSERT(
       a_rn1_summary,
       (rn1_sum_i.valid && !rn1_return) |-> rn1_valid_q && (rn1_sum_i.tid == rn1_tid_q) && (rn1_sum_i.loads == rn1_loads_q) && (rn1_sum_i.stores == rn1_stores_q))
@@ -818,22 +462,88 @@ module rks_disp
       a_walk_kind,
       (squash_i.valid && (squash_i.kind == SQ_WALK)) |-> br_res_i.valid && (br_res_i.tid == squash_i.tid))
 
-  // Bound the wait of a thread whose own needs are met
+  // Bound the wait of a thread with an admissible head group
+  logic [NUM_THREADS-1:0][ProgressW-1:0] admissible_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admissible_wait_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!ready[t] || pick_hot[t]) begin
+          admissible_wait_q[t] <= '0;
+        end else if (admissible_wait_q[t] <= ProgressW'(AdmissibleBound)) begin
+          admissible_wait_q[t] <= admissible_wait_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_progress_admissible
+    `RKS_ASSERT_INV(a_progress_admissible,
+                    admissible_wait_q[t] <= ProgressW'(AdmissibleBound))
+  end
+
+`ifndef RKS_SBY
+  // Bound the wait of every thread with work whose own needs can be met: its
+  // ROB partition, LQ, SQ and queue caps admit the head uop, and each shared
+  // register class and queue admits it or the thread is below its reserve
+  // there. Suspended cycles are not counted, because rks_alloc bounds each
+  // suspension by its window.
+  tmask_t                                needs_met;
+  tmask_t                                excused;
   logic [NUM_THREADS-1:0][ProgressW-1:0] wait_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic     branch;
+      logic     queued;
+      int       queue;
+      branch = rb_need_i[t][0].steer == STEER_ALU0;
+      queued = 1'b1;
+      queue  = int'(IQ_INT0);
+      unique case (rb_need_i[t][0].steer)
+        STEER_ALU0: queue = int'(IQ_INT0);
+        STEER_ALU2: queue = int'(IQ_INT1);
+        STEER_ANY:  queue = (grp_port[t][0] == PORT_ALU2) ? int'(IQ_INT1) : int'(IQ_INT0);
+        STEER_MEM:  queue = int'(IQ_MEM);
+        STEER_FP0, STEER_FP1: begin
+          queue  = NUM_IQ - 1;
+          queued = HAS_FP;
+        end
+        default: queued = 1'b0;
+      endcase
+      needs_met[t] = rb_need_i[t][0].valid && rob_room_q[t][0] &&
+                     (!(rb_need_i[t][0].load || branch) || lq_room_q[t][0]) &&
+                     (!(rb_need_i[t][0].store || branch) || sq_room_q[t][0]) &&
+                     (!rb_need_i[t][0].int_dst || (int_limit_i[t] != '0) ||
+                      (int_occ_i[t] < PREG_CNT_W'(RESERVE_REGS))) &&
+                     (!(HAS_FP && rb_need_i[t][0].fp_dst) || (fp_limit_i[t] != '0)) &&
+                     (!queued || iq_room_q[t][queue][0] ||
+                      (iq_thread_q[queue][t] < IQ_CNT_W'(QUEUE_RESERVE)));
+      excused[t] = !active_i[t] || drain_i || walk_busy_i[t] || ser_block_q[t] ||
+                   squash_thread[t];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (!ready[t] || pick_hot[t]) begin
+        if (excused[t] || !needs_met[t] || pick_hot[t]) begin
           wait_q[t] <= '0;
-        end else if (wait_q[t] <= ProgressW'(ProgressBound)) begin
+        end else if (!susp_i[t] && (wait_q[t] <= ProgressW'(PROGRESS_BOUND))) begin
           wait_q[t] <= wait_q[t] + 1'b1;
         end
       end
     end
   end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_progress
+    `RKS_ASSERT(a_progress, wait_q[t] <= ProgressW'(PROGRESS_BOUND))
+  end
+`endif
 
   // Find a group of four integer destinations admitted with the free count,
   // less the registers popped by the group at RN1, exactly four above the
@@ -873,9 +583,24 @@ module rks_disp
 
   `RKS_COVER(c_corner_reserve_four, reserve_four)
 
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_progress
-    `RKS_ASSERT_INV(a_progress, wait_q[t] <= ProgressW'(ProgressBound))
+  // Count squash cycles in which the squashed thread's RN1 group holds
+  // registers
+`ifndef RKS_SBY
+  logic        squash_rn1_regs;
+  int unsigned squash_rn1_regs_q;
+
+  assign squash_rn1_regs = rn1_return && (rn1_int_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squash_rn1_regs_q <= 0;
+    end else if (squash_rn1_regs) begin
+      squash_rn1_regs_q <= squash_rn1_regs_q + 1;
+    end
   end
+
+  `RKS_COVER(c_squash_rn1_regs, squash_rn1_regs)
+`endif
 `endif
 
 endmodule

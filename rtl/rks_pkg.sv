@@ -74,6 +74,7 @@ package rks_pkg;
   localparam int unsigned QUEUE_RESERVE_SHORT = IQ_SIZE / 4;  // per queue, after a cut by its room
   localparam int unsigned SHORT_HOLD = 16;  // cycles the larger reserve lasts after a cut
   localparam int unsigned STARVE_LIMIT = 16;
+  localparam int unsigned PROGRESS_BOUND = 4 * STARVE_LIMIT + IQ_SIZE;  // rename wait past a window
   localparam int unsigned MUL_LATENCY = 3;
   localparam int unsigned FP0_LATENCY = 4;
   localparam int unsigned FP1_LATENCY = 2;

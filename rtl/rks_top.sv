@@ -252,6 +252,7 @@ module rks_top
       .elig_i      (elig),
       .pick_i      (pick),
       .alu0_rr_i   (iss[PORT_ALU0]),
+      .br_res_i    (br_res),
       .prio_o      (prio),
       .susp_o      (susp),
       .acc_last_o  (acc_last),

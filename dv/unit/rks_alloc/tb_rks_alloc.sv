@@ -25,6 +25,7 @@ module tb_rks_alloc;
   tmask_t                                   elig;
   pick_t                                    pick;
   issue_t                                   alu0_rr;
+  br_res_t                                  br_res;
   tid_t   [NUM_THREADS-1:0]                 prio;
   tmask_t                                   susp;
   logic   [NUM_THREADS-1:0][     ACC_W-1:0] acc_last;
@@ -42,6 +43,7 @@ module tb_rks_alloc;
       .elig_i      (elig),
       .pick_i      (pick),
       .alu0_rr_i   (alu0_rr),
+      .br_res_i    (br_res),
       .prio_o      (prio),
       .susp_o      (susp),
       .acc_last_o  (acc_last),
@@ -59,6 +61,7 @@ module tb_rks_alloc;
   int unsigned icount_range;
   int unsigned starve_victim;
   bit          starve_test;
+  bit          starve_resolving;
   int unsigned starve_wins;
   int unsigned starve_cycles;
   int unsigned resolving_tid;
@@ -142,6 +145,18 @@ module tb_rks_alloc;
       2: alu0_rr.uclass = UC_JALR;
       default: alu0_rr.uclass = UC_ALU;
     endcase
+    if (starve_test && starve_resolving) begin
+      alu0_rr.valid  = 1'b1;
+      alu0_rr.tid    = tid_t'(starve_victim);
+      alu0_rr.uclass = UC_BRANCH;
+    end
+
+    // Resolve a mispredict of the thread in ALU0's register read a cycle ago
+    br_res            = '0;
+    br_res.valid      = $urandom_range(99) < 30;
+    br_res.tid        = tid_t'($urandom_range(NUM_THREADS - 1));
+    br_res.mispredict = $urandom_range(1);
+
     resolving_tid = NUM_THREADS;
     if (alu0_rr.valid && (alu0_rr.uclass != UC_ALU)) begin
       resolving_tid = alu0_rr.tid;
@@ -330,6 +345,7 @@ module tb_rks_alloc;
     starve_wins    = 0;
     starve_cycles  = 0;
     starve_test    = 0;
+    starve_resolving = 0;
     resolving_seen = 0;
     pending        = 0;
     model          = new();
@@ -449,6 +465,22 @@ module tb_rks_alloc;
              starve_wins);
     if (starve_wins == 0) begin
       fail("starvation guard never put the victim first");
+    end
+
+    // The victim resolves in every cycle, so it leads only after its
+    // demotions while starved run out
+    $display("INFO: starvation guard, victim resolving in every cycle");
+    starve_wins      = 0;
+    starve_cycles    = 0;
+    starve_test      = 1;
+    starve_resolving = 1;
+    run_cycles(2000);
+    starve_test      = 0;
+    starve_resolving = 0;
+    $display("INFO: victim eligible %0d cycles, led the order and won %0d times", starve_cycles,
+             starve_wins);
+    if (starve_wins == 0) begin
+      fail("a victim resolving in every cycle never led the order");
     end
 
     // Reset in mid-traffic, then traffic from the first cycle after it

@@ -40,6 +40,7 @@ package tb_rks_alloc_model;
 
     // Thread order
     int unsigned starve           [NUM_THREADS];
+    int unsigned demote           [NUM_THREADS];
     int unsigned rr;
     int unsigned prio             [NUM_THREADS];
 
@@ -65,6 +66,7 @@ package tb_rks_alloc_model;
         last_acc[t]   = 0;
         susp_count[t] = 0;
         starve[t]     = 0;
+        demote[t]     = 0;
         prio[t]       = t;
       end
     endfunction
@@ -154,12 +156,21 @@ package tb_rks_alloc_model;
       int unsigned list[$];
 
       // Starvation counts, then the round-robin pointer. A thread with a
-      // branch in ALU0's register read goes behind the others unless its
-      // count reaches the limit in this cycle, pick or not.
+      // branch in ALU0's register read goes behind the others. A thread whose
+      // count reaches the limit in this cycle does so at most IQ_SIZE times
+      // between its picks.
       for (int t = 0; t < NUM_THREADS; t++) begin
-        demoted[t] = (resolving_tid == t) &&
-            !((starve[t] == STARVE_LIMIT) || ((starve[t] == STARVE_LIMIT - 1) && elig[t]));
-        if (!active[t] || (pick_valid && (pick_tid == t))) begin
+        bit picked;
+        bit at_limit;
+        picked = pick_valid && (pick_tid == t);
+        at_limit = (starve[t] == STARVE_LIMIT) || ((starve[t] == STARVE_LIMIT - 1) && elig[t]);
+        demoted[t] = (resolving_tid == t) && !(at_limit && !picked && (demote[t] == IQ_SIZE));
+        if (!active[t] || picked) begin
+          demote[t] = 0;
+        end else if ((resolving_tid == t) && at_limit && (demote[t] < IQ_SIZE)) begin
+          demote[t]++;
+        end
+        if (!active[t] || picked) begin
           starve[t] = 0;
         end else if (elig[t] && (starve[t] < STARVE_LIMIT)) begin
           starve[t]++;
@@ -170,12 +181,12 @@ package tb_rks_alloc_model;
         rr = (pick_tid + 1) % NUM_THREADS;
       end
 
-      // Sort by active, starved, resolving, ICOUNT, then distance from the pointer
+      // Sort by active, resolving, starved, ICOUNT, then distance from the pointer
       for (int t = 0; t < NUM_THREADS; t++) begin
         int unsigned distance;
         distance = (t + NUM_THREADS - rr) % NUM_THREADS;
-        key[t] = ((active[t] ? 0 : 1) << 24) | ((starved[t] ? 0 : 1) << 23) |
-                 ((demoted[t] ? 1 : 0) << 22) |
+        key[t] = ((active[t] ? 0 : 1) << 24) | ((demoted[t] ? 1 : 0) << 23) |
+                 ((starved[t] ? 0 : 1) << 22) |
                  ((cfg.icount_en ? icount[t] : 0) << 8) | distance;
       end
       list.delete();
