@@ -69,6 +69,11 @@ package rks_tb_pkg;
   localparam longint unsigned CLINT_MSIP = 64'h0200_0000;
   localparam longint unsigned CLINT_MTIMECMP = 64'h0200_4000;
 
+  // State counts kept by the units in simulation, copied by tb_top every cycle
+  int unsigned unit_starved_mispredicts;
+  int unsigned unit_reserve_full_cycles;
+  int unsigned unit_squash_rn1_regs;
+
   typedef class rks_tb_fe;
   typedef class rks_tb_lsu;
   typedef class rks_tb_fp;

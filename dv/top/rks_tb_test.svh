@@ -19,7 +19,8 @@ class rks_tb_test;
                                   "target_recovery", "icount_off", "ctrl_addr", "ctrl_value",
                                   "ctrl", "window", "th_o", "th_ih", "susp_watch",
                                   "min_coincidences", "progress_check", "poll", "poll_every",
-                                  "free_sample", "loss_check", "min_recoveries"};
+                                  "free_sample", "loss_check", "min_recoveries",
+                                  "min_starved_mispredicts", "min_reserve_full"};
 
   function new(rks_tb_env env);
     this.env = env;
@@ -271,6 +272,7 @@ endclass
 // rename cycles other threads lose meanwhile
 class rks_tb_test_recovery extends rks_tb_test;
   int target_recovery;
+  int min_starved_mispredicts;
 
   function new(rks_tb_env env);
     super.new(env);
@@ -282,12 +284,13 @@ class rks_tb_test_recovery extends rks_tb_test;
 
   virtual function bit reads(string knob);
     return knob inside {"target_recovery", "icount_off", "ctrl_addr", "ctrl_value", "loss_check",
-                        "min_recoveries", "free_sample"};
+                        "min_recoveries", "free_sample", "min_starved_mispredicts"};
   endfunction
 
   // Write 0 to CTRL in the first cycle to switch ICOUNT off when asked
   virtual function void configure();
     target_recovery = plusarg_int("target_recovery", -1);
+    min_starved_mispredicts = plusarg_int("min_starved_mispredicts", -1);
     configure_free_sample();
     if (plusarg_int("icount_off", 0) != 0) begin
       env.apb.write(12'(plusarg_hex("ctrl_addr", REG_CTRL)), 32'(plusarg_hex("ctrl_value", 0)));
@@ -312,6 +315,21 @@ class rks_tb_test_recovery extends rks_tb_test;
       $display("ERROR: rename cycles lost or undecided during recoveries");
       failed = 1'b1;
     end
+
+    if (env.cfg.loss_check != 0) begin
+      $display("INFO: %0d squash cycles in which the squashed thread's RN1 group held registers",
+               unit_squash_rn1_regs);
+    end
+
+    // Check that the state under test was reached, from rks_alloc's count
+    if (min_starved_mispredicts >= 0) begin
+      $display("INFO: target: %0d mispredicts resolved by a starved thread in the cycle of its demotion, required at least %0d",
+               unit_starved_mispredicts, min_starved_mispredicts);
+      if (unit_starved_mispredicts < min_starved_mispredicts) begin
+        $display("ERROR: too few mispredicts of a starved thread, so the test did not reach its state");
+        failed = 1'b1;
+      end
+    end
   endfunction
 endclass
 
@@ -319,6 +337,7 @@ endclass
 // STATUS, per-thread commits in a measurement interval and FREE samples
 class rks_tb_test_policy extends rks_tb_test;
   int min_coincidences;
+  int min_reserve_full;
   int poll_addr;
   int poll_every;
 
@@ -332,7 +351,8 @@ class rks_tb_test_policy extends rks_tb_test;
 
   virtual function bit reads(string knob);
     return knob inside {"ctrl", "window", "th_o", "th_ih", "susp_watch", "min_coincidences",
-                        "progress_check", "poll", "poll_every", "free_sample"};
+                        "progress_check", "poll", "poll_every", "free_sample",
+                        "min_reserve_full"};
   endfunction
 
   virtual function void configure();
@@ -345,13 +365,14 @@ class rks_tb_test_policy extends rks_tb_test;
     th_ih = plusarg_int("th_ih", -1);
     ctrl = plusarg_int("ctrl", -1);
     min_coincidences = plusarg_int("min_coincidences", -1);
+    min_reserve_full = plusarg_int("min_reserve_full", -1);
     poll_addr = plusarg_hex("poll", -1);
     poll_every = plusarg_int("poll_every", 1024);
     configure_free_sample();
     env.cfg.window = window > 0 ? window : WINDOW_RESET;
     env.cfg.susp_watch = plusarg_int("susp_watch", 0);
     env.cfg.progress_bound = plusarg_int("progress_check", 0) != 0 ?
-                             WINDOW_MAX + 4 * STARVE_LIMIT : 0;
+                             WINDOW_MAX + PROGRESS_BOUND : 0;
     env.apb.status_quiet = env.cfg.susp_watch != 0;
 
     // Calibrate the window count, then set the policy registers in the first window
@@ -371,6 +392,16 @@ class rks_tb_test_policy extends rks_tb_test;
     int last_before;
     int decision;
     int first;
+
+    // Check that the state under test was reached, from rks_disp's count
+    if (min_reserve_full >= 0) begin
+      $display("INFO: target: %0d cycles with a raised queue reserve and its queue full, required at least %0d",
+               unit_reserve_full_cycles, min_reserve_full);
+      if (unit_reserve_full_cycles < min_reserve_full) begin
+        $display("ERROR: too few cycles with a raised reserve meeting a full queue, so the test did not reach its state");
+        failed = 1'b1;
+      end
+    end
     if (min_coincidences < 0) return;
     last_before = env.watch.coincidences(-1);
     decision = env.watch.coincidences(4);

@@ -117,13 +117,14 @@ TESTS = [
     # Review cases at the ports: two ALU streams beside two chases that fill INT0 behind misses
     ("review_queue_reserve", ["full"],
      ["review_alu", "review_chase", "review_alu", "review_chase"],
-     ["+class=policy", "+miss=0", "+mispredict=0", "+slot_empty=0", "+progress_check=1"]),
+     ["+class=policy", "+miss=0", "+mispredict=0", "+slot_empty=0", "+progress_check=1",
+      "+min_reserve_full=1"]),
     # A recovering thread that ICOUNT passes over, its branches resolving at any offset from
     # its starvation picks, beside threads that always have a group to rename
     ("review_starved_recovery", ["full"],
      ["review_starve", "alumem_steady", "alumem_steady", "alumem_steady"],
      ["+class=recovery", "+mispredict=300", "+mispredict_threads=1", "+loss_check=1",
-      "+min_recoveries=200",
+      "+min_recoveries=200", "+min_starved_mispredicts=1",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
     # Cover points: access faults and external interrupts, three threads enabled with an
     # interrupt on thread 1, faults behind branches holding every checkpoint, and a

@@ -135,6 +135,13 @@ module tb_top;
     test.run();
   end
 
+  // Copy the units' state counts for the test classes
+  always @(posedge clk) begin
+    unit_starved_mispredicts = u_dut.u_alloc.starved_mispredicts_q;
+    unit_reserve_full_cycles = u_dut.u_disp.u_queue.reserve_full_cycles_q;
+    unit_squash_rn1_regs = u_dut.u_disp.squash_rn1_regs_q;
+  end
+
   // Call the FP arithmetic once over DPI: 1.0 + 2.0 in double
   initial begin
     longint sum;
