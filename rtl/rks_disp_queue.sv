@@ -61,21 +61,25 @@ module rks_disp_queue
   logic                                                   capped;
 
   // Counts after the cycle's releases and the return of a squashed RN1
-  // group, before this cycle's pick
+  // group, before this cycle's pick. Both counts are formed from flops and the
+  // squash only selects one, because it arrives late from rks_rob.
   logic  [     NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_base;
   logic  [     NUM_IQ-1:0][   IQ_CNT_W-1:0]               total_base;
 
   always_comb begin
     for (int q = 0; q < NUM_IQ; q++) begin
+      logic [IQ_CNT_W-1:0] total_kept;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        logic mine_return;
-        mine_return = rn1_return_i && (rn1_tid_i == tid_t'(t));
-        iq_base[q][t] = iq_thread_q[q][t] - (iq_release_i[q][t] +
-                                             (mine_return ? IQ_CNT_W'(rn1_iq_i[q]) : '0));
+        logic [IQ_CNT_W-1:0] kept;
+        kept = iq_thread_q[q][t] - iq_release_i[q][t];
+        iq_base[q][t] = kept;
+        if (rn1_return_i && (rn1_tid_i == tid_t'(t))) begin
+          iq_base[q][t] = kept - IQ_CNT_W'(rn1_iq_i[q]);
+        end
         iq_thread_d[q][t] = iq_base[q][t] + (pick_hot_i[t] ? IQ_CNT_W'(grp_iq_i[t][q]) : '0);
       end
-      total_base[q] = iq_total_q[q] -
-          (thread_sum(iq_release_i[q]) + (rn1_return_i ? IQ_CNT_W'(rn1_iq_i[q]) : '0));
+      total_kept    = iq_total_q[q] - thread_sum(iq_release_i[q]);
+      total_base[q] = rn1_return_i ? total_kept - IQ_CNT_W'(rn1_iq_i[q]) : total_kept;
       iq_total_d[q] = total_base[q] + IQ_CNT_W'(pick_iq_i[q]);
     end
     capped = thread_count(active_i) >= TCNT_W'(2);
