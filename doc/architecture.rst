@@ -410,9 +410,9 @@ no other thread loses that rename cycle. The pick of the resolution cycle
 cannot leave the mispredicting thread out, because ALU0 decides the
 mispredict in that cycle. rks_alloc therefore orders a thread with a branch or
 jump in ALU0's register read behind the others one cycle ahead, from rks_iq's
-issue register. Its wrong-path group is then picked in the resolution cycle
-only when no other thread can rename, and its loss at RN1 in the squash cycle
-costs nobody a rename cycle.
+issue register, even when the thread is starved. Its wrong-path group is then
+picked in the resolution cycle only when no other thread can rename, and its
+loss at RN1 in the squash cycle costs nobody a rename cycle.
 
 Every path between units starts or ends at a flop. Besides the RN0 pick, the
 five paths below pass through a unit with no flop on them. Each starts and
@@ -631,10 +631,9 @@ enabled it orders eligible threads by uops renamed but not issued
 (``icount_i``), ties round-robin, and a thread that was eligible but not
 picked for 16 cycles goes first. With ICOUNT disabled the order is
 round-robin. A thread whose branch or jump resolves in the cycle of the order
-goes behind the others. rks_disp picks the first admissible thread in that
-order, except that a thread restored
-from a checkpoint wins the first cycle in which its correct-path group is
-admissible. A suspended thread (``susp_o``) never wins.
+goes behind the others, starved or not. rks_disp picks the first admissible
+thread in that order, except that a thread restored from a checkpoint wins the
+first cycle in which its correct-path group is admissible. A suspended thread (``susp_o``) never wins.
 
 The suspension policy follows the reference document on thread suspension for
 physical register file allocation (Wang and Lin, "Efficient Physical Register
@@ -783,28 +782,47 @@ thread is admitted, squashed again or made inactive. ICOUNT is the thread's
 queue reservations. ``lsu_squash_o`` carries ``lq_none`` or ``sq_none`` when
 the new tail, wrap bit included, equals the tail before the squash.
 
-Every thread that stays active, outside a drain and a walk, not behind a
-serializing uop and with an admissible head group, is picked within
-``WINDOW_MAX + 4 x STARVE_LIMIT`` cycles (65,600 in the full build, 128 in the
-formal build). The assertion ``a_progress`` checks it.
+The progress bound of the interface specification (section Rename progress)
+rests on two rules. A thread that is eligible and not picked becomes starved
+within ``STARVE_LIMIT`` cycles and then leads the order, and a starved thread
+is put last for resolving at most ``IQ_SIZE`` times between its picks. The
+wait of every active thread whose own needs for its head uop can be met is
+checked in simulation by ``a_progress``, which leaves out suspended cycles and
+compares the rest with ``PROGRESS_BOUND``. Each suspension is checked against
+its window by ``a_susp_length`` in rks_alloc. The own needs are room in the
+thread's ROB partition, LQ and SQ and under its queue cap, and for the integer
+registers and the queue of the head uop either room or fewer held than the
+reserve. FP registers count only with room, because rks_disp does not see the
+FP occupancy. Cycles of a drain, a walk of the thread, a block behind a
+serializing uop and the thread's squash cycle restart the count. The narrower
+``a_progress_admissible`` counts only cycles with an admissible head group and
+compares them with ``WINDOW_MAX + PROGRESS_BOUND`` (65,616 in the full build,
+132 in the formal build). It is the property of the formal progress job.
 
 Thread select and suspension (rks_alloc)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The priority order puts active threads first. With ICOUNT enabled it then
-puts starved threads first. Next, with ICOUNT enabled or not, it puts last a
-thread that is resolving, then orders by fewer renamed-but-unissued uops (with
-ICOUNT enabled) and then by the round-robin distance from the pointer, which
-moves to the picked thread plus one on every pick.
+The priority order puts active threads first. Next, with ICOUNT enabled or
+not, it puts last a thread that is resolving. With ICOUNT enabled it then puts
+starved threads first, then orders by fewer renamed-but-unissued uops, and
+then by the round-robin distance from the pointer, which moves to the picked
+thread plus one on every pick.
 
 A thread's starvation count rises in every cycle in which it is eligible and
 not picked, stops at 16 and clears on a pick or when the thread goes
 inactive. The order registered at the end of a cycle treats a thread as
 starved when its count is 16, or is 15 and the thread is eligible in that
 cycle. This one rule is used in two places. With ICOUNT enabled a starved
-thread leads the order, unless it is the thread picked in that cycle. With
-ICOUNT enabled or not, a starved thread is never put last for resolving, so
-the progress bound of rks_disp still holds.
+thread leads the order, unless it is the thread picked in that cycle or it is
+resolving. A starved thread that is resolving is put last like any other,
+because its group picked in the resolution cycle is discarded if the branch
+mispredicts, and another thread would lose that rename cycle. Such demotions
+are counted between two picks of the thread, and after ``IQ_SIZE`` of them a
+starved thread keeps its place. A thread that is not picked adds no INT0
+entries, so it has at most ``IQ_SIZE`` branches left to resolve, and the limit
+is never reached in operation. It keeps the progress bound whatever
+``alu0_rr_i`` carries. The count clears on a pick of the thread and when it
+goes inactive.
 
 A thread is resolving when ``alu0_rr_i``, rks_iq's issue register of ALU0,
 holds its branch, JAL or JALR. That uop is in EX, and resolves, in the next

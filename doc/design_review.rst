@@ -233,16 +233,22 @@ below are the faults shown.
        destination cannot rename in that cycle.
      - low
      - Reduced, not removed. The thread of a branch or jump in ALU0's
-       register read is ordered last for the pick of the resolution cycle, so
-       the squashed thread has an RN1 group only when no other thread could
-       rename in that cycle. Its reservation still counts in the squash
-       cycle. Computing each shared limit and room twice at the edge before
-       the squash cycle, with and without the discarded group, and choosing
-       with the squash register would remove it. Listed in the README's known
-       issues.
+       register read is ordered last for the pick of the resolution cycle,
+       now also when it is starved (R6-3), so the squashed thread has an RN1
+       group only when no other thread could rename in that cycle. Its
+       reservation still counts in the squash cycle, and another thread whose
+       block ends in that cycle can find the shared registers or queue
+       entries short. Computing each shared limit and room twice at the edge
+       before the squash cycle, with and without the discarded group, and
+       choosing with a flop would remove it. The choice cannot be made with
+       the squash register, whose compare would lengthen the input path of
+       the pick, so rks_disp would need the EX resolution as a new input, and
+       rks_free the same for the register limits. Listed in the README's
+       known issues.
      - ``recovery_rename_loss`` (all other threads within their reserves,
        no loss seen); ``recovery_rename_loss_regs`` (free list at the reserve
-       limit, no loss seen)
+       limit, no loss seen, with the squashed thread's RN1 group holding
+       registers in 18 squash cycles on seed 1); cover ``c_squash_rn1_regs``
    * - R3-5
      - A killed load's miss arrives in the squash cycle, its slot is cleared
        and reused by another thread's load in the next cycle, and a cancel
@@ -401,36 +407,48 @@ sections of the microarchitecture document.
      - rks_disp unit test (two threads held at the INT0 cap while two others
        ask for raises, each of which must keep renaming),
        ``a_queue_reserve``, ``fair_alu_chase``, ``fair_alu_deps``,
-       ``review_queue_reserve`` (passes, but does not show that it reaches
-       the state)
+       ``review_queue_reserve`` (fails unless rks_disp counts a raised
+       reserve meeting a full queue, cover ``c_queue_reserve_full``)
    * - R6-2
      - With INT0 and INT1 rooms of (1, 1 to 4) or (2, 2), steering by the
        thread's own rooms admits fewer uops than the rooms allow, and the
        uop left out raises the INT0 reserve although INT1 had room.
      - low
-     - None yet. A registered steering table from both rooms would admit
-       the whole group where the rooms allow it.
+     - None. A steering table from both rooms needs the positions of the
+       group's plain ALU uops, which come from the rename-buffer flops with
+       the rooms, so the table would put a lookup ahead of admission on the
+       RN0 path, or a cycle of delay on the needs. The case costs uops only
+       while both integer rooms of the thread are below a group, and the
+       raise it starts lasts at most ``SHORT_HOLD`` cycles. No target is
+       missed by it.
      - None
    * - R6-3
      - A thread at its starvation limit is exempt from the demotion, so when
        its branch in ALU0 mispredicts, its wrong-path group wins the pick of
        the resolution cycle and another thread loses that rename cycle.
      - low
-     - None. With ICOUNT enabled a starved thread leads the order ahead of
-       any demotion, so dropping the exemption alone would not help. Putting
-       the demotion ahead of starvation would grow the progress bound by the
-       queue size and needs a new formal depth. Listed in the README's known
-       issues.
-     - ``review_starved_recovery``, which fails on seed 1 with one rename
-       cycle lost and one undecided at *R* + 1 in 277 judged recoveries
+     - Fixed. The demotion now comes ahead of starvation, so a starved
+       thread that is resolving is put last too. rks_alloc counts these
+       demotions between the thread's picks and keeps a starved thread in
+       place after ``IQ_SIZE`` of them. A thread that is not picked adds no
+       INT0 entries, so the limit is never reached in operation, and it keeps
+       the progress bound whatever ALU0's register read carries. The bound
+       grew by ``IQ_SIZE`` to ``PROGRESS_BOUND`` (80 cycles past the
+       suspension window, 68 in the formal build).
+     - ``review_starved_recovery`` (no rename cycle lost or undecided in
+       277 judged recoveries on seed 1, one mispredict of a starved thread in
+       the cycle of its demotion), rks_alloc unit test (a victim resolving in
+       every cycle still leads), cover ``c_starved_mispredict``
    * - R6-4
      - A restore mark takes the pick ahead of the demotion, so a restored
        thread whose older branch is resolving can win the pick with a group
        that is then discarded.
      - low
-     - None. The mark could wait one cycle while its thread resolves, but
-       rks_disp does not see which thread resolves, and that flag would be a
-       new input on the pick path. Listed in the README's known issues.
+     - None. The fix of R6-3 leaves the restore mark ahead of the order,
+       so this case is unchanged. The mark could wait one cycle while its
+       thread resolves, but a restored thread whose older branch then
+       resolves correctly would miss the four-cycle recovery target when
+       another thread takes the cycle. Listed in the README's known issues.
      - None
    * - R6-5
      - The larger reserve stays raised through a squash, a walk or a block
@@ -461,11 +479,21 @@ sections of the microarchitecture document.
        uses the largest window, so it cannot see the stall of R6-1 and does
        not state the requirement's bound of one window plus a stated bound.
      - medium
-     - None yet. The fix of R6-1 keeps ``QUEUE_RESERVE`` entries of every
-       queue for every active thread, so that stall cannot recur, but
-       ``a_progress`` still covers only admissible threads and the largest
-       window. Listed in the README's known issues.
-     - ``a_progress``, the top-level progress check
+     - Fixed in simulation. ``a_progress`` now counts every active thread
+       with a head uop whose own needs can be met (ROB partition, LQ, SQ,
+       queue cap, and room or a holding below the reserve for integer
+       registers and its queue), outside drains, walks, serializing blocks
+       and its squash cycle. It leaves out suspended cycles and compares the
+       rest with ``PROGRESS_BOUND``, and ``a_susp_length`` in rks_alloc
+       checks that a suspension lasts the window in which it was decided.
+       FP registers count only with room, because rks_disp does not see the
+       FP occupancy. The formal progress job keeps the narrower
+       ``a_progress_admissible`` (admissible head group, ``WINDOW_MAX +
+       PROGRESS_BOUND``), because its harness drives the register limits and
+       queue releases freely.
+     - ``a_progress`` in every simulation, ``a_progress_admissible`` and
+       ``a_susp_length`` in the formal progress job (bounded, depth 136),
+       the top-level progress check
    * - R6-8
      - The starvation exception is worded in three ways (reaching the limit
        in that cycle or being at it, and leading with ICOUNT on or always).

@@ -667,6 +667,22 @@ the thread's picks are blocked. The decision of window cycle 4 of window
 *n* + 2 never suspends the same thread again. A write that clears CTRL.SUSP_EN
 in an access phase in cycle *a* ends the suspension from cycle *a* + 2.
 
+Rename progress
+---------------
+
+An enabled thread with a uop in its rename buffer renames within its
+suspension, if it is suspended, plus ``PROGRESS_BOUND`` cycles, which is
+``4 x STARVE_LIMIT + IQ_SIZE`` (80 in the full and management builds, 68 in
+the formal build). A suspension lasts one window, so the bound is never more
+than one window plus ``PROGRESS_BOUND``. The count starts in the cycle in
+which the thread's own needs for that uop can be met: room in its ROB
+partition, LQ and SQ and under its queue cap, and for its destination
+registers and issue queue either room or fewer held than its reserve. It
+restarts after a drain, a ROB walk of the thread, a wait behind its
+serializing uop and its squash. With a full pool or queue, a thread that
+holds more than its reserve waits for releases first, and that wait is not
+bounded here.
+
 Traces
 ------
 

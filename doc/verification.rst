@@ -9,6 +9,12 @@ model of its thread, and every store the block releases is checked against the
 store the model expected. The same testbench builds for the full and the
 management build.
 
+The one exception to the ports is a set of state counts that rks_alloc and
+rks_disp keep in simulation only, beside their cover properties, for states
+that the ports cannot show. ``tb_top`` copies them every cycle by
+hierarchical reference into variables of ``rks_tb_pkg``, and a test that
+names a minimum count fails with a message when the count stays below it.
+
 The reference model is a transaction-level RV64IMAFDC machine per thread in
 machine mode, written in C. In the management build it has no F and D, so
 every FP instruction and FP CSR access traps there. The models call it, its FP
@@ -111,12 +117,13 @@ targets:
      - ``+park_at``, ``+park_mask``, ``+unpark_at`` and ``+thread_en_addr``
    * - ``recovery``
      - ``rks_tb_test_recovery``
-     - ``+icount_off``, ``+free_sample`` and the targets
-       ``+target_recovery`` and ``+loss_check`` with ``+min_recoveries``
+     - ``+icount_off``, ``+free_sample``, ``+min_starved_mispredicts`` and
+       the targets ``+target_recovery`` and ``+loss_check`` with
+       ``+min_recoveries``
    * - ``policy``
      - ``rks_tb_test_policy``
-     - The suspension options, ``+poll``, ``+poll_every``, ``+free_sample``
-       and ``+min_coincidences``
+     - The suspension options, ``+poll``, ``+poll_every``, ``+free_sample``,
+       ``+min_coincidences`` and ``+min_reserve_full``
 
 A test fails when it is given a plusarg of another class, because that
 plusarg would be ignored. The other plusargs set the neighbor models and work
@@ -499,6 +506,11 @@ Options
      - 0, 0
      - Count the rename cycles lost during recoveries, and fail unless N
        recoveries are judged
+   * - ``+min_starved_mispredicts=N``
+     - none
+     - Recovery class only. Fail unless rks_alloc counts N mispredicts of a
+       thread that was starved and resolving when the order of the
+       resolution cycle was formed
    * - ``+watchdog=N``, ``+max_cycles=N``
      - 20,000, 2,000,000
      - Cycles without a commit, and cycles in all, before the test fails
@@ -597,8 +609,9 @@ Tests
        a longest rename gap of the ``+progress_check`` line above 96 cycles.
        It can always obtain its reserve of INT0, so it is admissible at most
        32 cycles after its CSR read and picked within 4 x ``STARVE_LIMIT``
-       cycles of that. The ports do not show whether the raised reserves met
-       a full INT0
+       cycles of that. It also fails unless rks_disp counts at least one
+       cycle in which a raised reserve meets a full queue
+       (``+min_reserve_full=1``, cover ``c_queue_reserve_full``)
    * - ``review_starved_recovery``
      - full
      - ``review_starve``, then ``alumem_steady`` on every other thread
@@ -606,8 +619,10 @@ Tests
        mispredicts, with a recovering thread whose waiting uops put it last
        in the ICOUNT order, so that a resolution can fall in a cycle in which
        it reaches the starvation limit (Design review, section Review of the
-       steering and reserve rules, R6-3). The ports do not show whether it
-       did
+       steering and reserve rules, R6-3). It also fails unless rks_alloc
+       counts at least one mispredict of a starved thread whose branch put
+       it last in the order of the resolution cycle
+       (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
 
 Targets
 -------
@@ -1134,6 +1149,20 @@ a cover property over its generate indices.
      - rks_rob
      - The partitions change at the end of a drain in which a parked thread
        had ROB entries when the drain began
+   * - ``c_starved_mispredict``
+     - rks_alloc
+     - A mispredict of a thread that was at its starvation limit with its
+       branch in ALU0's register read when the order of the resolution cycle
+       was formed, so that the order put it last
+   * - ``c_queue_reserve_full``
+     - rks_disp
+     - An active thread that is not suspended holds a raised reserve of a
+       queue while that queue is full
+   * - ``c_squash_rn1_regs``
+     - rks_disp
+     - The squashed thread's RN1 group holds integer registers in the squash
+       cycle (Design review, R3-4). The recovery tests print its count, 18
+       in ``recovery_rename_loss_regs`` on seed 1
 
 Limitations
 -----------
@@ -1291,7 +1320,7 @@ Jobs and results
      - 317 s (66 s)
    * - progress bmc
      - rks_disp, rks_alloc
-     - a_progress, a_admit_int, a_admit_prefix, a_admit_rob,
+     - a_progress_admissible, a_susp_length, a_admit_int, a_admit_prefix, a_admit_rob,
        a_prio_permutation, a_window_cycle, a_total_sum
      - abc bmc3
      - 132
@@ -1419,7 +1448,7 @@ that both start in the first cycle after reset.
 
 The rename progress check (``+progress_check=1``) fails a test when a thread
 has uops in its rename buffer (decode credits outstanding) for more than
-``WINDOW_MAX + 4 x STARVE_LIMIT`` cycles (65,600 in the full build) without a
+``WINDOW_MAX + PROGRESS_BOUND`` cycles (65,616 in the full build) without a
 group on the rename trace. It cannot see drains, so it refuses to run with
 parking or a mid-run reset. It also counts cycles in which the thread waits
 for ROB entries or behind a serializing uop, because the ports do not show
@@ -1474,6 +1503,10 @@ Suspension options
    * - ``+min_coincidences=N``
      - none
      - Fail unless each of the three coincidences is seen N times
+   * - ``+min_reserve_full=N``
+     - none
+     - Fail unless rks_disp counts N cycles in which a raised queue reserve
+       meets a full queue
    * - ``+progress_check=1``
      - 0
      - Rename progress check

@@ -216,9 +216,6 @@ KNOWN_FAILING = {
     "susp_gain_mixed_full": "this mix is not register-bound, and suspension gains little in it",
     "susp_bound_one_full": "beside one chase the three other threads already keep the three"
                            " ALUs busy, so suspending the chase gains nothing",
-    "review_starved_recovery_full": "review finding R6-3: a thread at its starvation limit is"
-                                    " exempt from the demotion, so its wrong-path group can win"
-                                    " the pick of the resolution cycle",
 }
 
 
