@@ -122,13 +122,14 @@ TESTS = [
     # Review cases at the ports: two ALU streams beside two chases that fill INT0 behind misses
     ("review_queue_reserve", ["full"],
      ["review_alu", "review_chase", "review_alu", "review_chase"],
-     ["+class=policy", "+miss=0", "+mispredict=0", "+slot_empty=0", "+progress_check=1"]),
+     ["+class=policy", "+miss=0", "+mispredict=0", "+slot_empty=0", "+progress_check=1",
+      "+min_reserve_full=1"]),
     # A recovering thread that ICOUNT passes over, its branches resolving at any offset from
     # its starvation picks, beside threads that always have a group to rename
     ("review_starved_recovery", ["full"],
      ["review_starve", "alumem_steady", "alumem_steady", "alumem_steady"],
      ["+class=recovery", "+mispredict=300", "+mispredict_threads=1", "+loss_check=1",
-      "+min_recoveries=200",
+      "+min_recoveries=200", "+min_starved_mispredicts=1",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
     # An older mispredict resolving while the thread's restore mark from a younger one is
     # still pending: every branch of thread 0 is injected, so each never-taken branch behind a
@@ -238,9 +239,6 @@ KNOWN_FAILING = {
     "susp_gain_mixed_full": "this mix is not register-bound, and suspension gains little in it",
     "susp_bound_one_full": "beside one chase the three other threads already keep the three"
                            " ALUs busy, so suspending the chase gains nothing",
-    "review_starved_recovery_full": "review finding R6-3: a thread at its starvation limit is"
-                                    " exempt from the demotion, so its wrong-path group can win"
-                                    " the pick of the resolution cycle",
     "recovery_rename_loss_two_pending_full": "review finding R6-4: the restore mark of a younger"
                                              " mispredict takes the pick ahead of the demotion"
                                              " while the older one resolves",
