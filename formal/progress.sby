@@ -5,6 +5,8 @@ bmc
 cover
 
 [options]
+bmc: timeout 900
+cover: timeout 300
 bmc: mode bmc
 bmc: depth 132
 cover: mode cover
@@ -15,7 +17,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I . rks_pkg.sv rks_disp_admit.sv rks_disp.sv rks_alloc.sv rks_progress_formal.sv --top rks_progress_formal
+read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I . rks_pkg.sv rks_disp_admit.sv rks_disp.sv rks_alloc.sv rks_progress_check.sv rks_progress_formal.sv --top rks_progress_formal
 prep -top rks_progress_formal
 flatten
 # Assume the units' input checks, which state what their neighbors guarantee
@@ -28,4 +30,5 @@ chformal -assert2assume */*.a_counter_range */*.a_pointer_range */*.a_occupancy_
 ../rtl/rks_disp_admit.sv
 ../rtl/rks_disp.sv
 ../rtl/rks_alloc.sv
+rks_progress_check.sv
 rks_progress_formal.sv

@@ -4,7 +4,10 @@
 
 module rks_progress_formal
   import rks_pkg::*;
-(
+#(
+    // Stated progress bound beyond one window of WINDOW_MAX cycles
+    parameter int unsigned PROGRESS_BOUND = 4 * STARVE_LIMIT
+) (
     input logic                                                        clk_i,
     input logic                                                        rst_ni,
     input cfg_t                                                        cfg_i,
@@ -88,6 +91,17 @@ module rks_progress_formal
       .susp_count_o(susp_count),
       .susp_valid_o(susp_valid),
       .susp_tid_o  (susp_tid)
+  );
+
+  // Check that every ready thread is picked within one window plus the
+  // stated bound
+  rks_progress_check #(
+      .BOUND(WINDOW_MAX + PROGRESS_BOUND)
+  ) u_progress (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ready_i(u_disp.ready),
+      .pick_i (pick)
   );
 
   // Hold reset for the first cycle only

@@ -6,6 +6,9 @@ walk
 cover
 
 [options]
+bmc: timeout 600
+walk: timeout 600
+cover: timeout 300
 bmc: mode bmc
 bmc: depth 8
 walk: mode bmc

@@ -13,25 +13,28 @@ limit=${FORMAL_TIMEOUT:-1800}
 parallel=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
-# Jobs as file and task, longest first. Every task but cover is a bounded
-# check.
+# Jobs as file and task, longest first. Tasks named prove are proofs by
+# k-induction or PDR, cover tasks must reach every cover point, and every
+# other task is a bounded check.
 jobs=(
   "progress bmc"
   "free bmc"
   "rob walk"
   "rob bmc"
   "ckpt walk"
+  "free prove"
   "rob cover"
   "progress cover"
   "free count"
   "free cover"
+  "ckpt prove"
   "ckpt bmc"
   "ckpt cover"
 )
 
 # Check the tools
 missing=0
-for tool in sby yosys yosys-abc yices-smt2 python3 timeout; do
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla python3 timeout; do
   if ! command -v "$tool" >/dev/null; then
     echo "formal: missing tool $tool"
     missing=1
@@ -81,21 +84,45 @@ def option(key):
     return "?"
 
 depth = option("depth")
+mode = option("mode")
+engine = "?"
+section = ""
+for line in open(sby):
+    line = line.strip()
+    if line.startswith("["):
+        section = line
+    elif section == "[engines]" and line:
+        m = re.match(r"(\w+):\s*(.*)$", line)
+        if not m:
+            engine = line
+        elif m.group(1) == task:
+            engine = m.group(2)
 status = "TIMEOUT" if rc == 124 else ("PASS" if rc == 0 and "DONE (PASS" in text else "FAIL")
+if "DONE (TIMEOUT" in text:
+    status = "TIMEOUT"
 bad = 0
 
 if task != "cover":
+    asserts = []
     try:
         asserts = [a[0].lstrip("\\") for a in
                    json.load(open(wdir + "/model/design_aiger.ywa"))["asserts"]]
     except (OSError, ValueError, KeyError):
-        asserts = []
+        try:
+            for line in open(wdir + "/model/design_smt2.smt2"):
+                m = re.match(r"; yosys-smt2-assert \d+ (\S+)", line)
+                if m:
+                    asserts.append(m.group(1).lstrip("\\"))
+        except OSError:
+            pass
     if not asserts:
         print("formal: %-8s %-5s no property list (rc %d)" % (name, task, rc))
         bad = 1
     failed = set(re.findall(r"failed assertion \S+?\.\\?(\S+) at", text))
     for a in asserts:
-        if status == "PASS":
+        if status == "PASS" and mode == "prove":
+            verdict = "proved (%s)" % engine
+        elif status == "PASS":
             verdict = "bounded depth %s" % depth
         elif a in failed:
             verdict = "failed"
