@@ -22,7 +22,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model coverage formal mutants spike synth top tools-check FORCE
+.PHONY: all lint elab test model coverage formal formal-deep mutants spike synth top tools-check FORCE
 
 all: lint elab test
 
@@ -95,6 +95,10 @@ coverage: tools-check
 # SymbiYosys checks of the formal build
 formal:
 	@FORMAL_JOBS=$(JOBS) formal/run.sh $(BUILD)/formal
+
+# Deeper bounded checks of the formal build, outside CI
+formal-deep:
+	@FORMAL_JOBS=$(JOBS) FORMAL_SET=deep formal/run.sh $(BUILD)/formal-deep
 
 # Decoder table and reference model against Spike
 spike:

@@ -3,18 +3,22 @@
 [tasks]
 prove
 bmc
+deep
 count
 cover
 
 [options]
 prove: timeout 300
 bmc: timeout 600
+deep: timeout 1800
 count: timeout 300
 cover: timeout 300
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
-bmc: depth 7
+bmc: depth 6
+deep: mode bmc
+deep: depth 7
 count: mode bmc
 count: depth 4
 cover: mode cover
@@ -23,6 +27,7 @@ cover: depth 4
 [engines]
 prove: smtbmc bitwuzla
 bmc: abc bmc3
+deep: abc bmc3
 count: abc bmc3
 cover: smtbmc yices
 
@@ -34,12 +39,12 @@ flatten
 chformal -assert2assume */*.a_pop_promised */*.a_alloc_count */*.a_alloc_order */*.a_no_double_free */*.a_restore_count */*.a_occ_underflow
 chformal -assert2assume */*.a_alloc_rn1_thread */*.a_no_fp_*
 # Prove the queue, pick and limit invariants by induction. The counting
-# properties stay bounded, because no solver closes their induction step.
+# properties stay bounded, because no solver closes their induction step, and
+# the bounded tasks leave out what the proof covers.
 prove: chformal -remove */*.a_free_count */*.a_conservation */*.a_inv_queue_free */*.a_inv_free_pool */*.a_inv_occ_pool */*.a_inv_bitmap_free
-bmc: chformal -assert2assume */*.a_queue_exclusive */*.a_pop_present */*.a_promise_range */*.a_queue_bound */*.a_queue_count */*.a_inv_queue_range */*.a_inv_promise_room */*.a_inv_limit_room */*.a_inv_limit_width
-bmc: chformal -remove */*.a_free_count */*.a_inv_bitmap_free
-count: chformal -assert2assume */*.a_queue_exclusive */*.a_pop_present */*.a_promise_range */*.a_queue_bound */*.a_queue_count */*.a_inv_queue_range */*.a_inv_promise_room */*.a_inv_limit_room */*.a_inv_limit_width
-count: chformal -remove */*.a_conservation */*.a_inv_queue_free */*.a_inv_free_pool */*.a_inv_occ_pool
+bmc: chformal -remove */*.a_free_count */*.a_inv_bitmap_free */*.a_queue_exclusive */*.a_pop_present */*.a_promise_range */*.a_queue_bound */*.a_queue_count */*.a_inv_queue_range */*.a_inv_promise_room */*.a_inv_limit_room */*.a_inv_limit_width
+deep: chformal -remove */*.a_free_count */*.a_inv_bitmap_free */*.a_queue_exclusive */*.a_pop_present */*.a_promise_range */*.a_queue_bound */*.a_queue_count */*.a_inv_queue_range */*.a_inv_promise_room */*.a_inv_limit_room */*.a_inv_limit_width
+count: chformal -remove */*.a_conservation */*.a_inv_queue_free */*.a_inv_free_pool */*.a_inv_occ_pool */*.a_queue_exclusive */*.a_pop_present */*.a_promise_range */*.a_queue_bound */*.a_queue_count */*.a_inv_queue_range */*.a_inv_promise_room */*.a_inv_limit_room */*.a_inv_limit_width
 
 [files]
 ../rtl/rks_defines.svh

@@ -6,10 +6,10 @@
 module rks_ckpt_check
   import rks_pkg::*;
 (
-    input logic                     clk_i,
+    input logic                    clk_i,
     // Assertions sample the asynchronous reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input logic                     rst_ni,
+    input logic                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input logic     [NUM_CKPT-1:0] valid_i,
     input tid_t     [NUM_CKPT-1:0] owner_i,

@@ -10,18 +10,18 @@ module rks_free_list_check
     parameter int unsigned NUM_FIXED = NUM_THREADS * NUM_AREG_INT,
     parameter int unsigned QUEUE_W   = $clog2(PREPICK_DEPTH + 1)
 ) (
-    input logic                                     clk_i,
+    input logic                                      clk_i,
     // Assertions sample the asynchronous reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                     rst_ni,
+    input logic                                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input logic  [     NUM_REGS-1:0]                bitmap_i,
-    input preg_t [PREPICK_DEPTH-1:0]                queue_i,
-    input logic  [      QUEUE_W-1:0]                count_i,
-    input logic  [   PREG_CNT_W-1:0]                free_i,
+    input logic  [     NUM_REGS-1:0]                 bitmap_i,
+    input preg_t [PREPICK_DEPTH-1:0]                 queue_i,
+    input logic  [      QUEUE_W-1:0]                 count_i,
+    input logic  [   PREG_CNT_W-1:0]                 free_i,
     input logic  [  NUM_THREADS-1:0][PREG_CNT_W-1:0] occ_i,
     input logic  [  NUM_THREADS-1:0][ GRP_CNT_W-1:0] limit_i,
-    input logic  [    GRP_CNT_W-1:0]                promise_i
+    input logic  [    GRP_CNT_W-1:0]                 promise_i
 );
 
   localparam int unsigned POOL = NUM_REGS - NUM_FIXED;

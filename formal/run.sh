@@ -14,23 +14,33 @@ parallel=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
 # Jobs as file and task, longest first. Tasks named prove are proofs by
-# k-induction or PDR, cover tasks must reach every cover point, and every
-# other task is a bounded check.
-jobs=(
-  "progress bmc"
-  "free bmc"
-  "rob walk"
-  "rob bmc"
-  "ckpt walk"
-  "free prove"
-  "rob cover"
-  "progress cover"
-  "free count"
-  "free cover"
-  "ckpt prove"
-  "ckpt bmc"
-  "ckpt cover"
-)
+# k-induction, cover tasks must reach every cover point, and every other task
+# is a bounded check. FORMAL_SET=deep runs the deeper bounded checks that stay
+# outside CI.
+if [ "${FORMAL_SET:-ci}" = deep ]; then
+  jobs=(
+    "free deep"
+    "owner deep"
+  )
+else
+  jobs=(
+    "progress bmc"
+    "owner bmc"
+    "free bmc"
+    "rob walk"
+    "rob bmc"
+    "ckpt walk"
+    "free prove"
+    "owner cover"
+    "rob cover"
+    "progress cover"
+    "free count"
+    "free cover"
+    "ckpt prove"
+    "ckpt bmc"
+    "ckpt cover"
+  )
+fi
 
 # Check the tools
 missing=0
