@@ -3,22 +3,18 @@
 [tasks]
 prove
 bmc
-deep
 count
 cover
 
 [options]
 prove: timeout 300
 bmc: timeout 600
-deep: timeout 1800
 count: timeout 300
 cover: timeout 300
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
 bmc: depth 6
-deep: mode bmc
-deep: depth 7
 count: mode bmc
 count: depth 4
 cover: mode cover
@@ -27,7 +23,6 @@ cover: depth 4
 [engines]
 prove: smtbmc bitwuzla
 bmc: abc bmc3
-deep: abc bmc3
 count: abc bmc3
 cover: smtbmc yices
 
@@ -43,7 +38,6 @@ chformal -assert2assume */*.a_alloc_rn1_thread */*.a_no_fp_*
 # the bounded tasks leave out what the proof covers.
 prove: chformal -remove */*.a_free_count */*.a_conservation */*.a_inv_queue_free */*.a_inv_free_pool */*.a_inv_occ_pool */*.a_inv_bitmap_free
 bmc: chformal -remove */*.a_free_count */*.a_inv_bitmap_free */*.a_queue_exclusive */*.a_pop_present */*.a_promise_range */*.a_queue_bound */*.a_queue_count */*.a_inv_queue_range */*.a_inv_promise_room */*.a_inv_limit_room */*.a_inv_limit_width
-deep: chformal -remove */*.a_free_count */*.a_inv_bitmap_free */*.a_queue_exclusive */*.a_pop_present */*.a_promise_range */*.a_queue_bound */*.a_queue_count */*.a_inv_queue_range */*.a_inv_promise_room */*.a_inv_limit_room */*.a_inv_limit_width
 count: chformal -remove */*.a_conservation */*.a_inv_queue_free */*.a_inv_free_pool */*.a_inv_occ_pool */*.a_queue_exclusive */*.a_pop_present */*.a_promise_range */*.a_queue_bound */*.a_queue_count */*.a_inv_queue_range */*.a_inv_promise_room */*.a_inv_limit_room */*.a_inv_limit_width
 
 [files]

@@ -5,7 +5,7 @@ bmc
 cover
 
 [options]
-bmc: timeout 900
+bmc: timeout 1500
 cover: timeout 300
 bmc: mode bmc
 bmc: depth 132

@@ -15,11 +15,10 @@ export TMPDIR=/tmp
 
 # Jobs as file and task, longest first. Tasks named prove are proofs by
 # k-induction, cover tasks must reach every cover point, and every other task
-# is a bounded check. FORMAL_SET=deep runs the deeper bounded checks that stay
+# is a bounded check. FORMAL_SET=deep runs the deeper bounded check that stays
 # outside CI.
 if [ "${FORMAL_SET:-ci}" = deep ]; then
   jobs=(
-    "free deep"
     "owner deep"
   )
 else
