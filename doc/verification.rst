@@ -1165,32 +1165,113 @@ Formal checks
 -------------
 
 The formal build (two threads, 48 integer registers with 19 renamed per
-thread, a 16-entry ROB, four checkpoints and a window of 8 to 64 cycles) is
-checked with SymbiYosys. Each job reads the RTL with ``read_slang`` and
-defines ``RKS_SBY``. Every ``RKS_ASSERT_INV`` property of the units in the job
-then becomes an assertion for the solver. The same properties run as
-concurrent assertions in every Verilator test. Properties written with
-``RKS_ASSERT`` (implications and ``$past``) are not read by the formal jobs.
+thread, a 16-entry ROB, four checkpoints with at most three per thread and a
+window of 8 to 64 cycles) is checked with SymbiYosys. Each job reads the RTL
+with ``read_slang`` and defines ``RKS_SBY``. Every ``RKS_ASSERT_INV``
+property of the units in the job then becomes an assertion for the solver.
+The same properties run as concurrent assertions in every Verilator test.
+Properties written with ``RKS_ASSERT`` (implications and ``$past``) are not
+read by the formal jobs.
 
 A harness in ``formal/`` instantiates the units of a job and leaves every
 other input free. A unit's own input checks, such as ``a_no_double_free`` in
-``rks_free_list``, describe what its neighbors guarantee. The job script turns
-them into assumptions with ``chformal -assert2assume``, so the harness only
-constrains the remaining inputs. Each job also has a cover task. It must
-reach the events that make the checks meaningful, such as a free, a restore
-of a nonempty vector, a suspension and a thread passed over for 16 cycles.
+``rks_free_list``, describe what its neighbors guarantee. A job of one unit
+turns them into assumptions with ``chformal -assert2assume``, so the harness
+only constrains the remaining inputs. The ownership job instead connects
+rks_rob, rks_free and rks_ckpt and checks these input checks as assertions.
+Each job also has a cover task. It must reach the events that make the
+checks meaningful, such as a free, a restore of a nonempty vector, a
+suspension and a thread passed over for 16 cycles.
 
 Run ``make formal`` from the repository root. You need SymbiYosys, Yosys with
-``read_slang``, ``yosys-abc`` and Yices. The script runs ``JOBS`` tasks at a
-time, longest first, and prints one line per property or cover point with its
-depth and run time. It exits non-zero on a failed or undecided check, an
-unreached cover point, a missing tool, or a task that runs longer than
-``FORMAL_TIMEOUT`` seconds (1,800 by default).
+``read_slang``, ``yosys-abc``, Yices and Bitwuzla. The script runs ``JOBS``
+tasks at a time, longest first, and prints one line per property or cover
+point with its result and run time. Every task has a time limit in its
+``.sby`` file, and ``FORMAL_TIMEOUT`` (1,800 seconds by default) bounds each
+task again from outside. The script exits non-zero on a failed or undecided
+check, an unreached cover point, a missing tool or a task that runs out of
+time.
 
-A bounded result of depth *d* means that no assertion fails in the first *d*
+A task named ``prove`` proves its properties for every reachable state, by
+k-induction with Bitwuzla. Its properties are printed as ``proved``. A
+bounded result of depth *d* means that no assertion fails in the first *d*
 cycles after reset, the reset cycle included. Because an assertion is sampled
 at a clock edge, a state is checked one cycle after it is reached, so a fault
-needs one cycle of margin beyond its first bad state.
+needs one cycle of margin beyond its first bad state. The bounded tasks of a
+job leave out or assume what its ``prove`` task has proved, which is sound
+because those properties hold in every reachable state.
+
+Invariants
+~~~~~~~~~~
+
+The induction proofs need invariants beyond the unit's own properties. They
+are kept in checker modules in ``formal/``, bound into the unit by a bind
+file, so that each is written once and read both by SymbiYosys and by
+Verilator. Every checker drives nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker, bound into
+     - Rule
+   * - a_inv_queue_range
+     - ``rks_free_list_check``, rks_free_list
+     - Every pre-pick queue entry below the count names a register.
+   * - a_inv_promise_room
+     - ``rks_free_list_check``, rks_free_list
+     - The registers promised to the last pick are in the queue.
+   * - a_inv_limit_room
+     - ``rks_free_list_check``, rks_free_list
+     - Each thread's limit plus the last promise fits in the queue, so the
+       next pick can always pop what it was promised (``a_pop_present``).
+   * - a_inv_limit_width
+     - ``rks_free_list_check``, rks_free_list
+     - Each limit is at most four, so a promise is in range
+       (``a_promise_range``).
+   * - a_inv_free_pool, a_inv_occ_pool
+     - ``rks_free_list_check``, rks_free_list
+     - The free count and every occupancy are at most the pool (10 in the
+       formal build).
+   * - a_inv_queue_free, a_inv_bitmap_free
+     - ``rks_free_list_check``, rks_free_list
+     - The queue count is at most the free count, and the bitmap population
+       plus the queue count is at most the pool.
+   * - a_inv_next_id
+     - ``rks_ckpt_check``, rks_ckpt
+     - The next checkpoint id is the lowest free one.
+   * - a_inv_avail
+     - ``rks_ckpt_check``, rks_ckpt
+     - A thread's availability flag is set exactly when a checkpoint is free
+       and the thread holds fewer than ``CKPT_PER_THREAD`` (three in the
+       formal build, six in the others).
+   * - a_progress_bound
+     - ``rks_progress_check``, instantiated in the progress harness
+     - A thread that rks_disp holds ready (active, outside a drain and a
+       walk, not behind a serializing uop, not squashed in that cycle and
+       with an admissible head group) is picked within ``WINDOW_MAX`` plus
+       ``PROGRESS_BOUND`` cycles.
+   * - a_owner_once, a_owner_one_kind, a_owner_every
+     - ownership harness
+     - Every integer register is exactly one of free (bitmap or pre-pick
+       queue), committed (in a committed map of rks_rob) and in flight (the
+       destination of a DS group or of a ROB entry that is live or still
+       owed to the walk).
+
+``PROGRESS_BOUND`` is a parameter of ``formal/rks_progress_formal.sv``. It is
+the bound stated in the Microarchitecture document (section Admission and
+steering) beyond one window: ``4 x STARVE_LIMIT``, 64 cycles. With
+``WINDOW_MAX`` of 64 the check
+allows 128 cycles, the same figure as ``a_progress`` of rks_disp. If the
+stated bound changes, change this parameter alone.
+
+In simulation the free-list and checkpoint checkers are bound into the rks_free
+and rks_ckpt unit benches (``formal/rks_free_bind.sv`` and
+``formal/rks_ckpt_bind.sv`` in their ``sim.f``), and the ROB checker into the
+rks_rob unit bench. The progress check reads rks_disp's ready flags and is
+not bound into a bench, so in simulation the same rule is checked by
+``a_progress`` of rks_disp, which runs in every test. The ownership
+assertions read signals of three units and run only in their formal job.
 
 ROB checker
 ~~~~~~~~~~~
@@ -1233,25 +1314,84 @@ frees. Its properties are:
 
 The checker drives no signal of rks_rob. In simulation,
 ``formal/rks_rob_bind.sv`` binds it into every rks_rob, so its properties run
-as concurrent assertions. Add both files to a Verilator build of rks_rob, or
-pass them with ``--link`` to ``dv/top/run.py``. ``make test`` does not add
-them yet. The rob job leaves the ROB's own ``RKS_ASSERT_INV`` checks to the
-simulations, because they double the solver time.
+as concurrent assertions. The rks_rob unit bench adds both files in its
+``sim.f``. The top-level build does not add them yet, and you can pass them
+with ``--link`` to ``dv/top/run.py``. The rob job leaves the ROB's own
+``RKS_ASSERT_INV`` checks to the simulations, because they double the solver
+time.
 
-The formal harness ``formal/rks_rob_formal.sv`` models the neighbors. Both
-threads are enabled, so the partitions never change. RN1 groups of one to four
-uops take ROB credits as rks_disp counts them (at most the partition size less
-one, returned through ``release_o``) and wait out squashes, walks and drains,
-and each group is written at DS in the next cycle. Uops are ALU ops, branches
-and no-ops, with distinct new registers. Completions come from ALU0 and the
-load port, a load fault is the only completion exception, and DS may mark an
-illegal instruction. Every written, live entry completes within three cycles,
-and a branch resolves once, before its completion. Interrupts, CSR accesses,
-refetch marks and stores are off. Under this fair completion, a head is
-done within three cycles of its DS write and commits within three more.
+The formal harness ``formal/rks_rob_formal.sv`` models the neighbors from the
+ports of rks_rob alone, so it keeps working when the commit path inside
+rks_rob is retimed. Both threads are enabled, so the partitions never change.
+RN1 groups of one to four uops take ROB credits as rks_disp counts them (at
+most the partition size less one, returned through ``release_o``, whatever
+the cycle in which rks_rob reports a release) and wait out squashes, walks and
+drains, and each group is written at DS in the next cycle. Uops are ALU ops,
+branches and no-ops, with distinct new registers. Completions come from ALU0
+and the load port, a load fault is the only completion exception, and DS may
+mark an illegal instruction. Every written, live entry completes within three
+cycles, and a branch resolves once, before its completion. Under this fair
+completion, a head is done within three cycles of its DS write and commits
+within three more.
+
+The ROB job and the ownership job leave these out, because each adds inputs
+and state that the bounded depth cannot afford:
+
+- Interrupts: ``irq_i`` is held low, so an interrupt taken at the head, the
+  wait of an interrupt behind a serializing uop and the interrupt cause in
+  the commit slot are not checked.
+- CSR accesses and system uops: ``csr_req_i`` is held idle and no uop is a
+  CSR, fence, fence.i, mret, ecall, ebreak or wfi uop, so serializing
+  commits, the CSR side effects at the head and the return from a trap are
+  not checked.
+- Refetches: ``refetch_i`` is held idle, so the trap squash of a
+  memory-order violation is not checked.
+- Loads and stores: RN1 groups carry none, ``st_release_ready_i`` is held
+  high and ``st_drain_i`` low, so store release at commit, its backpressure
+  and the load and store flags of a commit slot are not checked.
+  ``a_head_progress`` leaves store and system heads out for the same reason.
+- Drains: the thread enables never change, so a drain and the repartition
+  after it are not checked.
+
+These paths are covered only by simulation: the rks_rob unit bench, with the
+ROB checker bound in, and the top-level tests.
+
+Ownership job
+~~~~~~~~~~~~~
+
+``formal/rks_owner_formal.sv`` connects rks_rob, rks_free and rks_ckpt as
+``rks_top`` does and models rename between them. It keeps a speculative map
+per thread, which RN1 groups write and which restores, walk map writes and
+trap copies from the committed map rewrite. An RN0 pick promises at most the
+free list's limit, and its RN1 group in the next cycle takes that many queue
+heads in order, reads each old mapping through the group, takes a checkpoint
+for its first branch when the thread has one available, and is written at DS
+in the cycle after. A branch resolves with the checkpoint it took, and the
+resolution reaches rks_ckpt a cycle later unless the squash of that cycle
+kills it, as in ALU0. Groups, completions and credits follow the ROB job's
+rules, with completions from ALU0 only and exceptions only marked at DS.
+Branches have no destination, so a JAL or JALR that writes a link register
+is not modeled.
+
+The input checks of rks_free and rks_ckpt are assertions in this job, not
+assumptions, so the job checks across the three units that no register is
+freed twice: ``a_no_double_free``, ``a_restore_count`` and
+``a_occ_underflow`` of the free list, ``a_walk_frees_held``,
+``a_restore_held_by_older`` and ``a_alloc_not_held`` of the checkpoint
+vectors, and the protocol checks between them (``a_pop_promised``,
+``a_alloc_count``, ``a_alloc_order``, ``a_take_available``,
+``a_take_free_id``, ``a_resolve_live``, ``a_restore_squash``,
+``a_walk_one_thread`` and ``a_no_walk_on_restore``). The ownership
+assertions of the harness check each register, without counting, to be
+exactly one of free, committed and in flight. The units' other properties
+are left to their own jobs.
 
 Jobs and results
 ~~~~~~~~~~~~~~~~
+
+``make formal`` runs every task below that is not marked as outside CI.
+``make formal-deep`` runs owner deep, and CI checks each of its properties at
+depth 7 in owner bmc.
 
 .. list-table::
    :header-rows: 1
@@ -1260,74 +1400,147 @@ Jobs and results
      - Units
      - Checked properties
      - Engine
-     - Depth
-     - Run time (CPU)
+     - Result
+     - Run time
+   * - free prove
+     - rks_free
+     - a_queue_exclusive, a_pop_present, a_promise_range, a_queue_bound,
+       a_queue_count, a_inv_queue_range, a_inv_promise_room,
+       a_inv_limit_room, a_inv_limit_width
+     - smtbmc bitwuzla, k-induction
+     - proved
+     - 37 to 72 s
    * - free bmc
      - rks_free
-     - a_conservation, a_pop_present, a_promise_range, a_queue_bound,
-       a_queue_count, a_queue_exclusive
+     - a_conservation, a_inv_queue_free, a_inv_free_pool, a_inv_occ_pool
      - abc bmc3
-     - 7
-     - 532 s (145 s)
+     - depth 6
+     - 68 to 73 s
    * - free count
      - rks_free
-     - a_free_count, a_queue_count
+     - a_free_count, a_inv_bitmap_free
      - abc bmc3
-     - 4
-     - 27 s (10 s)
+     - depth 4
+     - 127 to 156 s
+   * - ckpt prove
+     - rks_ckpt
+     - a_per_thread_limit, a_next_id_free, a_restore_read, a_inv_next_id,
+       a_inv_avail
+     - smtbmc bitwuzla, k-induction
+     - proved
+     - 7 to 11 s
    * - ckpt bmc
      - rks_ckpt
-     - a_count_is_population, a_per_thread_limit, a_next_id_free,
-       a_restore_read
+     - a_count_is_population
      - abc bmc3
-     - 4
-     - 23 s (7 s)
+     - depth 4
+     - 24 to 25 s
    * - ckpt walk
      - rks_ckpt
      - as ckpt bmc, with allocations and walk frees in x0 to x7 of the
        physical file
      - abc bmc3
-     - 6
-     - 317 s (66 s)
+     - depth 6
+     - 130 to 150 s
+   * - owner bmc
+     - rks_rob, rks_free, rks_ckpt
+     - a_owner_once, a_owner_one_kind, a_owner_every and the input checks
+       of rks_free and rks_ckpt listed above
+     - smtbmc bitwuzla
+     - depth 7
+     - 116 to 187 s
+   * - owner deep (outside CI)
+     - rks_rob, rks_free, rks_ckpt
+     - as owner bmc
+     - smtbmc bitwuzla
+     - depth 8
+     - 341 s
    * - progress bmc
      - rks_disp, rks_alloc
-     - a_progress, a_admit_int, a_admit_prefix, a_admit_rob,
-       a_prio_permutation, a_window_cycle, a_total_sum
+     - a_progress_bound, a_progress, a_admit_int, a_admit_last,
+       a_admit_prefix, a_pick_onehot, a_raise_held, a_prio_permutation,
+       a_window_cycle, a_total_sum
      - abc bmc3
-     - 132
-     - 1,654 s (445 s)
+     - depth 132
+     - 683 to 1,218 s
    * - rob bmc
      - rks_rob
      - a_commit_in_order, a_commit_done, a_commit_in_part, a_commit_release,
        a_ds_entry_free, a_head_progress
      - abc bmc3
-     - 8
-     - 353 s (72 s)
+     - depth 8
+     - 169 to 217 s
    * - rob walk
      - rks_rob
      - a_walk_frees_owed, a_walk_not_on_restore
      - abc bmc3
-     - 7
-     - 120 s (35 s)
+     - depth 7
+     - 89 to 120 s
 
-Run times are wall-clock seconds of one ``make formal JOBS=2`` on a shared
-eight-core machine under a load average of about 30, with the CPU seconds that
-SymbiYosys reports beside them. That run took 28 minutes, and the cover tasks
-took 10 to 126 s each (67 s of CPU in all). The tasks need 850 s of CPU
-together, of which the progress task takes 445 s, so with two jobs the others
-fit beside it. The progress task came within 150 s of ``FORMAL_TIMEOUT`` under
-that load.
+Run times are wall-clock seconds of ``make formal JOBS=2`` on a shared
+eight-core machine under a load average of 30 to 40, from three runs, so
+each task's figure depends on what else ran beside it. The cover tasks took 6
+to 189 s each (owner cover 169 to 189 s, rob cover 112 to 137 s). The owner
+deep figure is from a run by hand beside other jobs.
 
-Every result is bounded, and no property is proved for all depths.
-k-induction of the free job (two steps, with the pick and limit invariants
-that ``a_pop_present`` needs) did not finish within six minutes with Yices or
-fifteen with Bitwuzla and Boolector, and PDR without those invariants did not
-converge within fifteen. The solvers stall on the counting properties (a count
-equal to the population of a 48-bit vector). The checkpoint counts stall at
-depth 5 over the full register file, so the walk task keeps allocations and
-walk frees in eight registers. Every register bit of ``rks_ckpt_vec`` has the same logic, so
-the narrower range exercises the same update rules, but it is not a check of
-the other 40 bits.
+None of the three runs is a clean measure of the time on a CI machine with
+two cores. The last run passed in 1,270 s (21 minutes), with ``make
+formal-deep`` running beside it throughout. Its progress task alone took
+1,218 s, spending about 600 s on frames 24 to 33, and its ABC process got
+about a quarter of a core. The first run took 1,225 s and failed because free
+bmc, then at depth 7, reached its 600 s limit, so its depth was lowered to 6.
+Depth 7 did not finish within 1,800 s in ``make formal-deep`` either, and that
+task was dropped. The second run took 1,139 s and failed because progress bmc
+reached its limit of 900 s at depth 91, so that limit is now 1,500 s. The
+progress task takes about half of the summed task time (2,511 s in the last
+run), so with two jobs the whole run lasts about as long as it does.
+
+The progress check starts from reset. The bound of 128 cycles is exceeded
+only after 129 cycles of waiting, so only waits that begin in the first
+cycles after reset are followed to their full length, and depth 132 spans
+one window of ``WINDOW_MAX`` (64 cycles) plus the stated bound of 64 cycles.
+
+Properties that are not proved
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three groups of properties stay bounded.
+
+The counting properties of the free list (``a_conservation``,
+``a_free_count`` and the count invariants) and the checkpoint counts
+(``a_count_is_population``) need, in the induction step, the count of a
+48-bit vector after a cycle's pops, pushes and restore to equal the count
+before, moved by the counter's own increments. All other invariants of the
+free and checkpoint jobs are proved, so the step is inductive, but no solver
+decides it. First, k-induction of two steps with every invariant above ran
+for more than eight minutes with Bitwuzla and two with Yices without an
+answer, and PDR was stopped after two minutes with outputs still open.
+Second, the count was split into blocks of eight
+registers, with the step of each block and the sums of the blocks stated as
+lemmas, and the lemmas were tried as assumptions. That still ran for more
+than five minutes. Alone, the bare fact that the count of the union of two
+disjoint vectors is the sum of their counts takes Bitwuzla 25 seconds at 12
+bits and 45 at 16, and no answer in five minutes at 48, and the sum of six
+block counts rearranged was not decided in two minutes either. The solvers
+bit-blast the adders, and the rearranged sums defeat them.
+
+The bounded checkpoint counts stall at depth 5 over the full register file,
+so ckpt walk keeps allocations and walk frees in eight registers. Every
+register bit of ``rks_ckpt_vec`` has the same logic, so the narrower range
+exercises the same update rules, but it is not a check of the other 40 bits.
+
+The progress bound needs more than 128 steps of induction, because a wait is
+only wrong after 129 cycles. PDR (``abc pdr``) on the progress job ran for 15
+minutes, proved ten of the other outputs and had not converged on
+``a_progress`` or ``a_progress_bound``. k-induction was not tried, because it
+would unroll at least as many steps as the bounded run.
+
+The ownership job has no invariant for the rename maps and the ROB shadow
+together, so it stays bounded. Its cover task reaches the first restore of a
+nonempty vector at step 5 and the first walk frees, trap commits and commits
+with a destination at step 6. At depth 7 the free list checks every one of
+these frees against its free registers, and the ownership assertions check
+the state after the restore. Depth 8 (``make formal-deep``) also checks the
+state after the frees of step 6.
 
 Faults applied to a copy of the RTL, never to the design, show the depth
 that each task needs:
@@ -1348,25 +1561,18 @@ that each task needs:
    * - Walk frees the previous mapping instead of the new register
        (``rks_rob_walk``)
      - rob walk, a_walk_frees_owed
-     - 6
+     - 6. owner bmc at depth 7 passes it, because the register it frees is
+       committed, not free, and the ownership assertions see the result only
+       at step 7. An owner deep run on it was stopped after ten minutes
+       without a result.
+   * - Limit not clamped to the pre-pick queue count (``rks_free_list``)
+     - free prove, a_inv_limit_room
+     - The induction step fails, so the task ends undecided and fails.
 
 The ROB jobs start from reset with an empty ROB. At depth 8 the commits of
 the first three cycles in which an entry can retire are checked, and at depth
 7 the first cycle of walk frees. Deeper runs did not fit the time budget of
 ``make formal``.
-
-No double free is checked where frees are produced, within rks_rob:
-``a_commit_release`` and ``a_walk_frees_owed`` allow one release per entry,
-of the register written at DS, and ``a_walk_not_on_restore`` keeps walk frees
-out of the cycle in which a restore returns its vector. Whether the previous
-mapping or a restore vector holds a register that is already free depends on
-the rename maps and checkpoints, which share no job with rks_rob and
-rks_free. ``a_no_double_free``, restore counts and occupancy underflow
-therefore stay assumptions of the free job, and the checkpoint job also
-assumes ``a_walk_frees_held`` and ``a_restore_held_by_older``. The progress
-check starts from reset: the bound of 128 cycles is exceeded only after 129
-cycles of waiting, so only waits that begin in the first cycles after reset
-are followed to their full length.
 
 Thread suspension
 -----------------
