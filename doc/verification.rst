@@ -1454,7 +1454,7 @@ depth 7 in owner bmc.
      - as owner bmc
      - smtbmc bitwuzla
      - depth 8
-     - 341 s
+     - 341 to 794 s
    * - progress bmc
      - rks_disp, rks_alloc
      - a_progress_bound, a_progress, a_admit_int, a_admit_last,
@@ -1480,8 +1480,9 @@ depth 7 in owner bmc.
 Run times are wall-clock seconds of ``make formal JOBS=2`` on a shared
 eight-core machine under a load average of 30 to 40, from three runs, so
 each task's figure depends on what else ran beside it. The cover tasks took 6
-to 189 s each (owner cover 169 to 189 s, rob cover 112 to 137 s). The owner
-deep figure is from a run by hand beside other jobs.
+to 189 s each (owner cover 169 to 189 s, rob cover 112 to 137 s). Owner deep
+took 341 s by hand and 794 s in ``make formal-deep`` beside ``make
+formal``.
 
 None of the three runs is a clean measure of the time on a CI machine with
 two cores. The last run passed in 1,270 s (21 minutes), with ``make
