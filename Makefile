@@ -107,3 +107,11 @@ top:
 # The top level comes first, because its testbench takes longest to build
 test: top $(addprefix unit-,$(UNITS))
 	@echo "test: $(words $(UNITS)) unit benches and the top-level tests passed"
+
+# Layout of the layout build, then gate-level checks of its netlist, outside CI
+.PHONY: pnr gate
+pnr:
+	@syn/pnr.sh
+
+gate:
+	@python3 dv/gate/run_gate.py --jobs $(JOBS)

@@ -6,7 +6,8 @@ package rks_pkg;
   // Build selection
   // ---------------------------------------------------------------------------
   // The build is chosen by a define in the build's file list (rtl/rks_full.f,
-  // rtl/rks_mgmt.f, rtl/rks_formal.f), because a package cannot take parameters.
+  // rtl/rks_mgmt.f, rtl/rks_formal.f, rtl/rks_layout.f), because a package
+  // cannot take parameters.
 
 `ifdef RKS_BUILD_FORMAL
   localparam int unsigned NUM_THREADS = 2;
@@ -24,6 +25,24 @@ package rks_pkg;
   localparam int unsigned WINDOW_MIN = 8;
   localparam int unsigned WINDOW_MAX = 64;
   localparam int unsigned WINDOW_RESET = 16;
+`elsif RKS_BUILD_LAYOUT
+  // Layout build: every unit and FP at the smallest sizes that keep 31 renamed
+  // registers per thread, so that one flow run places and routes the whole top
+  localparam int unsigned NUM_THREADS = 2;
+  localparam bit HAS_FP = 1'b1;
+  localparam int unsigned NUM_PREG_INT = 72;
+  localparam int unsigned NUM_PREG_FP = 72;
+  localparam int unsigned NUM_AREG_INT = 31;
+  localparam int unsigned ROB_SIZE = 16;
+  localparam int unsigned NUM_CKPT = 4;
+  localparam int unsigned CKPT_PER_THREAD = 3;
+  localparam int unsigned IQ_SIZE = 4;
+  localparam int unsigned RB_DEPTH = 4;
+  localparam int unsigned LQ_PER_THREAD = 4;
+  localparam int unsigned SQ_PER_THREAD = 4;
+  localparam int unsigned WINDOW_MIN = 256;
+  localparam int unsigned WINDOW_MAX = 65536;
+  localparam int unsigned WINDOW_RESET = 8000;
 `elsif RKS_BUILD_MGMT
   localparam int unsigned NUM_THREADS = 2;
   localparam bit HAS_FP = 1'b0;

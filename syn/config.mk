@@ -35,7 +35,9 @@ RKS_UNITS = prf rob iq exu rename disp replay ckpt free regs alloc
 
 export SYNTH_HIERARCHICAL = 0
 ifeq ($(RKS_TOP),rks_top)
+ifneq ($(RKS_BUILD),layout)
 export SYNTH_BLACKBOXES = $(addprefix rks_,$(RKS_UNITS))
+endif
 endif
 
 # Split every instance of these storage and queue modules off its unit run
@@ -60,3 +62,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT   = 100
+
+# Layout build (make pnr): the whole top in one flat run. The final report
+# also writes the slack of each corner and the unrouted nets. Repair after
+# global route is skipped to bound the run time, so setup and hold are
+# repaired after clock tree synthesis only.
+ifeq ($(RKS_BUILD),layout)
+export POST_FINAL_REPORT_TCL   = $(RKS_SYN_DIR)/pnr_corners.tcl
+export SKIP_INCREMENTAL_REPAIR = 1
+export SKIP_LAST_GASP          = 1
+endif

@@ -1,0 +1,220 @@
+// Gate-level reset from unknown state
+
+`timescale 1ns / 1ps
+`include "rks_defines.svh"
+
+module tb_reset_x;
+  import rks_pkg::*;
+
+  localparam real HalfPeriod = 1.25;
+  localparam int unsigned ResetCycles = 8;
+  localparam int unsigned CheckCycles = 8;
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [31:0] IdValue = {16'h524B, 7'd0, HAS_FP, 4'd0, 4'(NUM_THREADS)};
+
+  logic clk;
+  logic rst_n;
+
+  // Decode queue and LSU inputs
+  logic        [RENAME_WIDTH-1:0]               dec_valid;
+  dec_uop_t    [RENAME_WIDTH-1:0]               dec_uop;
+  logic        [ NUM_THREADS-1:0][RB_CNT_W-1:0] dec_credit;
+  redirect_t   [ NUM_THREADS-1:0]               redirect;
+  lsu_squash_t                                  lsu_squash;
+  logic                                         ld_valid;
+  load_req_t                                    ld_req;
+  logic                                         ld_rsp_valid;
+  load_rsp_t                                    ld_rsp;
+  logic                                         ld_fill_pending;
+  logic                                         ld_viol_valid;
+  load_viol_t                                   ld_viol;
+  logic                                         st_valid;
+  store_req_t                                   st_req;
+  logic                                         st_rsp_valid;
+  store_rsp_t                                   st_rsp;
+  logic        [ NUM_THREADS-1:0][         2:0] st_release;
+  logic        [ NUM_THREADS-1:0]               st_release_ready;
+  logic        [ NUM_THREADS-1:0]               st_drain;
+  logic        [ NUM_THREADS-1:0][         2:0] irq;
+`ifdef RKS_FP
+  logic        [             1:0]               fp_valid;
+  fp_req_t     [             1:0]               fp_req;
+  logic        [             1:0]               fp_rsp_valid;
+  fp_rsp_t     [             1:0]               fp_rsp;
+`endif
+
+  // APB and traces
+  logic          [            11:0] paddr;
+  logic                             psel;
+  logic                             penable;
+  logic                             pwrite;
+  logic          [            31:0] pwdata;
+  logic          [             3:0] pstrb;
+  logic          [            31:0] prdata;
+  logic                             pready;
+  logic                             pslverr;
+  logic          [COMMIT_WIDTH-1:0] cmt_valid;
+  commit_trace_t [COMMIT_WIDTH-1:0] cmt;
+  wb_t           [NUM_WB_TRACE-1:0] wb_trace;
+  rn1_sum_t                         rename_trace;
+
+  rks_top u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .dec_valid_i       (dec_valid),
+      .dec_uop_i         (dec_uop),
+      .dec_credit_o      (dec_credit),
+      .redirect_o        (redirect),
+      .lsu_squash_o      (lsu_squash),
+      .ld_valid_o        (ld_valid),
+      .ld_req_o          (ld_req),
+      .ld_rsp_valid_i    (ld_rsp_valid),
+      .ld_rsp_i          (ld_rsp),
+      .ld_fill_pending_i (ld_fill_pending),
+      .ld_viol_valid_i   (ld_viol_valid),
+      .ld_viol_i         (ld_viol),
+      .st_valid_o        (st_valid),
+      .st_req_o          (st_req),
+      .st_rsp_valid_i    (st_rsp_valid),
+      .st_rsp_i          (st_rsp),
+      .st_release_o      (st_release),
+      .st_release_ready_i(st_release_ready),
+      .st_drain_i        (st_drain),
+`ifdef RKS_FP
+      .fp_valid_o        (fp_valid),
+      .fp_req_o          (fp_req),
+      .fp_rsp_valid_i    (fp_rsp_valid),
+      .fp_rsp_i          (fp_rsp),
+`endif
+      .irq_i             (irq),
+      .paddr_i           (paddr),
+      .psel_i            (psel),
+      .penable_i         (penable),
+      .pwrite_i          (pwrite),
+      .pwdata_i          (pwdata),
+      .pstrb_i           (pstrb),
+      .pprot_i           (3'b000),
+      .prdata_o          (prdata),
+      .pready_o          (pready),
+      .pslverr_o         (pslverr),
+      .cmt_valid_o       (cmt_valid),
+      .cmt_o             (cmt),
+      .wb_trace_o        (wb_trace),
+      .rename_trace_o    (rename_trace)
+  );
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  // Report one control output that is not 0 or 1 in every bit
+  task automatic check(input string name, input logic [255:0] value, input int unsigned width,
+                       input string when);
+    logic [255:0] mask;
+    mask = (256'd1 << width) - 256'd1;
+    checks++;
+    if ($isunknown(value & mask)) begin
+      errors++;
+      $display("FAIL: %s: %s is unknown (%b)", when, name, value[63:0]);
+    end
+  endtask
+
+  // Check every control output at the ports
+  task automatic check_controls(input string when);
+    check("dec_credit_o", 256'(dec_credit), $bits(dec_credit), when);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      check($sformatf("redirect_o[%0d].valid", t), 256'(redirect[t].valid), 1, when);
+      check($sformatf("st_release_o[%0d]", t), 256'(st_release[t]), 3, when);
+    end
+    check("lsu_squash_o.valid", 256'(lsu_squash.valid), 1, when);
+    check("ld_valid_o", 256'(ld_valid), 1, when);
+    check("st_valid_o", 256'(st_valid), 1, when);
+`ifdef RKS_FP
+    check("fp_valid_o", 256'(fp_valid), 2, when);
+`endif
+    check("pready_o", 256'(pready), 1, when);
+    check("pslverr_o", 256'(pslverr), 1, when);
+    check("cmt_valid_o", 256'(cmt_valid), COMMIT_WIDTH, when);
+    for (int w = 0; w < NUM_WB_TRACE; w++) begin
+      check($sformatf("wb_trace_o[%0d].valid", w), 256'(wb_trace[w].valid), 1, when);
+    end
+    check("rename_trace_o.valid", 256'(rename_trace.valid), 1, when);
+  endtask
+
+  // Clock
+  initial clk = 1'b0;
+  always #(HalfPeriod) clk = ~clk;
+
+  initial begin
+    // Hold every valid, request and interrupt input idle, payloads at zero
+    rst_n = 1'b0;
+    dec_valid = '0;
+    dec_uop = '0;
+    ld_rsp_valid = 1'b0;
+    ld_rsp = '0;
+    ld_fill_pending = 1'b0;
+    ld_viol_valid = 1'b0;
+    ld_viol = '0;
+    st_rsp_valid = 1'b0;
+    st_rsp = '0;
+    st_release_ready = '1;
+    st_drain = '0;
+    irq = '0;
+`ifdef RKS_FP
+    fp_rsp_valid = '0;
+    fp_rsp = '0;
+`endif
+    paddr = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    pwdata = '0;
+    pstrb = '0;
+
+    // Hold reset with the clock running
+    $display("INFO: reset asserted for %0d cycles, state starts unknown", ResetCycles);
+    repeat (ResetCycles) @(posedge clk);
+    #0.2;
+    check_controls("in reset");
+
+    // Release reset after an edge, as the integrator's synchronizer does
+    rst_n = 1'b1;
+    $display("INFO: reset released");
+
+    // Start an APB read of ID in the first cycle after reset
+    psel = 1'b1;
+    paddr = AddrId;
+    @(posedge clk);
+    #0.2;
+    check_controls("first cycle after reset");
+    penable = 1'b1;
+
+    // Check every cycle until the read completes and a few beyond
+    for (int cycle = 2; cycle <= CheckCycles; cycle++) begin
+      @(posedge clk);
+      #0.2;
+      check_controls($sformatf("cycle %0d after reset", cycle));
+      if (psel && penable && pready === 1'b1) begin
+        checks++;
+        if (prdata !== IdValue || pslverr !== 1'b0) begin
+          errors++;
+          $display("FAIL: ID read gives 0x%h, error %b, expected 0x%h", prdata, pslverr, IdValue);
+        end else begin
+          $display("INFO: ID read in cycle %0d gives 0x%h", cycle, prdata);
+        end
+        psel = 1'b0;
+        penable = 1'b0;
+      end
+    end
+    if (psel) begin
+      errors++;
+      $display("FAIL: the APB read of ID did not complete within %0d cycles", CheckCycles);
+    end
+
+    if (errors == 0) begin
+      $display("PASS: %0d checks of the control outputs, all known", checks);
+    end else begin
+      $display("FAIL: %0d of %0d checks", errors, checks);
+    end
+    $finish;
+  end
+endmodule
