@@ -10,7 +10,7 @@ the block's ports and registers is specified in :doc:`interface`.
 Builds
 ------
 
-One source gives three builds. The build is selected by a define in its file
+One source gives four builds. The build is selected by a define in its file
 list, and every size comes from ``rks_pkg``.
 
 .. list-table::
@@ -20,42 +20,52 @@ list, and every size comes from ``rks_pkg``.
      - Full (``rks_full.f``)
      - Management (``rks_mgmt.f``)
      - Formal (``rks_formal.f``)
+     - Layout (``rks_layout.f``)
    * - Threads
      - 4
+     - 2
      - 2
      - 2
    * - Integer physical registers
      - 192
      - 96
      - 48
+     - 72
    * - FP physical registers
      - 160
      - none
      - none
+     - 72
    * - Renamed integer registers per thread
      - 31
      - 31
      - 19
+     - 31
    * - ROB entries
      - 128
      - 64
+     - 16
      - 16
    * - Checkpoints (per thread)
      - 16 (6)
      - 16 (6)
      - 4 (3)
+     - 4 (3)
    * - Issue queues
      - INT0, INT1, MEM, FP, 16 entries each
      - INT0, INT1, MEM, 16 entries each
      - INT0, INT1, MEM, 4 entries each
+     - INT0, INT1, MEM, FP, 4 entries each
    * - Rename buffer per thread
      - 8
      - 8
+     - 4
      - 4
    * - Suspension window
      - 256 to 65,536
      - 256 to 65,536
      - 8 to 64
+     - 256 to 65,536
 
 The management build has no FP maps, free list, queue or ports. Its top level
 has no FP ports at all.
@@ -1192,3 +1202,115 @@ runs list, times the linked build and writes ``build/syn/<build>/summary.txt``.
 ``RKS_SYN_JOBS`` caps the unit runs at a time and ``RKS_SYN_LAUNCH`` is put in
 front of each run, for example a lock wrapper. ``RKS_SYN_JOB_GB`` is the memory
 a unit run may take (4 GB unless you set it).
+
+Layout
+~~~~~~
+
+Neither shipped build fits one layout run on the flow, so ``make pnr`` lays
+out the layout build (``rks_layout.f``). It is ``rks_top`` from the same
+source with every unit, the whole pipeline and FP, at the smallest sizes the
+RTL allows:
+
+- Two threads, so that the thread pick, the ROB partition and the reserve rule
+  still have two threads to act on.
+- 31 renamed integer registers per thread, so that the testbench can run
+  ordinary compiled programs on the netlist.
+- 72 integer and 72 FP registers. A shared pool of 10 and 8 registers is the
+  smallest that is a multiple of the four picker banks and at least the depth
+  of the pre-pick queue.
+- A 16-entry ROB (8 entries a thread with both threads active), four
+  checkpoints (three a thread), four entries in every issue queue and rename
+  buffer, and four LQ and SQ entries a thread.
+
+The window range and every latency are those of the full build, because they
+change only counter widths.
+
+The layout build is still far above the 40,000 cells that one flow run can
+place and route on an eight-core machine in about two hours. Most of its
+cells are read and write ports at 64 bits (the register file read muxes, the
+ROB payload and the issue-queue payload), which do not shrink with the entry
+counts. See the results in the README for the count.
+
+Running the layout
+^^^^^^^^^^^^^^^^^^
+
+``make pnr`` runs ``syn/pnr.sh``:
+
+#. ``syn/build.sh layout`` synthesizes the units, their parts and the top of
+   the layout build as ``make synth`` does, and ``syn/link.sh`` times them
+   linked (``build/syn/layout/summary.txt``). A flat Yosys run of the whole
+   top needs more memory than the units synthesized alone. The step is
+   skipped when the netlists are newer than every file in ``rtl/``.
+#. The stock flow takes the unit netlists (``SYNTH_NETLIST_FILES``) and runs
+   floorplan, placement, clock tree synthesis, global and detailed route and
+   the final report in ``build/pnr``, with ``syn/config.mk`` and
+   ``syn/rks.sdc`` at 400 MHz. ``NUM_CORES`` sets its threads (3 unless you
+   set it). Run ``make pnr`` again to resume after the last completed step.
+#. ``syn/pnr_figures.py`` reads the reports and prints the figures below. It
+   fails on a missing report, a missing figure or a line it cannot parse.
+
+The layout build sets three flow variables in ``syn/config.mk``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Value
+     - Reason
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr_corners.tcl``
+     - Writes the worst setup and hold slack of each corner and the number
+       of unrouted nets to ``6_corners.rpt``, from the final parasitics
+   * - ``SKIP_INCREMENTAL_REPAIR``
+     - 1
+     - Bounds the run time. Setup and hold are repaired after clock tree
+       synthesis.
+   * - ``SKIP_LAST_GASP``
+     - 1
+     - Bounds the run time of the repair
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Read from
+     - Pass when
+   * - Cells, cell area, utilization
+     - ``6_report.json`` (final metrics)
+     - Reported only
+   * - Worst setup and hold slack of corners WC and BC
+     - ``6_corners.rpt``
+     - Setup at WC (slow) and hold at BC (fast) are 0 or more
+   * - Setup and hold TNS over both corners
+     - ``6_report.json``
+     - Reported only
+   * - Router DRC violations
+     - ``5_route_drc.rpt``, checked against ``5_2_route.json``
+     - None
+   * - Routed and unrouted signal nets
+     - ``6_corners.rpt``
+     - No unrouted net, and at least one routed
+
+No timing exception is set. The SDC gives every data port a minimum and a
+maximum delay, and the reset input is timed as a data input.
+
+Gate-level checks
+^^^^^^^^^^^^^^^^^
+
+``make gate`` runs ``dv/gate/run_gate.py`` on the synthesized netlist of the
+layout build, once ``make pnr`` has synthesized it. The script joins the unit
+netlists into one file and simulates it with the ASAP7 cell models of the
+flow (``platforms/asap7/verilog/stdcell``, the RVT files and ``empty.v``).
+
+- The reset check (``dv/gate/tb_reset_x.sv``) runs in Icarus from unknown
+  state. It holds reset for eight cycles with every valid and request input
+  low, releases it after a clock edge and starts an APB read of ID in the
+  first cycle after reset. In reset and in each of the eight cycles after it,
+  every control output must be known: the decode credits, the redirect,
+  squash, issue and writeback-trace valids, the store releases, the commit
+  and rename valids, and the APB ready and error. The ID read must complete
+  with 0x524B0102.
+- The top-level test builds the top-level testbench around the netlist in
+  Verilator and runs ``ilp`` on thread 0 and ``fp_kernels`` on thread 1,
+  checked commit by commit against the reference model. Add ``--rtl`` to run
+  the same test on the RTL of the layout build.

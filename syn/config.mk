@@ -35,9 +35,7 @@ RKS_UNITS = prf rob iq exu rename disp replay ckpt free regs alloc
 
 export SYNTH_HIERARCHICAL = 0
 ifeq ($(RKS_TOP),rks_top)
-ifneq ($(RKS_BUILD),layout)
 export SYNTH_BLACKBOXES = $(addprefix rks_,$(RKS_UNITS))
-endif
 endif
 
 # Split every instance of these storage and queue modules off its unit run

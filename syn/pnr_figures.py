@@ -30,15 +30,6 @@ def metric(metrics, key, path):
     return value
 
 
-def synth_cells(reports):
-    """Cell count of the flat synthesized netlist."""
-    path = os.path.join(reports, "synth_stat.txt")
-    counts = re.findall(r"^\s+(\d+)\s+[0-9.E+-]+\s+cells$", read(path), re.M)
-    if len(counts) != 1:
-        raise ReportError(f"expected one cell count in {path}, found {len(counts)}")
-    return int(counts[0])
-
-
 def final_metrics(logs):
     """Cell count, area, utilization and total negative slack after the final report."""
     path = os.path.join(logs, "6_report.json")
@@ -100,7 +91,6 @@ def main():
     args = parser.parse_args()
 
     try:
-        cells = synth_cells(args.reports)
         final = final_metrics(args.logs)
         slack = corner_slack(args.reports)
         drc = drc_count(args.reports, args.logs)
@@ -109,8 +99,7 @@ def main():
         return 1
 
     rows = [
-        ("cells after synthesis", f"{cells}"),
-        ("cells after layout", f"{final['cells']}"),
+        ("cells", f"{final['cells']}"),
         ("cell area (um2)", f"{final['area']:.1f}"),
         ("utilization", f"{100 * final['utilization']:.1f}%"),
     ]

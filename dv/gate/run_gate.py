@@ -4,6 +4,7 @@
 import argparse
 import glob
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -15,8 +16,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
 import run as top  # noqa: E402
 
 BUILD_DEFINE = "RKS_BUILD_LAYOUT"
-NETLIST = os.path.join(ROOT, "build", "pnr", "results", "asap7", "layout_rks_top", "base",
-                       "1_synth.v")
+SYNTH = os.path.join(ROOT, "build", "syn")
 
 # One program on each thread, integer on thread 0 and FP on thread 1
 TEST_NAME = "gate_two"
@@ -36,6 +36,30 @@ def cell_models(flow_home):
     if not models or not os.path.exists(empty):
         return None
     return models + [empty]
+
+
+def synthesized_netlist(out):
+    """One file of the layout build's netlists from make pnr, the top's first."""
+    lists = [os.path.join(SYNTH, "layout", "netlists.txt")] + \
+        sorted(glob.glob(os.path.join(SYNTH, "layout_rks_*", "netlists.txt")))
+    if not all(os.path.exists(path) for path in lists) or len(lists) == 1:
+        say(f"FAIL: no layout build netlists in {SYNTH}; run make pnr first")
+        return None
+    netlists = []
+    for path in lists:
+        with open(path) as handle:
+            netlists += [line.strip() for line in handle if line.strip()]
+    missing = [path for path in netlists if not os.path.exists(path)]
+    if missing:
+        say(f"FAIL: missing netlist {missing[0]}")
+        return None
+    netlist = os.path.join(out, "rks_top_layout.v")
+    with open(netlist, "w") as target:
+        for path in netlists:
+            with open(path) as source:
+                shutil.copyfileobj(source, target)
+    say(f"INFO: {len(netlists)} netlists of the layout build in {netlist}")
+    return netlist
 
 
 def timed(cmd, log, timeout=None, cwd=None):
@@ -114,23 +138,28 @@ def reset_check(netlist, models, out):
         say("FAIL: iverilog:\n" + "\n".join(result.stdout.splitlines()[-15:]))
         return False
     say(f"INFO: compiled in {seconds:.0f} s")
-    result, seconds = timed(["vvp", "-n", binary], os.path.join(out, "reset_x.log"),
-                            timeout=3600)
+    try:
+        result, seconds = timed(["vvp", "-n", binary], os.path.join(out, "reset_x.log"),
+                                timeout=3600)
+    except subprocess.TimeoutExpired:
+        say("FAIL: reset from X: wall-clock time-out")
+        return False
     lines = result.stdout.splitlines()
     for line in lines:
         if line.startswith(("INFO", "FAIL", "PASS")):
-            say(f"  {line}")
-    verdict = [line for line in lines if line.startswith(("PASS:", "FAIL: ")) and
-               not line.startswith("FAIL: first") and ("checks" in line)]
+            say(line)
+    verdict = [line for line in lines if re.match(r"(PASS|FAIL): reset from X", line)]
+    if not verdict:
+        say(f"FAIL: reset from X: no verdict (exit code {result.returncode})")
     ok = result.returncode == 0 and len(verdict) == 1 and verdict[0].startswith("PASS")
-    say(f"{'PASS' if ok else 'FAIL'}: reset from X, {seconds:.0f} s")
+    say(f"INFO: reset check ran {seconds:.0f} s")
     return ok
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--netlist", default=NETLIST,
-                        help="synthesized netlist of the layout build")
+    parser.add_argument("--netlist",
+                        help="netlist to check instead of the synthesized layout build")
     parser.add_argument("--rtl", action="store_true",
                         help="run the top-level test on the RTL instead of the netlist")
     parser.add_argument("--check", choices=["all", "top", "reset"], default="all")
@@ -150,10 +179,10 @@ def main():
         say(f"FAIL: missing tool {tool}")
     if models is None:
         say("FAIL: no ASAP7 cell models under FLOW_HOME")
-    netlist = None if args.rtl else os.path.abspath(args.netlist)
-    if netlist and not os.path.exists(netlist):
-        say(f"FAIL: no netlist at {netlist}; run make pnr first")
-    if missing or models is None or (netlist and not os.path.exists(netlist)):
+    netlist = None
+    if not args.rtl:
+        netlist = os.path.abspath(args.netlist) if args.netlist else synthesized_netlist(out)
+    if missing or models is None or not (args.rtl or (netlist and os.path.exists(netlist))):
         say("0 passed, 1 failed")
         return 1
 

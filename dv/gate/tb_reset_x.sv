@@ -211,9 +211,9 @@ module tb_reset_x;
     end
 
     if (errors == 0) begin
-      $display("PASS: %0d checks of the control outputs, all known", checks);
+      $display("PASS: reset from X: %0d checks, every control output known", checks);
     end else begin
-      $display("FAIL: %0d of %0d checks", errors, checks);
+      $display("FAIL: reset from X: %0d of %0d checks failed", errors, checks);
     end
     $finish;
   end
