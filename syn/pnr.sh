@@ -5,7 +5,7 @@ set -euo pipefail
 # Usage: pnr.sh [FLOW_VARIABLE=VALUE ...]
 # NUM_CORES sets the threads of the layout steps (3 unless set). The units are
 # synthesized first, as make synth does, unless their netlists are newer than
-# every RTL file. A second run resumes the layout after its last completed
+# every RTL file, with RKS_SYN_CORES designs of a unit at a time (1 unless set). A second run resumes the layout after its last completed
 # step; remove build/pnr to start it over.
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 out=$root/build/pnr

@@ -29,11 +29,12 @@ def say(text):
 
 
 def cell_models(flow_home):
-    """ASAP7 RVT cell models of the flow, and the empty physical-only cells."""
+    """ASAP7 RVT cell models of the flow, and its empty physical-only cells."""
     stdcell = os.path.join(flow_home, "platforms", "asap7", "verilog", "stdcell")
     models = sorted(glob.glob(os.path.join(stdcell, "*RVT*.v")))
     empty = os.path.join(stdcell, "empty.v")
     if not models or not os.path.exists(empty):
+        say(f"FAIL: no ASAP7 cell models in {stdcell}")
         return None
     return models + [empty]
 
@@ -77,7 +78,7 @@ def build_top(netlist, models, library, out, jobs):
            "tb_top", f"+define+{BUILD_DEFINE}", f"-I{os.path.join(ROOT, 'rtl')}",
            f"-I{top.TOP}"]
     if netlist:
-        cmd += ["--timescale", "1ns/10ps", os.path.join(ROOT, "rtl", "rks_pkg.sv"), netlist]
+        cmd += [os.path.join(ROOT, "rtl", "rks_pkg.sv"), netlist]
         cmd += models
     else:
         cmd += ["-f", os.path.join(ROOT, "rtl", "rks_layout.f")]
@@ -172,13 +173,13 @@ def main():
 
     # Check the tools and inputs
     flow_home = os.environ.get("FLOW_HOME", "")
-    models = cell_models(flow_home) if flow_home else None
     missing = [tool for tool in [top.CC, "gcc", "ar", "verilator", "iverilog", "vvp"]
                if shutil.which(tool) is None]
     for tool in missing:
         say(f"FAIL: missing tool {tool}")
-    if models is None:
-        say("FAIL: no ASAP7 cell models under FLOW_HOME")
+    if not os.path.isfile(os.path.join(flow_home, "Makefile")):
+        say("FAIL: FLOW_HOME does not point at the OpenROAD flow scripts")
+    models = cell_models(flow_home) if flow_home else None
     netlist = None
     if not args.rtl:
         netlist = os.path.abspath(args.netlist) if args.netlist else synthesized_netlist(out)
