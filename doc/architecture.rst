@@ -1208,8 +1208,7 @@ Layout
 
 Neither shipped build fits one layout run on the flow, so ``make pnr`` lays
 out the layout build (``rks_layout.f``). It is ``rks_top`` from the same
-source with every unit, the whole pipeline and FP, at the smallest sizes the
-RTL allows:
+source with every unit, the whole pipeline and FP, at reduced sizes:
 
 - Two threads, so that the thread pick, the ROB partition and the reserve rule
   still have two threads to act on.
@@ -1225,11 +1224,11 @@ RTL allows:
 The window range and every latency are those of the full build, because they
 change only counter widths.
 
-The layout build is still far above the 40,000 cells that one flow run can
-place and route on an eight-core machine in about two hours. Most of its
-cells are read and write ports at 64 bits (the register file read muxes, the
-ROB payload and the issue-queue payload), which do not shrink with the entry
-counts. See the results in the README for the count.
+The layout build is still far above 40,000 cells, the size past which a
+block is laid out at reduced sizes or unit by unit. Most of its cells are read
+and write ports at 64 bits (the register file read muxes and bypass network,
+the rename maps, the ROB payload and the issue-queue payload), which shrink
+little with the entry counts. The README gives the count.
 
 Running the layout
 ^^^^^^^^^^^^^^^^^^
