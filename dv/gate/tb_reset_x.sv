@@ -12,8 +12,8 @@ module tb_reset_x;
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [31:0] IdValue = {16'h524B, 7'd0, HAS_FP, 4'd0, 4'(NUM_THREADS)};
 
-  logic clk;
-  logic rst_n;
+  logic                                         clk;
+  logic                                         rst_n;
 
   // Decode queue and LSU inputs
   logic        [RENAME_WIDTH-1:0]               dec_valid;
@@ -37,10 +37,10 @@ module tb_reset_x;
   logic        [ NUM_THREADS-1:0]               st_drain;
   logic        [ NUM_THREADS-1:0][         2:0] irq;
 `ifdef RKS_FP
-  logic        [             1:0]               fp_valid;
-  fp_req_t     [             1:0]               fp_req;
-  logic        [             1:0]               fp_rsp_valid;
-  fp_rsp_t     [             1:0]               fp_rsp;
+  logic    [1:0] fp_valid;
+  fp_req_t [1:0] fp_req;
+  logic    [1:0] fp_rsp_valid;
+  fp_rsp_t [1:0] fp_rsp;
 `endif
 
   // APB and traces
@@ -181,7 +181,7 @@ module tb_reset_x;
     $display("INFO: reset released");
 
     // Start an APB read of ID in the first cycle after reset
-    psel = 1'b1;
+    psel  = 1'b1;
     paddr = AddrId;
     @(posedge clk);
     #0.2;
