@@ -22,7 +22,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model coverage formal mutants spike synth top tools-check FORCE
+.PHONY: all lint elab test model coverage formal formal-deep mutants spike synth top tools-check FORCE
 
 all: lint elab test
 
@@ -96,6 +96,10 @@ coverage: tools-check
 formal:
 	@FORMAL_JOBS=$(JOBS) formal/run.sh $(BUILD)/formal
 
+# Deeper bounded checks of the formal build, outside CI
+formal-deep:
+	@FORMAL_JOBS=$(JOBS) FORMAL_SET=deep formal/run.sh $(BUILD)/formal-deep
+
 # Decoder table and reference model against Spike
 spike:
 	@python3 dv/top/run.py --stage spike --jobs $(JOBS)
@@ -107,3 +111,11 @@ top:
 # The top level comes first, because its testbench takes longest to build
 test: top $(addprefix unit-,$(UNITS))
 	@echo "test: $(words $(UNITS)) unit benches and the top-level tests passed"
+
+# Layout of the layout build, then gate-level checks of its netlist, outside CI
+.PHONY: pnr gate
+pnr:
+	@syn/pnr.sh
+
+gate:
+	@python3 dv/gate/run_gate.py --jobs $(JOBS)
