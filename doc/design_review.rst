@@ -570,3 +570,41 @@ microarchitecture document.
        part state of the FP queue (management build: 176 ps). The grants
        must be formed from flops a cycle ahead, which is not done.
      - Unit synthesis of rks_iq
+
+Commit path
+-----------
+
+The partitions and the retire counters were moved off the commit select after
+a unit synthesis of rks_rob failed its timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R9-1
+     - rks_rob synthesized alone at full size missed setup by 867 ps flop to
+       flop (management build: 688 ps, on the CSR access path, which passes
+       through the unit). The path ran from the active-thread flops through
+       the partition decode, the head-window reads, the offers and the
+       commit select into the retire count and minstret. A fix that moves
+       minstret off this path must keep every read exact. A read of minstret
+       or instret in the cycle after the thread retired up to four uops must
+       count them, and a write of minstret must lose no later retirement.
+     - high
+     - The partitions are held in flops that load at the repartition. Each
+       thread's CSR file registers its retire count, and minstret adds it one
+       cycle later. A read of minstret or instret returns minstret plus the
+       pending count. A CSR write replaces both, and it never meets a
+       retirement of its thread, because a CSR uop runs at the head. The
+       commit select forms the first slot of every thread at once, and the
+       retire count selects the precomputed head, count and release last.
+     - rks_rob unit test (minstret and instret read in the cycle after a
+       four-wide retirement of the thread), assertions ``a_part_matches``
+       and ``a_csr_write_no_retire``, unit synthesis of rks_rob in both
+       builds. The top-level model takes counter reads from the block, so
+       the top-level tests cover the commit path but not the counter values.
