@@ -88,8 +88,8 @@ Pipeline
        cleared
    * - IS
      - rks_iq, rks_replay
-     - Wakeup and age-matrix select, one select per port, read-port
-       arbitration for the load, store and FP ports
+     - Wakeup and age-matrix select, one select per port, read ports lent
+       for the next cycle
    * - RR
      - rks_prf
      - Register read at the ports given at select, bypass select
@@ -382,11 +382,11 @@ the squash cycle, and the table says why no live state is hit.
      - rks_prf does not register it into WB. Its hit or miss still reaches
        rks_replay, whose clear or cancel touches only the load's own
        dependency tree, which is killed at the same edge.
-   * - Read ports taken or refused by a killed select (rks_iq)
-     - The arbitration does not look at the squash. A killed part that is
-       refused keeps an entry that is killed at the same edge, and a killed
-       part that is granted only wastes its ports, because the issue register
-       drops it.
+   * - Read ports lent to a port whose part is killed (rks_iq)
+     - A killed part adds no demand from its squash cycle on. A loan made in
+       the cycle before the squash is used by the port's oldest fitting part
+       or left idle, and a killed part that uses it only wastes the ports,
+       because the issue register drops it.
    * - RN1 pop of a killed group
      - rks_free, rks_ckpt, rks_rob and rks_disp ignore the group at the edge:
        the pre-pick queue does not advance, occupancy and allocated-since
@@ -517,22 +517,20 @@ A store's address and data parts issue separately on the store port. A ready
 address part goes ahead of every data part, oldest first, and a data part is
 selected, oldest first, only in a cycle with no address part ready. A load is
 selected only when every older store of its thread has had its address part
-selected and granted its read port, so a load reaches the LSU only after every
-older address part of its thread.
+selected, so a load reaches the LSU only after every older address part of its
+thread.
 Serializing uops (CSR, fence, fence.i, AMO, mret, ecall, ebreak, wfi) issue
 only at their thread's ROB head (``rob_head_i``).
 
-The load, store and FP ports have no read ports of their own. They take
-integer read ports that the ALU uops selected in the same cycle leave idle (FP
-ports take FP read ports likewise). rks_iq decides this at select, after the
-age-matrix selects of every queue, and writes the read port of every source
-into the issue register (``rd`` in ``issue_t``). A selected part that gets no
-ports is refused. It keeps its queue entry, is not written into the issue
-register and may be selected again from the next cycle. It has woken nobody
-and booked no write slot, divider time or shadow slot. rks_iq frees an entry
-at select once its last part is granted, or later for an entry held in a load
-shadow. rks_prf only reads the ports it is given, so no arbitration lies
-between the issue register and the register-file read.
+The load, store and FP ports have no read ports of their own. rks_iq lends
+them integer read ports of the ALU ports and the four FP read ports one cycle
+ahead, from flops, and each select only takes a part whose reads fit the ports
+its port holds in that cycle. A selected part therefore always has its ports.
+rks_iq writes the read port of every source into the issue register (``rd``
+in ``issue_t``), and rks_prf only reads the ports it is given, so no
+arbitration lies between the issue register and the register-file read. rks_iq
+frees an entry at the select of its last part, or later for an entry held in a
+load shadow.
 
 While ``fill_pending_i`` is high, rks_iq selects no load, so a load-issue cycle
 is empty four cycles after the input rises and the LSU can deliver its fill in
@@ -872,54 +870,143 @@ it. Each pipe stage drops a killed uop from its next state, while a wakeup
 already on the last stage in the squash cycle is still sent. A divide selected in
 *n* blocks the next divide until *n* + ``DIV_LATENCY``, and an FP divide or
 square root the next one until *n* + ``FPDIV_LATENCY``, even when squashed. A
-part refused its read ports books neither. A
 cancelled multiply keeps the ALU2 write slot it claimed, and its reissue claims
 a new one. Loads that write x0, and AMO, LR and SC, take no shadow slot.
 
-Read ports are given by ``rks_iq_read`` from the selects of every queue. A
-source needs a port unless it is x0, unused by its part, or sure to come from
-the bypass. A source is sure to come from the bypass when an ALU, multiply,
-divide or load wakeup set its ready bit one or two cycles before the select,
-at DS or in the queue, because every such wakeup means a register write three
-cycles later (bypass level 1 or 2 in RR). A source made ready any other way
-gets a port even if rks_prf later finds it on the bypass, so the rule is
-conservative but never gives an ALU port away that its uop reads.
+A source needs a register-file port unless it is x0, unused by its part, or
+sure to come from the bypass. A source is sure to come from the bypass when an
+ALU, multiply, divide or load wakeup set its ready bit one or two cycles
+before the select, at DS or in the queue, because every such wakeup means a
+register write three cycles later (bypass level 1 or 2 in RR). A source made
+ready any other way gets a port even if rks_prf later finds it on the bypass.
+A part needs at most two integer ports (AMO) and at most three FP ports (FP0
+fused multiply-add). The integer ports 2k and 2k + 1 belong to ALU port k and
+are read by its sources 1 and 2.
 
-The ALU ports own integer read ports 2k and 2k + 1 and are never refused. A
-port that an ALU uop of the cycle does not need is idle. Parts of the load,
-store and FP ports that were refused before go first, ordered by the cycle of
-their first refusal (ties to the lower port), then the others in the order
-load, store, FP0, FP1. A part gets all its ports or none, taking the lowest
-idle integer ports and the lowest free FP ports in that order, and a refused
-part that was refused before keeps the later parts off the class it lacked.
-The arbitration does not look at the squash, so a killed select can be
-refused. Its entry is killed at the same edge.
+Read ports are lent one cycle ahead. In every cycle *n* − 1, ``rks_iq_read``
+decides from flops which ports are lent in *n* and registers the result. The
+load, store and FP ports are the ports that borrow (four in the full build,
+load and store in the management build). In *n* every select looks only at
+these registers:
 
-A refused part stays waiting with its retry bit set. Each queue keeps, per
-port, a flop that is set while a refused part of that port waits. While it is
-set, only the part with the retry bit is selected on that port, so a port
-holds at most one refused part, and the flop is the retry bit of the port's
-next select (assertion ``a_retry_flag_exact``). While any such flop is set,
-ALU1 selects nothing, so ALU1's two integer ports are idle in every cycle in
-which a refused part is selected again.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
 
-The wait is bounded, in every build. A part needs at most two integer and
-three FP read ports, so the first refused part in the order always gets its
-ports. A part refused for the first time can be refused again only in a cycle
-in which a refused part ahead of it is granted and leaves, and the parts ahead
-of it are fixed at its first refusal, at most one for each other port, because
-a part refused later goes behind it. A part is therefore refused at most
-``RR_REFUSE_MAX`` = (ports that arbitrate) times, 4 in the full build and 2
-without FP, and is granted at the latest on its fifth (or third) presentation
-with its sources ready. rks_iq_queue checks the count of every part with the
-assertion ``a_read_port_wait_bounded``, and the rks_iq and rks_prf testbenches
-count it for every part.
+   * - Register
+     - Meaning in cycle *n*
+   * - ``loan_int_q[q]``
+     - Integer read ports lent to borrowing port *q*, as a mask of six
+   * - ``loan_fp_q[q]``
+     - FP read ports lent to borrowing port *q*, as a mask of four
+   * - ``lent_q[j]``
+     - Integer read port *j* is lent to some borrowing port, so ALU port
+       *j* / 2 may not read it
+   * - ``first_q``
+     - Round-robin pointer over the borrowing ports
+   * - ``victim_q``
+     - Round-robin pointer over the ALU ports whose busy ports may be lent
 
-An entry whose part is selected leaves the queue only if that part is granted,
-and the grant is known late in the cycle. The queues therefore count the
-entries that leave for other reasons apart and report, per port and thread,
-the selected entry that leaves if granted. rks_iq adds those after the grant,
-just ahead of the ``iq_release_o`` register.
+A part of a borrowing port requests in *n* as before, and it is selected only
+if its integer needs are no more than the ports in ``loan_int_q`` of its port
+and its FP needs no more than those in ``loan_fp_q``. A part that needs no
+port fits always. An ALU uop is selected only if it needs neither of its
+port's integer read ports that ``lent_q`` marks. The fit is a gate on each
+entry's request in front of the age-matrix select, and the select is the
+grant, so nothing is refused after it. The k-th integer source of a selected
+part, in the order source 1, 2, 3, reads the k-th lowest port of its loan, and
+FP sources likewise. A lent port that the selected part does not read, or a
+loan to a port that selects nothing, stays idle for that cycle.
+
+The decision in *n* − 1 uses two estimates of what the queues will request in
+*n*. Both are taken from the requests of *n* − 1 apart from the read-port gate,
+leaving out entries killed by the squash of *n* − 1, and both count a source
+as needing a port in *n* unless an ALU, multiply, divide or load wakeup made
+it ready in *n* − 2:
+
+- The demand of a borrowing port is the largest integer need and,
+  separately, the largest FP need of its requesting parts.
+- Integer read port *j* is busy when a requesting uop of ALU port *j* / 2
+  needs it.
+
+Ports are then lent in this order:
+
+#. The first borrowing port with a non-zero demand at or after ``first_q`` is
+   served first. It gets its whole integer demand, taken from the ports that
+   are not busy in the order 3, 5, 1, 2, 4, 0 and then from busy ports. Busy
+   ports are taken from ALU port ``victim_q`` first (port 2k, then 2k + 1),
+   then from the ALU ports after it. It also gets its whole FP demand from
+   the lowest FP ports. ``first_q`` moves to the port after it, and
+   ``victim_q`` moves to the next ALU port whenever a busy port was lent.
+#. The other borrowing ports follow in the order load, store, FP0, FP1. Each
+   gets its whole integer demand from the ports not yet lent and not busy, in
+   the order above, or no integer port, and its whole FP demand from the FP
+   ports not yet lent, or no FP port.
+
+A port that no borrowing port gets is not lent, so an ALU uop keeps both of
+its ports whenever the borrowing ports ask for nothing.
+
+A worked case: a load (base register), a store address part (base register)
+and an FP conversion from an integer register are written at DS in *d*, all
+with sources ready in the register file, together with three two-source ALU
+uops, one on each ALU port, with both sources in the register file. The queues
+hold nothing else and ``first_q`` points at the load port.
+
+- In *d* + 1 nothing is lent, because the decision in *d* saw no request. The
+  three ALU uops are selected with their own ports, and the three borrowing
+  parts are passed over.
+- The decision in *d* + 1 sees all six integer ports busy and a demand of one
+  integer port at the load, store and FP1 ports. The load port is served
+  first and gets port 2 (``victim_q`` at ALU1, which then moves to ALU2). No
+  port is left for the store and FP1 ports.
+- In *d* + 2 the load is selected and reads port 2. The decision in *d* + 2
+  sees no busy port. The store port is served first and gets port 3, and the
+  load and FP1 ports get ports 5 and 1.
+- In *d* + 3 the store address part reads port 3 and the conversion reads
+  port 1. Port 5 stays idle because the load has gone.
+
+If a fourth two-source ALU uop of ALU1 is also ready from *d* + 1, it is
+passed over in *d* + 2 because port 2 is lent. Its ports 2 and 3 are then busy
+in the decision of *d* + 2, so the store port gets port 5 instead, the load and
+FP1 ports get ports 1 and 4, and the ALU uop is selected in *d* + 3.
+
+The wait of a borrowing part is bounded. Call a part passed over in a cycle
+in which it is its port's oldest requesting part apart from the read-port gate
+but is not selected. A passed-over part has a non-zero need, so its port has a
+non-zero demand in every following cycle in which the part still requests, and
+``first_q`` serves each borrowing port with a demand at least once in every
+(borrowing ports) decisions. The first such decision lends the part every port
+it needs. A part is therefore passed over at most ``RR_REFUSE_MAX`` =
+(borrowing ports) cycles in a row, 4 in the full build and 2 in the management
+build, counted over the cycles in which it requests. rks_iq_queue counts this
+for every part and checks it with the assertion ``a_read_port_wait_bounded``,
+and the rks_iq testbench counts it for every part. A cycle in which the part
+does not request (fill pending, write slot taken, squash) ends the count.
+
+The wait of an ALU uop for a lent port is bounded too. Busy ports are lent
+only when fewer than two integer ports are free, that is, when at most one of
+the six is free. Then the first borrowing port takes its ports from ALU port
+``victim_q`` alone, which moves on after every such cycle. A uop that waits
+keeps its port busy, so it is passed over in at most two cycles in a row, the
+first because its port was lent as not busy in the cycle it became ready, the
+second when ``victim_q`` points at its ALU port. rks_iq_queue checks this with
+the assertion ``a_alu_lend_wait_bounded``. A dependent ALU uop is selected in
+the cycle after its producer whenever it does not need a lent port, so
+back-to-back wakeup is kept. Its source from the producer is on the bypass and
+never needs a port.
+
+A load, store or FP part is never cancelled after its select, because these
+ports only select parts with empty load-dependency vectors. An ALU uop issued
+inside a load shadow has read its own ports, so a cancel that returns it to
+waiting changes no loan. It requests again as a new requester and is counted
+from the next decision on. A squash in *n* kills the parts of its thread at the
+edge. A loan made for *n* from a part that is killed in *n* is still used by its
+port's oldest fitting part, possibly the killed one, which the issue register
+drops, and the decision in *n* leaves killed parts out.
+
+An entry whose part is selected leaves the queue if that was its last part
+and it is not held in a load shadow. The queues count the entries that leave
+per thread, and rks_iq registers the counts as ``iq_release_o``.
 
 Load-hit speculation (rks_replay)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
