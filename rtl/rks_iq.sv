@@ -28,83 +28,40 @@ module rks_iq
 );
 
   localparam int unsigned NumWakeIn = NUM_WAKE + NUM_LATE_WAKE;
-  localparam int unsigned WakeAlu2 = 2;
-  localparam int unsigned WakeLoad = 3;
-
-  // Result cycles relative to select
-  localparam int unsigned Alu2SlotAlu = 3;
-  localparam int unsigned Alu2SlotMul = 2 + MUL_LATENCY;
-  localparam int unsigned Alu2SlotDiv = 2 + DIV_LATENCY;
-  localparam int unsigned Fp1SlotMisc = 3 + FP1_LATENCY;
-  localparam int unsigned Fp1SlotDiv = 3 + FPDIV_LATENCY;
-  localparam int unsigned MulStages = MUL_LATENCY - 1;
-  localparam int unsigned LoadStages = LOAD_LATENCY + 1;
-  localparam int unsigned DivCntW = $clog2(DIV_LATENCY);
-  localparam int unsigned FpDivCntW = $clog2(FPDIV_LATENCY);
-
-  typedef struct packed {
-    logic   valid;
-    tid_t   tid;
-    robid_t robid;
-    pr_t    pdst;
-    ldvec_t ldvec;
-  } wake_pipe_t;
-
-  typedef struct packed {
-    logic    valid;
-    tid_t    tid;
-    robid_t  robid;
-    lq_idx_t lq_idx;
-    pr_t     pdst;
-  } load_pipe_t;
 
   // ---------------------------------------------------------------------------
   // Nets
   // ---------------------------------------------------------------------------
-  wakeup_t    [   NumWakeIn-1:0]                                    wake_all;
-  src_rdy_t   [RENAME_WIDTH-1:0][             2:0]                  wr_rdy;
-  logic       [RENAME_WIDTH-1:0][             2:0]                  wr_early;
-  logic       [      NUM_IQ-1:0][RENAME_WIDTH-1:0]                  wr_valid;
-  logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] freed;
-  logic       [      NUM_IQ-1:0][             1:0][NUM_THREADS-1:0] sel_leave;
-  logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] ds_drop;
-  logic       [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] release_q;
-  logic       [   NUM_PORTS-1:0]                                    sel_valid;
-  logic       [   NUM_PORTS-1:0]                                    sel_kill;
-  issue_t     [   NUM_PORTS-1:0]                                    sel_uop;
-  logic       [   NUM_PORTS-1:0][             2:0]                  sel_need;
-  logic       [   NUM_PORTS-1:0]                                    retry_wait;
-  logic       [   NUM_PORTS-1:0]                                    port_grant;
-  rd_port_t   [   NUM_PORTS-1:0][             2:0]                  sel_rd;
-  issue_t     [   NUM_PORTS-1:0]                                    iss_q;
-  logic       [      NUM_IQ-1:0]                                    retry_pend;
-  ldvec_t     [      NUM_IQ-1:0]                                    shadow_vec;
-  logic       [      NUM_IQ-1:0][     IQ_SIZE-1:0]                  replay;
-  logic       [      NUM_IQ-1:0]                                    replay_again;
-  logic                                                             retry_any_q;
+  wakeup_t  [   NumWakeIn-1:0]                                    wake_all;
+  src_rdy_t [RENAME_WIDTH-1:0][             2:0]                  wr_rdy;
+  logic     [RENAME_WIDTH-1:0][             2:0]                  wr_early;
+  logic     [      NUM_IQ-1:0][RENAME_WIDTH-1:0]                  wr_valid;
+  logic     [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] freed;
+  logic     [      NUM_IQ-1:0][             1:0][NUM_THREADS-1:0] sel_leave;
+  logic     [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] ds_drop;
+  logic     [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] release_q;
+  logic     [   NUM_PORTS-1:0]                                    sel_valid;
+  logic     [   NUM_PORTS-1:0]                                    sel_kill;
+  issue_t   [   NUM_PORTS-1:0]                                    sel_uop;
+  logic     [   NUM_PORTS-1:0][             2:0]                  sel_need;
+  rd_port_t [   NUM_PORTS-1:0][             2:0]                  sel_rd;
+  issue_t   [   NUM_PORTS-1:0]                                    iss_q;
+  ldvec_t   [      NUM_IQ-1:0]                                    shadow_vec;
+  logic     [      NUM_IQ-1:0][     IQ_SIZE-1:0]                  replay;
+  logic     [      NUM_IQ-1:0]                                    replay_again;
+  logic     [             2:0]                                    alu2_free;
+  logic     [             1:0]                                    fp1_free;
 
-  logic       [             2:0]                                    alu2_free;
-  logic       [             1:0]                                    fp1_free;
-  logic       [   Alu2SlotDiv:0]                                    alu2_res_q;
-  logic       [   Alu2SlotDiv:0]                                    alu2_res_d;
-  logic       [     DivCntW-1:0]                                    div_cnt_q;
-  logic       [     DivCntW-1:0]                                    div_cnt_d;
-  wake_pipe_t                                                       div_q;
-  wake_pipe_t                                                       div_d;
-  wake_pipe_t [     MulStages:1]                                    mul_q;
-  wake_pipe_t [     MulStages:1]                                    mul_d;
-  load_pipe_t [    LoadStages:1]                                    load_q;
-  load_pipe_t [    LoadStages:1]                                    load_d;
-
-  // Issue port of each queue port; INT1 has only one
-  function automatic port_e rr_port(iq_e q, logic k);
-    unique case (q)
-      IQ_INT0: return k ? PORT_ALU1 : PORT_ALU0;
-      IQ_INT1: return PORT_ALU2;
-      IQ_MEM:  return k ? PORT_STORE : PORT_LOAD;
-      default: return k ? PORT_FP1 : PORT_FP0;
-    endcase
-  endfunction
+  // Read-port loans, and the demand for the next cycle's, by issue port. The
+  // ALU ports have no demand and the borrowing ports no busy ports.
+  logic     [   NUM_PORTS-1:0][             1:0]                  alu_lent;
+  logic     [   NUM_PORTS-1:0][             1:0]                  loan_int;
+  logic     [   NUM_PORTS-1:0][             1:0]                  loan_fp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [   NUM_PORTS-1:0][             1:0]                  dem_int;
+  logic     [   NUM_PORTS-1:0][             1:0]                  dem_fp;
+  logic     [   NUM_PORTS-1:0][             1:0]                  busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic iq_e queue_of(port_e port);
     unique case (port)
@@ -186,16 +143,6 @@ module rks_iq
     end
   end
 
-  // Leave ALU1's read ports idle while a refused part waits, so that the
-  // part finds two free integer read ports whenever it is presented again
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_any_q <= 1'b0;
-    end else begin
-      retry_any_q <= |retry_pend;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------
@@ -216,18 +163,20 @@ module rks_iq
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
       .fill_pending_i(fill_pending_i),
-      .retry_any_i   (retry_any_q),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
+      .alu_lent_i    (alu_lent[PORT_ALU1:PORT_ALU0]),
+      .loan_int_i    (loan_int[PORT_ALU1:PORT_ALU0]),
+      .loan_fp_i     (loan_fp[PORT_ALU1:PORT_ALU0]),
       .sel_valid_o   (sel_valid[PORT_ALU1:PORT_ALU0]),
       .sel_uop_o     (sel_uop[PORT_ALU1:PORT_ALU0]),
       .sel_kill_o    (sel_kill[PORT_ALU1:PORT_ALU0]),
       .sel_need_o    (sel_need[PORT_ALU1:PORT_ALU0]),
-      .retry_wait_o  (retry_wait[PORT_ALU1:PORT_ALU0]),
-      .grant_i       (port_grant[PORT_ALU1:PORT_ALU0]),
+      .dem_int_o     (dem_int[PORT_ALU1:PORT_ALU0]),
+      .dem_fp_o      (dem_fp[PORT_ALU1:PORT_ALU0]),
+      .busy_o        (busy[PORT_ALU1:PORT_ALU0]),
       .freed_o       (freed[IQ_INT0]),
       .sel_leave_o   (sel_leave[IQ_INT0]),
-      .retry_pend_o  (retry_pend[IQ_INT0]),
       .shadow_vec_o  (shadow_vec[IQ_INT0]),
       .replay_o      (replay[IQ_INT0]),
       .replay_again_o(replay_again[IQ_INT0])
@@ -250,18 +199,20 @@ module rks_iq
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
       .fill_pending_i(fill_pending_i),
-      .retry_any_i   (retry_any_q),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
+      .alu_lent_i    (alu_lent[PORT_ALU2]),
+      .loan_int_i    (loan_int[PORT_ALU2]),
+      .loan_fp_i     (loan_fp[PORT_ALU2]),
       .sel_valid_o   (sel_valid[PORT_ALU2]),
       .sel_uop_o     (sel_uop[PORT_ALU2]),
       .sel_kill_o    (sel_kill[PORT_ALU2]),
       .sel_need_o    (sel_need[PORT_ALU2]),
-      .retry_wait_o  (retry_wait[PORT_ALU2]),
-      .grant_i       (port_grant[PORT_ALU2]),
+      .dem_int_o     (dem_int[PORT_ALU2]),
+      .dem_fp_o      (dem_fp[PORT_ALU2]),
+      .busy_o        (busy[PORT_ALU2]),
       .freed_o       (freed[IQ_INT1]),
       .sel_leave_o   (sel_leave[IQ_INT1][0]),
-      .retry_pend_o  (retry_pend[IQ_INT1]),
       .shadow_vec_o  (shadow_vec[IQ_INT1]),
       .replay_o      (replay[IQ_INT1]),
       .replay_again_o(replay_again[IQ_INT1])
@@ -286,18 +237,20 @@ module rks_iq
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
       .fill_pending_i(fill_pending_i),
-      .retry_any_i   (retry_any_q),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
+      .alu_lent_i    (alu_lent[PORT_STORE:PORT_LOAD]),
+      .loan_int_i    (loan_int[PORT_STORE:PORT_LOAD]),
+      .loan_fp_i     (loan_fp[PORT_STORE:PORT_LOAD]),
       .sel_valid_o   (sel_valid[PORT_STORE:PORT_LOAD]),
       .sel_uop_o     (sel_uop[PORT_STORE:PORT_LOAD]),
       .sel_kill_o    (sel_kill[PORT_STORE:PORT_LOAD]),
       .sel_need_o    (sel_need[PORT_STORE:PORT_LOAD]),
-      .retry_wait_o  (retry_wait[PORT_STORE:PORT_LOAD]),
-      .grant_i       (port_grant[PORT_STORE:PORT_LOAD]),
+      .dem_int_o     (dem_int[PORT_STORE:PORT_LOAD]),
+      .dem_fp_o      (dem_fp[PORT_STORE:PORT_LOAD]),
+      .busy_o        (busy[PORT_STORE:PORT_LOAD]),
       .freed_o       (freed[IQ_MEM]),
       .sel_leave_o   (sel_leave[IQ_MEM]),
-      .retry_pend_o  (retry_pend[IQ_MEM]),
       .shadow_vec_o  (shadow_vec[IQ_MEM]),
       .replay_o      (replay[IQ_MEM]),
       .replay_again_o(replay_again[IQ_MEM])
@@ -321,18 +274,20 @@ module rks_iq
         .ld_clear_i    (ld_clear_i),
         .ld_cancel_i   (ld_cancel_i),
         .fill_pending_i(fill_pending_i),
-        .retry_any_i   (retry_any_q),
         .alu2_free_i   (alu2_free),
         .fp1_free_i    (fp1_free),
+        .alu_lent_i    (alu_lent[NUM_PORTS-1:NUM_PORTS-2]),
+        .loan_int_i    (loan_int[NUM_PORTS-1:NUM_PORTS-2]),
+        .loan_fp_i     (loan_fp[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_valid_o   (sel_valid[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_uop_o     (sel_uop[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_kill_o    (sel_kill[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_need_o    (sel_need[NUM_PORTS-1:NUM_PORTS-2]),
-        .retry_wait_o  (retry_wait[NUM_PORTS-1:NUM_PORTS-2]),
-        .grant_i       (port_grant[NUM_PORTS-1:NUM_PORTS-2]),
+        .dem_int_o     (dem_int[NUM_PORTS-1:NUM_PORTS-2]),
+        .dem_fp_o      (dem_fp[NUM_PORTS-1:NUM_PORTS-2]),
+        .busy_o        (busy[NUM_PORTS-1:NUM_PORTS-2]),
         .freed_o       (freed[NUM_IQ-1]),
         .sel_leave_o   (sel_leave[NUM_IQ-1]),
-        .retry_pend_o  (retry_pend[NUM_IQ-1]),
         .shadow_vec_o  (shadow_vec[NUM_IQ-1]),
         .replay_o      (replay[NUM_IQ-1]),
         .replay_again_o(replay_again[NUM_IQ-1])
@@ -340,221 +295,55 @@ module rks_iq
   end
 
   // ---------------------------------------------------------------------------
-  // Read ports
+  // Read ports, wakeups and pipes
   // ---------------------------------------------------------------------------
   rks_iq_read u_read (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .dem_int_i  (dem_int[NUM_PORTS-1:NUM_ALU]),
+      .dem_fp_i   (dem_fp[NUM_PORTS-1:NUM_ALU]),
+      .busy_i     (busy[NUM_ALU-1:0]),
+      .alu_lent_o (alu_lent[NUM_ALU-1:0]),
+      .loan_int_o (loan_int[NUM_PORTS-1:NUM_ALU]),
+      .loan_fp_o  (loan_fp[NUM_PORTS-1:NUM_ALU]),
       .sel_valid_i(sel_valid),
       .sel_uop_i  (sel_uop),
       .sel_need_i (sel_need),
-      .retry_i    (retry_wait),
-      .grant_o    (port_grant),
       .rd_o       (sel_rd)
   );
 
-  // ---------------------------------------------------------------------------
-  // Wakeups
-  // ---------------------------------------------------------------------------
-  // Single-cycle ALU results wake in the select cycle; ALU2 also carries the
-  // multiply and divide wakeups, which its write-slot vector keeps apart
-  always_comb begin
-    // The thread and ROB id of the pipe are not read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    wake_pipe_t mul_out;
-    /* verilator lint_on UNUSEDSIGNAL */
-    mul_out = mul_q[MulStages];
-    for (int p = 0; p < NUM_ALU; p++) begin
-      wakeup_o[p].valid  = sel_valid[p] && sel_uop[p].pdst.valid &&
-                           !((port_e'(p) == PORT_ALU2) && ((sel_uop[p].uclass == UC_MUL) ||
-                                                  (sel_uop[p].uclass == UC_DIV)));
-      wakeup_o[p].rclass = sel_uop[p].pdst.rclass;
-      wakeup_o[p].preg = sel_uop[p].pdst.preg;
-      wakeup_o[p].ldvec = sel_uop[p].ldvec;
-    end
+  // ALU ports borrow nothing, and borrowing ports lend nothing
+  assign alu_lent[NUM_PORTS-1:NUM_ALU] = '0;
+  assign loan_int[NUM_ALU-1:0]         = '0;
+  assign loan_fp[NUM_ALU-1:0]          = '0;
 
-    if (mul_out.valid && ((mul_out.ldvec & ld_cancel_i) == '0)) begin
-      wakeup_o[WakeAlu2].valid  = mul_out.pdst.valid;
-      wakeup_o[WakeAlu2].rclass = mul_out.pdst.rclass;
-      wakeup_o[WakeAlu2].preg   = mul_out.pdst.preg;
-      wakeup_o[WakeAlu2].ldvec  = mul_out.ldvec & ~ld_clear_i;
-    end else if (div_q.valid && (div_cnt_q == DivCntW'(1))) begin
-      wakeup_o[WakeAlu2].valid  = div_q.pdst.valid;
-      wakeup_o[WakeAlu2].rclass = div_q.pdst.rclass;
-      wakeup_o[WakeAlu2].preg   = div_q.pdst.preg;
-      wakeup_o[WakeAlu2].ldvec  = '0;
-    end
-
-    // Speculative load wakeup with a shadow slot
-    wakeup_o[WakeLoad] = '0;
-    shadow_alloc_o     = '0;
-    if (load_q[LoadStages].valid && shadow_free_i.valid) begin
-      wakeup_o[WakeLoad].valid  = 1'b1;
-      wakeup_o[WakeLoad].rclass = load_q[LoadStages].pdst.rclass;
-      wakeup_o[WakeLoad].preg   = load_q[LoadStages].pdst.preg;
-      wakeup_o[WakeLoad].ldvec  = ldvec_t'(1) << shadow_free_i.slot;
-      shadow_alloc_o.valid      = 1'b1;
-      shadow_alloc_o.slot       = shadow_free_i.slot;
-      shadow_alloc_o.tid        = load_q[LoadStages].tid;
-      shadow_alloc_o.robid      = load_q[LoadStages].robid;
-      shadow_alloc_o.lq_idx     = load_q[LoadStages].lq_idx;
-    end
-  end
-
-  // Multiply and load pipes, killed by squash and by cancel
-  always_comb begin
-    // Only the fields the pipes carry are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    issue_t alu2;
-    issue_t ld;
-    /* verilator lint_on UNUSEDSIGNAL */
-    alu2           = sel_uop[PORT_ALU2];
-    ld             = sel_uop[PORT_LOAD];
-
-    mul_d[1]       = '0;
-    mul_d[1].valid = sel_valid[PORT_ALU2] && !sel_kill[PORT_ALU2] && (alu2.uclass == UC_MUL);
-    mul_d[1].tid   = alu2.tid;
-    mul_d[1].robid = alu2.robid;
-    mul_d[1].pdst  = alu2.pdst;
-    mul_d[1].ldvec = alu2.ldvec;
-    for (int k = 2; k <= MulStages; k++) begin
-      mul_d[k] = mul_q[k-1];
-      mul_d[k].valid = mul_q[k-1].valid && !squash_hit(squash_i, mul_q[k-1].tid, mul_q[k-1].robid)
-          && ((mul_q[k-1].ldvec & ld_cancel_i) == '0);
-      mul_d[k].ldvec = mul_q[k-1].ldvec & ~ld_clear_i;
-    end
-
-    load_d[1] = '0;
-    load_d[1].valid  = sel_valid[PORT_LOAD] && port_grant[PORT_LOAD] && !sel_kill[PORT_LOAD] &&
-                       (ld.uclass == UC_LOAD) && ld.pdst.valid;
-    load_d[1].tid = ld.tid;
-    load_d[1].robid = ld.robid;
-    load_d[1].lq_idx = ld.lq_idx;
-    load_d[1].pdst = ld.pdst;
-    for (int k = 2; k <= LoadStages; k++) begin
-      load_d[k] = load_q[k-1];
-      load_d[k].valid = load_q[k-1].valid &&
-          !squash_hit(squash_i, load_q[k-1].tid, load_q[k-1].robid);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Write-slot reservation and divider occupancy
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    // Only the class and the destination are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    issue_t alu2;
-    /* verilator lint_on UNUSEDSIGNAL */
-    alu2         = sel_uop[PORT_ALU2];
-
-    alu2_free[0] = !alu2_res_q[Alu2SlotAlu];
-    alu2_free[1] = !alu2_res_q[Alu2SlotMul];
-    alu2_free[2] = !alu2_res_q[Alu2SlotDiv] && (div_cnt_q == '0);
-
-    alu2_res_d   = alu2_res_q >> 1;
-    div_cnt_d    = (div_cnt_q != '0) ? div_cnt_q - 1'b1 : '0;
-    div_d        = div_q;
-    if (div_q.valid && (squash_hit(
-            squash_i, div_q.tid, div_q.robid
-        ) || (div_cnt_q == DivCntW'(1)))) begin
-      div_d.valid = 1'b0;
-    end
-
-    if (sel_valid[PORT_ALU2]) begin
-      unique case (alu2.uclass)
-        UC_MUL:  alu2_res_d[Alu2SlotMul-1] = 1'b1;
-        UC_DIV: begin
-          alu2_res_d[Alu2SlotDiv-1] = 1'b1;
-          div_cnt_d                 = DivCntW'(DIV_LATENCY - 1);
-          div_d.valid               = !sel_kill[PORT_ALU2];
-          div_d.tid                 = alu2.tid;
-          div_d.robid               = alu2.robid;
-          div_d.pdst                = alu2.pdst;
-          div_d.ldvec               = '0;
-        end
-        default: alu2_res_d[Alu2SlotAlu-1] = 1'b1;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alu2_res_q <= '0;
-      div_cnt_q  <= '0;
-      div_q      <= '0;
-      mul_q      <= '0;
-      load_q     <= '0;
-    end else begin
-      alu2_res_q <= alu2_res_d;
-      div_cnt_q  <= div_cnt_d;
-      div_q      <= div_d;
-      mul_q      <= mul_d;
-      load_q     <= load_d;
-    end
-  end
-
-  if (HAS_FP) begin : g_fp1_slots
-    logic [ Fp1SlotDiv:0] fp1_res_q;
-    logic [ Fp1SlotDiv:0] fp1_res_d;
-    logic [FpDivCntW-1:0] fpdiv_cnt_q;
-    logic [FpDivCntW-1:0] fpdiv_cnt_d;
-
-    always_comb begin
-      fp1_free[0] = !fp1_res_q[Fp1SlotMisc];
-      fp1_free[1] = !fp1_res_q[Fp1SlotDiv] && (fpdiv_cnt_q == '0);
-
-      fp1_res_d   = fp1_res_q >> 1;
-      fpdiv_cnt_d = (fpdiv_cnt_q != '0) ? fpdiv_cnt_q - 1'b1 : '0;
-
-      // A part refused its read ports books nothing
-      if (sel_valid[PORT_FP1] && port_grant[PORT_FP1]) begin
-        if (sel_uop[PORT_FP1].uclass == UC_FP_DIV) begin
-          fp1_res_d[Fp1SlotDiv-1] = 1'b1;
-          fpdiv_cnt_d             = FpDivCntW'(FPDIV_LATENCY - 1);
-        end else begin
-          fp1_res_d[Fp1SlotMisc-1] = 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        fp1_res_q   <= '0;
-        fpdiv_cnt_q <= '0;
-      end else begin
-        fp1_res_q   <= fp1_res_d;
-        fpdiv_cnt_q <= fpdiv_cnt_d;
-      end
-    end
-
-`ifndef SYNTHESIS
-    logic fp1_claim_taken;
-    assign fp1_claim_taken = sel_valid[PORT_FP1] && port_grant[PORT_FP1] &&
-        ((sel_uop[PORT_FP1].uclass == UC_FP_DIV) ? fp1_res_q[Fp1SlotDiv] :
-                                                    fp1_res_q[Fp1SlotMisc]);
-    `RKS_ASSERT_INV(a_fp1_slot_once, !fp1_claim_taken)
-`endif
-  end else begin : g_no_fp1_slots
-    assign fp1_free = '0;
-  end
+  rks_iq_pipe u_pipe (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .sel_valid_i   (sel_valid),
+      .sel_uop_i     (sel_uop),
+      .sel_kill_i    (sel_kill),
+      .squash_i      (squash_i),
+      .ld_clear_i    (ld_clear_i),
+      .ld_cancel_i   (ld_cancel_i),
+      .shadow_free_i (shadow_free_i),
+      .wakeup_o      (wakeup_o),
+      .shadow_alloc_o(shadow_alloc_o),
+      .alu2_free_o   (alu2_free),
+      .fp1_free_o    (fp1_free)
+  );
 
   // ---------------------------------------------------------------------------
   // Issue registers and release counts
   // ---------------------------------------------------------------------------
-  // Add the selected entries that got their read ports last, because the
-  // grant is known late in the cycle
-  logic [NUM_IQ-1:0][NUM_THREADS-1:0][1:0] rr_taken;
+  // Add the selected entries that leave last, to keep the select off the
+  // per-entry counts
+  logic [NUM_IQ-1:0][NUM_THREADS-1:0][1:0] sel_left;
 
   always_comb begin
     for (int q = 0; q < NUM_IQ; q++) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        rr_taken[q][t] = '0;
-        for (int k = 0; k < 2; k++) begin
-          if (sel_leave[q][k][t] && port_grant[rr_port(iq_e'(q), k[0])]) begin
-            rr_taken[q][t] = rr_taken[q][t] + 1'b1;
-          end
-        end
+        sel_left[q][t] = 2'(sel_leave[q][0][t]) + 2'(sel_leave[q][1][t]);
       end
     end
   end
@@ -566,12 +355,12 @@ module rks_iq
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         iss_q[p]       <= sel_uop[p];
-        iss_q[p].valid <= sel_valid[p] && port_grant[p] && !sel_kill[p];
+        iss_q[p].valid <= sel_valid[p] && !sel_kill[p];
         iss_q[p].rd    <= sel_rd[p];
       end
       for (int q = 0; q < NUM_IQ; q++) begin
         for (int t = 0; t < NUM_THREADS; t++) begin
-          release_q[q][t] <= freed[q][t] + ds_drop[q][t] + IQ_CNT_W'(rr_taken[q][t]);
+          release_q[q][t] <= freed[q][t] + ds_drop[q][t] + IQ_CNT_W'(sel_left[q][t]);
         end
       end
     end
@@ -584,28 +373,6 @@ module rks_iq
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic alu2_claim_taken;
-  logic alu2_wake_clash;
-  always_comb begin
-    alu2_claim_taken = 1'b0;
-    if (sel_valid[PORT_ALU2]) begin
-      unique case (sel_uop[PORT_ALU2].uclass)
-        UC_MUL:  alu2_claim_taken = alu2_res_q[Alu2SlotMul];
-        UC_DIV:  alu2_claim_taken = alu2_res_q[Alu2SlotDiv] || (div_cnt_q != '0);
-        default: alu2_claim_taken = alu2_res_q[Alu2SlotAlu];
-      endcase
-    end
-    alu2_wake_clash =
-        (sel_valid[PORT_ALU2] && (sel_uop[PORT_ALU2].uclass != UC_MUL) &&
-         (sel_uop[PORT_ALU2].uclass != UC_DIV) && mul_q[MulStages].valid) ||
-        (mul_q[MulStages].valid && div_q.valid && (div_cnt_q == DivCntW'(1)));
-  end
-
-  `RKS_ASSERT_INV(a_alu2_slot_once, !alu2_claim_taken)
-  `RKS_ASSERT_INV(a_alu2_one_result, !alu2_wake_clash)
-  `RKS_ASSERT_INV(a_shadow_slot_offered,
-                  !load_q[LoadStages].valid || shadow_free_i.valid || squash_hit(
-                  squash_i, load_q[LoadStages].tid, load_q[LoadStages].robid))
   `RKS_ASSERT_INV(a_no_spec_select, !sel_valid[PORT_LOAD] || (sel_uop[PORT_LOAD].ldvec == '0))
   `RKS_ASSERT_INV(a_no_load_in_fill_gap, !fill_pending_i || !sel_valid[PORT_LOAD])
 `endif

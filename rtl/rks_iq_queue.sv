@@ -30,23 +30,30 @@ module rks_iq_queue
     input ldvec_t                    ld_clear_i,
     input ldvec_t                    ld_cancel_i,
     input logic                      fill_pending_i,
-    input logic                      retry_any_i,
 
     // Write-slot gates: ALU2 single-cycle, multiply, divide; FP1 short, divide
     input logic [2:0] alu2_free_i,
     input logic [1:0] fp1_free_i,
 
-    // Selects, and the read-port grant that rks_iq_read returns for them
+    // Read ports lent in this cycle: ALU ports lent away, counts lent to a
+    // borrowing port
+    input logic [NUM_QPORTS-1:0][1:0] alu_lent_i,
+    input logic [NUM_QPORTS-1:0][1:0] loan_int_i,
+    input logic [NUM_QPORTS-1:0][1:0] loan_fp_i,
+
+    // Selects, which always have their read ports
     output logic   [NUM_QPORTS-1:0]      sel_valid_o,
     output issue_t [NUM_QPORTS-1:0]      sel_uop_o,
     output logic   [NUM_QPORTS-1:0]      sel_kill_o,
     output logic   [NUM_QPORTS-1:0][2:0] sel_need_o,
-    output logic   [NUM_QPORTS-1:0]      retry_wait_o,
-    input  logic   [NUM_QPORTS-1:0]      grant_i,
+
+    // Demand and busy ports for the loans of the next cycle
+    output logic [NUM_QPORTS-1:0][1:0] dem_int_o,
+    output logic [NUM_QPORTS-1:0][1:0] dem_fp_o,
+    output logic [NUM_QPORTS-1:0][1:0] busy_o,
 
     output logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] freed_o,
     output logic [NUM_QPORTS-1:0][NUM_THREADS-1:0] sel_leave_o,
-    output logic retry_pend_o,
 
     // Shadow bits of the waiting and held entries, and the entries a cancel
     // returns to waiting, for cover properties
@@ -64,62 +71,61 @@ module rks_iq_queue
   localparam int unsigned NumSrc = 3;
 
   // Entry state
-  logic   [   IQ_SIZE-1:0]              valid_q;
-  logic   [   IQ_SIZE-1:0]              valid_d;
-  issue_t                               uop_q          [     IQ_SIZE];
-  issue_t                               uop_d          [     IQ_SIZE];
-  logic   [   IQ_SIZE-1:0]              serialize_q;
-  logic   [   IQ_SIZE-1:0]              serialize_d;
-  part_e                                part_a_q       [     IQ_SIZE];
-  part_e                                part_a_d       [     IQ_SIZE];
-  part_e                                part_b_q       [     IQ_SIZE];
-  part_e                                part_b_d       [     IQ_SIZE];
-  logic   [    NumSrc-1:0]              rdy_q          [     IQ_SIZE];
-  logic   [    NumSrc-1:0]              rdy_d          [     IQ_SIZE];
-  ldvec_t                               vec_q          [     IQ_SIZE] [NumSrc];
-  ldvec_t                               vec_d          [     IQ_SIZE] [NumSrc];
-  logic   [    NumSrc-1:0]              byp1_q         [     IQ_SIZE];
-  logic   [    NumSrc-1:0]              byp1_d         [     IQ_SIZE];
-  logic   [    NumSrc-1:0]              byp2_q         [     IQ_SIZE];
-  logic   [    NumSrc-1:0]              byp2_d         [     IQ_SIZE];
-  logic   [   IQ_SIZE-1:0]              older_q        [     IQ_SIZE];
-  logic   [   IQ_SIZE-1:0]              older_d        [     IQ_SIZE];
-  logic   [   IQ_SIZE-1:0]              retry_a_q;
-  logic   [   IQ_SIZE-1:0]              retry_a_d;
-  logic   [   IQ_SIZE-1:0]              retry_b_q;
-  logic   [   IQ_SIZE-1:0]              retry_b_d;
-  logic   [NUM_QPORTS-1:0]              retry_wait_q;
-  logic   [NUM_QPORTS-1:0]              retry_wait_d;
+  logic   [     IQ_SIZE-1:0]              valid_q;
+  logic   [     IQ_SIZE-1:0]              valid_d;
+  issue_t                                 uop_q          [     IQ_SIZE];
+  issue_t                                 uop_d          [     IQ_SIZE];
+  logic   [     IQ_SIZE-1:0]              serialize_q;
+  logic   [     IQ_SIZE-1:0]              serialize_d;
+  part_e                                  part_a_q       [     IQ_SIZE];
+  part_e                                  part_a_d       [     IQ_SIZE];
+  part_e                                  part_b_q       [     IQ_SIZE];
+  part_e                                  part_b_d       [     IQ_SIZE];
+  logic   [      NumSrc-1:0]              rdy_q          [     IQ_SIZE];
+  logic   [      NumSrc-1:0]              rdy_d          [     IQ_SIZE];
+  ldvec_t                                 vec_q          [     IQ_SIZE] [NumSrc];
+  ldvec_t                                 vec_d          [     IQ_SIZE] [NumSrc];
+  logic   [     IQ_SIZE-1:0][ NumSrc-1:0] byp1_q;
+  logic   [     IQ_SIZE-1:0][ NumSrc-1:0] byp1_d;
+  logic   [     IQ_SIZE-1:0][ NumSrc-1:0] byp2_q;
+  logic   [     IQ_SIZE-1:0][ NumSrc-1:0] byp2_d;
+  logic   [     IQ_SIZE-1:0][IQ_SIZE-1:0] older;
 
   // Per-entry view of this cycle
-  pr_t                                  src_pr         [     IQ_SIZE] [NumSrc];
-  logic   [   IQ_SIZE-1:0]              kill;
-  logic   [   IQ_SIZE-1:0]              is_store;
-  logic   [   IQ_SIZE-1:0]              is_alu_port;
-  logic   [   IQ_SIZE-1:0]              port_idx;
-  logic   [    NumSrc-1:0]              src_ok         [     IQ_SIZE];
-  ldvec_t                               src_vec        [     IQ_SIZE] [NumSrc];
-  ldvec_t                               a_vec          [     IQ_SIZE];
-  ldvec_t                               a_vec_raw      [     IQ_SIZE];
-  logic   [   IQ_SIZE-1:0]              a_req;
-  logic   [   IQ_SIZE-1:0]              b_req;
-  logic   [    NumSrc-1:0]              need_a         [     IQ_SIZE];
-  logic   [    NumSrc-1:0]              need_b         [     IQ_SIZE];
-  logic   [   IQ_SIZE-1:0]              st_block;
-  logic   [   IQ_SIZE-1:0]              st_pending;
-  logic   [NUM_QPORTS-1:0][IQ_SIZE-1:0] req;
-  logic   [NUM_QPORTS-1:0][IQ_SIZE-1:0] grant;
-  logic   [   IQ_SIZE-1:0]              grant_a;
-  logic   [   IQ_SIZE-1:0]              grant_b;
-  logic   [   IQ_SIZE-1:0]              taken;
-  logic   [   IQ_SIZE-1:0]              refused;
-  logic   [   IQ_SIZE-1:0]              leave_now;
-  logic   [   IQ_SIZE-1:0]              leave_if_taken;
+  pr_t                                    src_pr         [     IQ_SIZE] [NumSrc];
+  logic   [     IQ_SIZE-1:0][ NumSrc-1:0] src_valid;
+  logic   [     IQ_SIZE-1:0][ NumSrc-1:0] src_fp;
+  logic   [     IQ_SIZE-1:0]              kill;
+  logic   [     IQ_SIZE-1:0]              is_store;
+  logic   [     IQ_SIZE-1:0]              is_fp;
+  logic   [     IQ_SIZE-1:0]              is_alu_port;
+  logic   [     IQ_SIZE-1:0]              port_idx;
+  logic   [      NumSrc-1:0]              src_ok         [     IQ_SIZE];
+  ldvec_t                                 src_vec        [     IQ_SIZE] [NumSrc];
+  ldvec_t                                 a_vec          [     IQ_SIZE];
+  ldvec_t                                 a_vec_raw      [     IQ_SIZE];
+  logic   [     IQ_SIZE-1:0]              a_raw;
+  logic   [     IQ_SIZE-1:0]              b_raw;
+  logic   [     IQ_SIZE-1:0]              fit_a;
+  logic   [     IQ_SIZE-1:0]              fit_b;
+  logic   [     IQ_SIZE-1:0]              a_req;
+  logic   [     IQ_SIZE-1:0]              b_req;
+  logic   [     IQ_SIZE-1:0][ NumSrc-1:0] need_a;
+  logic   [     IQ_SIZE-1:0][ NumSrc-1:0] need_b;
+  logic   [     IQ_SIZE-1:0]              st_block;
+  logic   [     IQ_SIZE-1:0]              st_pending;
+  logic   [  NUM_QPORTS-1:0][IQ_SIZE-1:0] req;
+  logic   [  NUM_QPORTS-1:0][IQ_SIZE-1:0] req_addr;
+  logic   [  NUM_QPORTS-1:0][IQ_SIZE-1:0] grant;
+  logic   [     IQ_SIZE-1:0]              grant_a;
+  logic   [     IQ_SIZE-1:0]              grant_b;
+  logic   [     IQ_SIZE-1:0]              leave_now;
+  logic   [     IQ_SIZE-1:0]              leave_if_taken;
 
   // Dispatch slot allocation
-  logic   [   IQ_SIZE-1:0]              wr_onehot      [RENAME_WIDTH];
-  issue_t                               wr_iss         [RENAME_WIDTH];
-  logic   [   IQ_SIZE-1:0]              wr_any;
+  logic   [RENAME_WIDTH-1:0][IQ_SIZE-1:0] wr_onehot;
+  issue_t                                 wr_iss         [RENAME_WIDTH];
+  logic   [     IQ_SIZE-1:0]              wr_any;
 
   function automatic port_e qport(int unsigned p);
     return (p == 0) ? PORT0 : PORT1;
@@ -164,6 +170,7 @@ module rks_iq_queue
     for (int i = 0; i < IQ_SIZE; i++) begin
       kill[i] = valid_q[i] && squash_hit(squash_i, uop_q[i].tid, uop_q[i].robid);
       is_store[i] = uop_q[i].uclass == UC_STORE;
+      is_fp[i] = (uop_q[i].port == PORT_FP0) || (uop_q[i].port == PORT_FP1);
       is_alu_port[i] = (uop_q[i].port == PORT_ALU0) || (uop_q[i].port == PORT_ALU1) ||
                        (uop_q[i].port == PORT_ALU2);
       port_idx[i] = (NUM_QPORTS > 1) && (uop_q[i].port == PORT1);
@@ -171,8 +178,10 @@ module rks_iq_queue
       src_pr[i][1] = uop_q[i].psrc2;
       src_pr[i][2] = uop_q[i].psrc3;
       for (int s = 0; s < NumSrc; s++) begin
-        src_ok[i][s]  = rdy_q[i][s] && ((vec_q[i][s] & ld_cancel_i) == '0);
-        src_vec[i][s] = vec_q[i][s] & ~ld_clear_i;
+        src_valid[i][s] = src_pr[i][s].valid;
+        src_fp[i][s]    = src_pr[i][s].rclass == RC_FP;
+        src_ok[i][s]    = rdy_q[i][s] && ((vec_q[i][s] & ld_cancel_i) == '0);
+        src_vec[i][s]   = vec_q[i][s] & ~ld_clear_i;
       end
       if (is_store[i]) begin
         a_vec[i]     = src_vec[i][0];
@@ -180,29 +189,6 @@ module rks_iq_queue
       end else begin
         a_vec[i]     = src_vec[i][0] | src_vec[i][1] | src_vec[i][2];
         a_vec_raw[i] = vec_q[i][0] | vec_q[i][1] | vec_q[i][2];
-      end
-    end
-  end
-
-  // Sources that need a register-file port. A source woken by an ALU,
-  // multiply, divide or load wakeup one or two cycles ago is sure to come
-  // from the bypass in RR, because every such wakeup means a write three
-  // cycles later. Any other source is given a port.
-  always_comb begin
-    for (int i = 0; i < IQ_SIZE; i++) begin
-      for (int s = 0; s < NumSrc; s++) begin
-        logic read;
-        read = src_pr[i][s].valid && !byp1_q[i][s] && !byp2_q[i][s];
-        if (is_store[i]) begin
-          need_a[i][s] = read && (s == 0);
-          need_b[i][s] = read && (s == 1);
-        end else if ((uop_q[i].port == PORT_FP0) || (uop_q[i].port == PORT_FP1)) begin
-          need_a[i][s] = read;
-          need_b[i][s] = 1'b0;
-        end else begin
-          need_a[i][s] = read && (s < 2);
-          need_b[i][s] = 1'b0;
-        end
       end
     end
   end
@@ -217,11 +203,11 @@ module rks_iq_queue
       for (int j = 0; j < IQ_SIZE; j++) begin
         same_thread[j] = uop_q[j].tid == uop_q[i].tid;
       end
-      st_block[i] = (older_q[i] & st_pending & same_thread) != '0;
+      st_block[i] = (older[i] & st_pending & same_thread) != '0;
     end
   end
 
-  // Requests
+  // Requests apart from the read ports
   always_comb begin
     for (int i = 0; i < IQ_SIZE; i++) begin
       logic spec_ok;
@@ -244,40 +230,72 @@ module rks_iq_queue
         end
         PORT_FP1:  gate = (uop_q[i].uclass == UC_FP_DIV) ? fp1_free_i[1] : fp1_free_i[0];
         PORT_LOAD: gate = !fill_pending_i && !st_block[i];
-        PORT_ALU1: gate = !retry_any_i;
         default:   gate = 1'b1;
       endcase
 
-      // While a refused part of the port waits, only refused parts go
-      a_req[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
-                 (spec_ok || (a_vec[i] == '0)) && head_ok && gate &&
-                 (retry_a_q[i] || !retry_wait_q[port_idx[i]]);
-      b_req[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
-                 src_ok[i][1] && (src_vec[i][1] == '0) &&
-                 (retry_b_q[i] || !retry_wait_q[port_idx[i]]);
+      a_raw[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
+                 (spec_ok || (a_vec[i] == '0)) && head_ok && gate;
+      b_raw[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
+                 src_ok[i][1] && (src_vec[i][1] == '0);
     end
+  end
 
+  // Read needs, fit to this cycle's loans, and the next cycle's demand
+  rks_iq_need #(
+      .NUM_QPORTS(NUM_QPORTS)
+  ) u_need (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .src_valid_i(src_valid),
+      .src_fp_i   (src_fp),
+      .byp1_i     (byp1_q),
+      .byp2_i     (byp2_q),
+      .is_store_i (is_store),
+      .is_fp_i    (is_fp),
+      .is_alu_i   (is_alu_port),
+      .port_idx_i (port_idx),
+      .a_live_i   (a_raw & ~kill),
+      .b_live_i   (b_raw & ~kill),
+      .alu_lent_i (alu_lent_i),
+      .loan_int_i (loan_int_i),
+      .loan_fp_i  (loan_fp_i),
+      .need_a_o   (need_a),
+      .need_b_o   (need_b),
+      .fit_a_o    (fit_a),
+      .fit_b_o    (fit_b),
+      .dem_int_o  (dem_int_o),
+      .dem_fp_o   (dem_fp_o),
+      .busy_o     (busy_o)
+  );
+
+  // Requests of each port. On the store port any address part goes ahead of
+  // older data parts, because loads wait for older store addresses.
+  always_comb begin
+    a_req = a_raw & fit_a;
+    b_req = b_raw & fit_b;
     for (int p = 0; p < NUM_QPORTS; p++) begin
       for (int i = 0; i < IQ_SIZE; i++) begin
         req[p][i] = (uop_q[i].port == qport(p)) && (a_req[i] || b_req[i]);
       end
+      req_addr[p] = (qport(p) == PORT_STORE) ? (req[p] & a_req & is_store) : '0;
     end
   end
 
-  // Oldest-ready select per port. On the store port any address part goes
-  // ahead of older data parts, because loads wait for older store addresses.
+  rks_iq_age #(
+      .NUM_QPORTS(NUM_QPORTS)
+  ) u_age (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wr_onehot_i(wr_onehot),
+      .valid_i    (valid_q),
+      .req_i      (req),
+      .req_first_i(req_addr),
+      .grant_o    (grant),
+      .older_o    (older)
+  );
+
+  // Address part first when both parts of a store are ready
   always_comb begin
-    for (int p = 0; p < NUM_QPORTS; p++) begin
-      logic [IQ_SIZE-1:0] req_addr;
-      logic [IQ_SIZE-1:0] grant_addr;
-      logic [IQ_SIZE-1:0] grant_any;
-      req_addr = req[p] & a_req & is_store;
-      for (int i = 0; i < IQ_SIZE; i++) begin
-        grant_addr[i] = req_addr[i] && ((req_addr & older_q[i]) == '0);
-        grant_any[i]  = req[p][i] && ((req[p] & older_q[i]) == '0);
-      end
-      grant[p] = ((qport(p) == PORT_STORE) && (req_addr != '0)) ? grant_addr : grant_any;
-    end
     grant_a = '0;
     grant_b = '0;
     for (int i = 0; i < IQ_SIZE; i++) begin
@@ -286,7 +304,6 @@ module rks_iq_queue
       for (int p = 0; p < NUM_QPORTS; p++) begin
         granted = granted || grant[p][i];
       end
-      // Address part first when both parts of a store are ready
       grant_a[i] = granted && a_req[i];
       grant_b[i] = granted && !a_req[i];
     end
@@ -312,14 +329,6 @@ module rks_iq_queue
     end
   end
 
-  // A selected part leaves waiting only with its read ports
-  always_comb begin
-    for (int i = 0; i < IQ_SIZE; i++) begin
-      taken[i]   = (grant_a[i] || grant_b[i]) && grant_i[port_idx[i]];
-      refused[i] = (grant_a[i] || grant_b[i]) && !grant_i[port_idx[i]];
-    end
-  end
-
   // Free entries for dispatch, taken in slot order
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
@@ -336,7 +345,7 @@ module rks_iq_queue
       if (wr_valid_i[k]) begin
         for (int i = IQ_SIZE - 1; i >= 0; i--) begin
           if (avail[i]) begin
-            wr_onehot[k] = '0;
+            wr_onehot[k]    = '0;
             wr_onehot[k][i] = 1'b1;
           end
         end
@@ -355,10 +364,7 @@ module rks_iq_queue
     part_b_d    = part_b_q;
     rdy_d       = rdy_q;
     vec_d       = vec_q;
-    older_d     = older_q;
-    retry_a_d   = retry_a_q;
-    retry_b_d   = retry_b_q;
-    byp1_d      = '{default: '0};
+    byp1_d      = '0;
     byp2_d      = byp1_q;
 
     for (int i = 0; i < IQ_SIZE; i++) begin
@@ -391,14 +397,13 @@ module rks_iq_queue
       // Part A: the whole uop, or the store address
       unique case (part_a_q[i])
         PART_WAIT: begin
-          if (grant_a[i] && taken[i]) begin
+          if (grant_a[i]) begin
             if (is_alu_port[i]) begin
               part_a_d[i] = (a_vec[i] != '0) ? PART_HELD : PART_DONE;
             end else begin
               part_a_d[i] = PART_DONE;
             end
           end
-          retry_a_d[i] = retry_a_q[i] || (grant_a[i] && refused[i]);
         end
         PART_HELD: begin
           if ((a_vec_raw[i] & ld_cancel_i) != '0) begin
@@ -411,11 +416,8 @@ module rks_iq_queue
       endcase
 
       // Part B: the store data
-      if (part_b_q[i] == PART_WAIT) begin
-        if (grant_b[i] && taken[i]) begin
-          part_b_d[i] = PART_DONE;
-        end
-        retry_b_d[i] = retry_b_q[i] || (grant_b[i] && refused[i]);
+      if ((part_b_q[i] == PART_WAIT) && grant_b[i]) begin
+        part_b_d[i] = PART_DONE;
       end
 
       if (kill[i] || ((part_a_d[i] == PART_DONE) && (part_b_d[i] == PART_DONE))) begin
@@ -423,9 +425,8 @@ module rks_iq_queue
       end
     end
 
-    // Count what leaves, keeping the read-port grant out of the count. A
-    // selected entry leaves only if its part gets its ports, so it is
-    // reported per port in sel_leave_o and added after the grant is known.
+    // Count what leaves, keeping the select out of the count. A selected
+    // entry that leaves is reported per port in sel_leave_o and added later.
     for (int i = 0; i < IQ_SIZE; i++) begin
       logic selected;
       logic a_done;
@@ -455,27 +456,13 @@ module rks_iq_queue
       end
     end
 
-    // Write the dispatched uops, older than nothing already queued
-    for (int i = 0; i < IQ_SIZE; i++) begin
-      if (wr_any[i]) begin
-        for (int r = 0; r < IQ_SIZE; r++) begin
-          older_d[r][i] = 1'b0;
-        end
-      end
-    end
+    // Write the dispatched uops
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      logic [IQ_SIZE-1:0] earlier;
-      earlier = '0;
-      for (int e = 0; e < k; e++) begin
-        earlier = earlier | wr_onehot[e];
-      end
       for (int i = 0; i < IQ_SIZE; i++) begin
         if (wr_onehot[k][i]) begin
           valid_d[i]     = 1'b1;
           uop_d[i]       = wr_iss[k];
           serialize_d[i] = wr_uop_i[k].serialize;
-          retry_a_d[i]   = 1'b0;
-          retry_b_d[i]   = 1'b0;
           byp1_d[i]      = wr_early_i[k];
           byp2_d[i]      = '0;
           part_a_d[i]    = PART_WAIT;
@@ -484,60 +471,30 @@ module rks_iq_queue
             rdy_d[i][s] = wr_rdy_i[k][s].ready;
             vec_d[i][s] = wr_rdy_i[k][s].ready ? wr_rdy_i[k][s].ldvec : '0;
           end
-          older_d[i] = valid_q | earlier;
-          older_d[i][i] = 1'b0;
         end
       end
     end
   end
-
-  // Refused parts still to go, per port, leaving out the one selected now.
-  // The late grant enters through a single AND-OR.
-  always_comb begin
-    retry_wait_d = '0;
-    for (int i = 0; i < IQ_SIZE; i++) begin
-      if (valid_q[i] && !kill[i]) begin
-        if ((retry_a_q[i] && (part_a_q[i] == PART_WAIT) && !grant_a[i]) ||
-            (retry_b_q[i] && (part_b_q[i] == PART_WAIT) && !grant_b[i])) begin
-          retry_wait_d[port_idx[i]] = 1'b1;
-        end
-      end
-    end
-    for (int p = 0; p < NUM_QPORTS; p++) begin
-      retry_wait_d[p] = retry_wait_d[p] || (sel_valid_o[p] && !grant_i[p]);
-    end
-  end
-
-  assign retry_pend_o = |retry_wait_d;
-  assign retry_wait_o = retry_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      part_a_q     <= '{default: PART_DONE};
-      part_b_q     <= '{default: PART_DONE};
-      rdy_q        <= '{default: '0};
-      vec_q        <= '{default: '0};
-      older_q      <= '{default: '0};
-      byp1_q       <= '{default: '0};
-      byp2_q       <= '{default: '0};
-      serialize_q  <= '0;
-      retry_a_q    <= '0;
-      retry_b_q    <= '0;
-      retry_wait_q <= '0;
+      valid_q     <= '0;
+      part_a_q    <= '{default: PART_DONE};
+      part_b_q    <= '{default: PART_DONE};
+      rdy_q       <= '{default: '0};
+      vec_q       <= '{default: '0};
+      byp1_q      <= '0;
+      byp2_q      <= '0;
+      serialize_q <= '0;
     end else begin
-      valid_q      <= valid_d;
-      part_a_q     <= part_a_d;
-      part_b_q     <= part_b_d;
-      rdy_q        <= rdy_d;
-      vec_q        <= vec_d;
-      older_q      <= older_d;
-      byp1_q       <= byp1_d;
-      byp2_q       <= byp2_d;
-      serialize_q  <= serialize_d;
-      retry_a_q    <= retry_a_d;
-      retry_b_q    <= retry_b_d;
-      retry_wait_q <= retry_wait_d;
+      valid_q     <= valid_d;
+      part_a_q    <= part_a_d;
+      part_b_q    <= part_b_d;
+      rdy_q       <= rdy_d;
+      vec_q       <= vec_d;
+      byp1_q      <= byp1_d;
+      byp2_q      <= byp2_d;
+      serialize_q <= serialize_d;
     end
   end
 
@@ -546,19 +503,13 @@ module rks_iq_queue
     uop_q <= uop_d;
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [IQ_SIZE-1:0] age_ok;
   logic [$clog2(RENAME_WIDTH + 1)-1:0] wr_count;
   logic [IQ_CNT_W-1:0] free_count;
   always_comb begin
-    for (int i = 0; i < IQ_SIZE; i++) begin
-      age_ok[i] = 1'b1;
-      for (int j = 0; j < IQ_SIZE; j++) begin
-        if (valid_q[i] && valid_q[j] && (i != j) && (older_q[i][j] == older_q[j][i])) begin
-          age_ok[i] = 1'b0;
-        end
-      end
-    end
     wr_count   = '0;
     free_count = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
@@ -569,58 +520,55 @@ module rks_iq_queue
     end
   end
 
-  // Count the refusals of each part for the read-port wait bound
-  logic [3:0] refusals_a[IQ_SIZE];
-  logic [3:0] refusals_b[IQ_SIZE];
+  `RKS_ASSERT_INV(a_write_fits, IQ_CNT_W'(wr_count) <= free_count)
+  `RKS_ASSERT_INV(a_write_free_entry, (wr_any & valid_q) == '0)
+
+  // Find the part that each port would select with every read port it needs,
+  // and count the cycles in a row in which it is passed over
+  logic [NUM_QPORTS-1:0][IQ_SIZE-1:0] oldest;
+  logic [   IQ_SIZE-1:0]              passed;
+  logic [           3:0]              passed_q[IQ_SIZE];
+
+  always_comb begin
+    for (int p = 0; p < NUM_QPORTS; p++) begin
+      logic [IQ_SIZE-1:0] raw;
+      logic [IQ_SIZE-1:0] raw_addr;
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        raw[i] = (uop_q[i].port == qport(p)) && !kill[i] && (a_raw[i] || b_raw[i]);
+      end
+      raw_addr = (qport(p) == PORT_STORE) ? (raw & a_raw & is_store) : '0;
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        oldest[p][i] = (raw_addr != '0) ? (raw_addr[i] && ((raw_addr & older[i]) == '0)) :
+                                          (raw[i] && ((raw & older[i]) == '0));
+      end
+    end
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      passed[i] = oldest[port_idx[i]][i] && !grant_a[i] && !grant_b[i];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refusals_a <= '{default: '0};
-      refusals_b <= '{default: '0};
+      passed_q <= '{default: '0};
     end else begin
       for (int i = 0; i < IQ_SIZE; i++) begin
-        if (wr_any[i]) begin
-          refusals_a[i] <= '0;
-          refusals_b[i] <= '0;
-        end else begin
-          if (!kill[i] && grant_a[i] && refused[i] && (refusals_a[i] != '1)) begin
-            refusals_a[i] <= refusals_a[i] + 1'b1;
-          end
-          if (!kill[i] && grant_b[i] && refused[i] && (refusals_b[i] != '1)) begin
-            refusals_b[i] <= refusals_b[i] + 1'b1;
-          end
+        if (!passed[i]) begin
+          passed_q[i] <= '0;
+        end else if (passed_q[i] != '1) begin
+          passed_q[i] <= passed_q[i] + 1'b1;
         end
       end
     end
   end
 
-  for (genvar i = 0; i < IQ_SIZE; i++) begin : g_refuse_assert
+  // An ALU uop is passed over at most twice in a row for a lent port
+  localparam int unsigned AluLendWaitMax = 2;
+
+  for (genvar i = 0; i < IQ_SIZE; i++) begin : g_wait_assert
     `RKS_ASSERT_INV(a_read_port_wait_bounded,
-                    !valid_q[i] || ((32'(refusals_a[i]) <= RR_REFUSE_MAX) &&
-                                    (32'(refusals_b[i]) <= RR_REFUSE_MAX)))
-  end
-
-  `RKS_ASSERT_INV(a_age_antisymmetric, &age_ok)
-  `RKS_ASSERT_INV(a_write_fits, IQ_CNT_W'(wr_count) <= free_count)
-  `RKS_ASSERT_INV(a_write_free_entry, (wr_any & valid_q) == '0)
-  for (genvar p = 0; p < NUM_QPORTS; p++) begin : g_port_assert
-    logic [IQ_SIZE-1:0] retry_waiting;
-    logic               sel_retry;
-    always_comb begin
-      sel_retry = 1'b0;
-      for (int i = 0; i < IQ_SIZE; i++) begin
-        retry_waiting[i] = valid_q[i] && (int'(port_idx[i]) == p) &&
-                           ((retry_a_q[i] && (part_a_q[i] == PART_WAIT)) ||
-                            (retry_b_q[i] && (part_b_q[i] == PART_WAIT)));
-        if (grant[p][i]) begin
-          sel_retry = grant_b[i] ? retry_b_q[i] : retry_a_q[i];
-        end
-      end
-    end
-
-    `RKS_ASSERT_INV(a_one_select, $onehot0(grant[p]))
-    `RKS_ASSERT_INV(a_one_refused_part, $onehot0(retry_waiting))
-    `RKS_ASSERT_INV(a_retry_flag_exact, !sel_valid_o[p] || (sel_retry == retry_wait_q[p]))
+                    !valid_q[i] || is_alu_port[i] || (32'(passed_q[i]) <= RR_REFUSE_MAX))
+    `RKS_ASSERT_INV(a_alu_lend_wait_bounded,
+                    !valid_q[i] || !is_alu_port[i] || (32'(passed_q[i]) <= AluLendWaitMax))
   end
 `endif
 

@@ -1,4 +1,4 @@
-// Read-port arbitration at select
+// Read ports lent one cycle ahead
 
 `include "rks_defines.svh"
 `include "rks_assert.svh"
@@ -12,188 +12,276 @@ module rks_iq_read
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
+    // Demand of the borrowing ports and integer ports the ALU ports will read
+    input logic [NUM_PORTS-NUM_ALU-1:0][1:0] dem_int_i,
+    input logic [NUM_PORTS-NUM_ALU-1:0][1:0] dem_fp_i,
+    input logic [    NUM_IQ_INT_RD-1:0]      busy_i,
+
+    // Loans of this cycle, from flops
+    output logic [          NUM_ALU-1:0][1:0] alu_lent_o,
+    output logic [NUM_PORTS-NUM_ALU-1:0][1:0] loan_int_o,
+    output logic [NUM_PORTS-NUM_ALU-1:0][1:0] loan_fp_o,
+
     // Selects of this cycle, and the sources that need a register-file port
     input logic   [NUM_PORTS-1:0]      sel_valid_i,
     input issue_t [NUM_PORTS-1:0]      sel_uop_i,
     input logic   [NUM_PORTS-1:0][2:0] sel_need_i,
-    // The port's select is a part refused before
-    input logic   [NUM_PORTS-1:0]      retry_i,
 
-    output logic     [NUM_PORTS-1:0]      grant_o,
     output rd_port_t [NUM_PORTS-1:0][2:0] rd_o
 );
 
   localparam int unsigned NumSrc = 3;
   localparam int unsigned NumReq = NUM_PORTS - NUM_ALU;
-  localparam int unsigned CntW = 3;
+  localparam int unsigned ReqW = (NumReq > 1) ? $clog2(NumReq) : 1;
+  localparam int unsigned CntW = 2;
 
-  // Needs of every port
-  logic [NUM_PORTS-1:0][NumSrc-1:0] need_int;
-  logic [NUM_PORTS-1:0][NumSrc-1:0] need_fp;
+  // Ports not read by an ALU uop go first, second sources before first ones
+  localparam int unsigned FreeOrder[NUM_IQ_INT_RD] = '{3, 5, 1, 2, 4, 0};
 
+  typedef logic [CntW-1:0] cnt_t;
+
+  logic [       NumReq-1:0][NUM_IQ_INT_RD-1:0] loan_int_q;
+  logic [       NumReq-1:0][NUM_IQ_INT_RD-1:0] loan_int_d;
+  logic [       NumReq-1:0][ NUM_IQ_FP_RD-1:0] loan_fp_q;
+  logic [       NumReq-1:0][ NUM_IQ_FP_RD-1:0] loan_fp_d;
+  cnt_t [       NumReq-1:0]                    int_cnt_q;
+  cnt_t [       NumReq-1:0]                    int_cnt_d;
+  cnt_t [       NumReq-1:0]                    fp_cnt_q;
+  cnt_t [       NumReq-1:0]                    fp_cnt_d;
+  logic [NUM_IQ_INT_RD-1:0]                    lent_q;
+  logic [NUM_IQ_INT_RD-1:0]                    lent_d;
+  logic [         ReqW-1:0]                    first_q;
+  logic [         ReqW-1:0]                    first_d;
+  logic [              1:0]                    victim_q;
+  logic [              1:0]                    victim_d;
+  logic                                        busy_lent;
+
+  // ---------------------------------------------------------------------------
+  // Loans of the next cycle
+  // ---------------------------------------------------------------------------
+  logic [       NumReq-1:0]                    hungry;
+  logic                                        found;
+  logic [         ReqW-1:0]                    first;
+  logic [NUM_IQ_INT_RD-1:0]                    int_used;
+  logic [ NUM_IQ_FP_RD-1:0]                    fp_used;
+
+  // Find the first port with a demand from the round-robin pointer
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      pr_t [NumSrc-1:0] srcs;
-      srcs = {sel_uop_i[p].psrc3, sel_uop_i[p].psrc2, sel_uop_i[p].psrc1};
-      for (int s = 0; s < NumSrc; s++) begin
-        need_int[p][s] = sel_need_i[p][s] && (srcs[s].rclass == RC_INT);
-        need_fp[p][s]  = sel_need_i[p][s] && (srcs[s].rclass == RC_FP);
+    logic [ReqW:0] idx;
+    found = 1'b0;
+    first = first_q;
+    idx   = '0;
+    for (int q = 0; q < NumReq; q++) begin
+      hungry[q] = (dem_int_i[q] != '0) || (dem_fp_i[q] != '0);
+    end
+    for (int k = 0; k < NumReq; k++) begin
+      idx = {1'b0, first_q} + (ReqW + 1)'(k);
+      if (idx >= (ReqW + 1)'(NumReq)) begin
+        idx = idx - (ReqW + 1)'(NumReq);
+      end
+      if (!found && hungry[idx[ReqW-1:0]]) begin
+        found = 1'b1;
+        first = idx[ReqW-1:0];
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Idle integer ports and the needs of the ports that arbitrate
-  // ---------------------------------------------------------------------------
-  // The ALU ports own integer read ports 2k and 2k+1
-  logic [NUM_IQ_INT_RD-1:0]           idle_int;
-  logic [NUM_IQ_INT_RD-1:0][CntW-1:0] idle_prefix;
-  logic [         CntW-1:0]           free_int;
-  logic [       NumReq-1:0]           req;
-  logic [       NumReq-1:0]           retry;
-  logic [       NumReq-1:0][CntW-1:0] cnt_int;
-  logic [       NumReq-1:0][CntW-1:0] cnt_fp;
-
+  // Serve the first port in full, from busy ports if it must, then the other
+  // ports in port order, each class whole or not at all
   always_comb begin
-    free_int = '0;
-    for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
-      idle_int[j]    = !(sel_valid_i[j/2] && need_int[j/2][j%2]);
-      idle_prefix[j] = free_int;
-      free_int       = free_int + CntW'(idle_int[j]);
-    end
+    cnt_t                     got;
+    cnt_t                     have;
+    logic [              2:0] alu;
+    logic [NUM_IQ_INT_RD-1:0] int_free;
+    logic [ NUM_IQ_FP_RD-1:0] fp_free;
+    loan_int_d = '0;
+    loan_fp_d  = '0;
+    int_cnt_d  = '0;
+    fp_cnt_d   = '0;
+    busy_lent  = 1'b0;
+    got        = '0;
+    have       = '0;
+    alu        = '0;
+    int_used   = '0;
+    fp_used    = '0;
+    int_free   = '0;
+    fp_free    = '0;
 
     for (int q = 0; q < NumReq; q++) begin
-      req[q]     = sel_valid_i[NUM_ALU+q];
-      retry[q]   = retry_i[NUM_ALU+q];
-      cnt_int[q] = '0;
-      cnt_fp[q]  = '0;
-      for (int s = 0; s < NumSrc; s++) begin
-        cnt_int[q] = cnt_int[q] + CntW'(need_int[NUM_ALU+q][s]);
-        cnt_fp[q]  = cnt_fp[q] + CntW'(need_fp[NUM_ALU+q][s]);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Order and grants
-  // ---------------------------------------------------------------------------
-  // Refused parts go first, in the order of their first refusals, and the
-  // others follow in port order. The order comes from flops only.
-  logic [NumReq-1:0][NumReq-1:0] older_q;
-  logic [NumReq-1:0][  CntW-1:0] order;
-
-  always_comb begin
-    for (int q = 0; q < NumReq; q++) begin
-      order[q] = '0;
-      for (int r = 0; r < NumReq; r++) begin
-        if (r != q) begin
-          if ((retry[r] && !retry[q]) || (retry[r] && retry[q] && older_q[r][q]) ||
-              (!retry[r] && !retry[q] && (r < q))) begin
-            order[q] = order[q] + 1'b1;
+      if (found && (first == ReqW'(q))) begin
+        got = '0;
+        for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
+          if (!busy_i[FreeOrder[k]] && (got < dem_int_i[q])) begin
+            loan_int_d[q][FreeOrder[k]] = 1'b1;
+            got = got + 1'b1;
           end
         end
-      end
-    end
-  end
-
-  // A port gets all its read ports or none. A refused retry part keeps the
-  // later ports off the class it lacked, so that it is not overtaken.
-  logic [NumReq-1:0]           grant;
-  logic [NumReq-1:0][CntW-1:0] int_base;
-  logic [NumReq-1:0][CntW-1:0] fp_base;
-
-  always_comb begin
-    logic [CntW-1:0] int_used;
-    logic [CntW-1:0] fp_used;
-    logic            block_int;
-    logic            block_fp;
-    logic            fit_int;
-    logic            fit_fp;
-
-    int_used  = '0;
-    fp_used   = '0;
-    fit_int   = 1'b0;
-    fit_fp    = 1'b0;
-    block_int = 1'b0;
-    block_fp  = 1'b0;
-    grant     = '0;
-    int_base  = '0;
-    fp_base   = '0;
-    for (int i = 0; i < NumReq; i++) begin
-      for (int q = 0; q < NumReq; q++) begin
-        if (req[q] && (order[q] == CntW'(i))) begin
-          fit_int = (cnt_int[q] == '0) || (!block_int && ((int_used + cnt_int[q]) <= free_int));
-          fit_fp  = (cnt_fp[q] == '0) ||
-                    (!block_fp && ((fp_used + cnt_fp[q]) <= CntW'(NUM_IQ_FP_RD)));
-          if (fit_int && fit_fp) begin
-            grant[q]    = 1'b1;
-            int_base[q] = int_used;
-            fp_base[q]  = fp_used;
-            int_used    = int_used + cnt_int[q];
-            fp_used     = fp_used + cnt_fp[q];
-          end else if (retry[q]) begin
-            block_int = block_int || !fit_int;
-            block_fp  = block_fp || !fit_fp;
+        for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
+          alu = {1'b0, victim_q} + 3'(k / 2);
+          if (alu >= 3'(NUM_ALU)) begin
+            alu = alu - 3'(NUM_ALU);
+          end
+          if (busy_i[2*alu+3'(k%2)] && (got < dem_int_i[q])) begin
+            loan_int_d[q][2*alu+3'(k%2)] = 1'b1;
+            got                          = got + 1'b1;
+            busy_lent                    = 1'b1;
           end
         end
+        int_cnt_d[q] = dem_int_i[q];
+
+        got = '0;
+        for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
+          if (got < dem_fp_i[q]) begin
+            loan_fp_d[q][j] = 1'b1;
+            got = got + 1'b1;
+          end
+        end
+        fp_cnt_d[q] = dem_fp_i[q];
+        int_used    = loan_int_d[q];
+        fp_used     = loan_fp_d[q];
+      end
+    end
+
+    for (int q = 0; q < NumReq; q++) begin
+      if (!(found && (first == ReqW'(q)))) begin
+        int_free = ~busy_i & ~int_used;
+        fp_free = ~fp_used;
+
+        have = '0;
+        for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
+          if (int_free[FreeOrder[k]] && (have < dem_int_i[q])) begin
+            have = have + 1'b1;
+          end
+        end
+        if (have == dem_int_i[q]) begin
+          got = '0;
+          for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
+            if (int_free[FreeOrder[k]] && (got < dem_int_i[q])) begin
+              loan_int_d[q][FreeOrder[k]] = 1'b1;
+              got = got + 1'b1;
+            end
+          end
+          int_cnt_d[q] = dem_int_i[q];
+        end
+
+        have = '0;
+        for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
+          if (fp_free[j] && (have < dem_fp_i[q])) begin
+            have = have + 1'b1;
+          end
+        end
+        if (HAS_FP && (have == dem_fp_i[q])) begin
+          got = '0;
+          for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
+            if (fp_free[j] && (got < dem_fp_i[q])) begin
+              loan_fp_d[q][j] = 1'b1;
+              got = got + 1'b1;
+            end
+          end
+          fp_cnt_d[q] = dem_fp_i[q];
+        end
+
+        int_used = int_used | loan_int_d[q];
+        fp_used  = fp_used | loan_fp_d[q];
       end
     end
   end
 
-  // Make a port that refuses a new part the last of the refused ones; ties go
-  // to the lower port
-  logic [NumReq-1:0] first_refusal;
-
+  // Move the pointers past the port served first and the ALU port lent
   always_comb begin
-    for (int q = 0; q < NumReq; q++) begin
-      first_refusal[q] = req[q] && !grant[q] && !retry[q];
+    lent_d  = int_used;
+    first_d = first_q;
+    if (found) begin
+      first_d = (first == ReqW'(NumReq - 1)) ? '0 : first + 1'b1;
+    end
+    victim_d = victim_q;
+    if (busy_lent) begin
+      victim_d = (victim_q == 2'(NUM_ALU - 1)) ? '0 : victim_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      older_q <= '0;
+      loan_int_q <= '0;
+      loan_fp_q  <= '0;
+      int_cnt_q  <= '0;
+      fp_cnt_q   <= '0;
+      lent_q     <= '0;
+      first_q    <= '0;
+      victim_q   <= 2'(PORT_ALU1);
     end else begin
-      for (int a = 0; a < NumReq; a++) begin
-        for (int b = 0; b < NumReq; b++) begin
-          if (first_refusal[a]) begin
-            older_q[a][b] <= first_refusal[b] && (a < b);
-          end else if (first_refusal[b]) begin
-            older_q[a][b] <= 1'b1;
-          end
+      loan_int_q <= loan_int_d;
+      loan_fp_q  <= loan_fp_d;
+      int_cnt_q  <= int_cnt_d;
+      fp_cnt_q   <= fp_cnt_d;
+      lent_q     <= lent_d;
+      first_q    <= first_d;
+      victim_q   <= victim_d;
+    end
+  end
+
+  always_comb begin
+    for (int a = 0; a < NUM_ALU; a++) begin
+      alu_lent_o[a] = lent_q[2*a+:2];
+    end
+  end
+
+  assign loan_int_o = int_cnt_q;
+  assign loan_fp_o  = fp_cnt_q;
+
+  // ---------------------------------------------------------------------------
+  // Read ports of every source
+  // ---------------------------------------------------------------------------
+  // The k-th source of a class reads the k-th lowest port of its loan
+  logic [NumReq-1:0][(1<<CntW)-1:0][2:0] int_port;
+  logic [NumReq-1:0][(1<<CntW)-1:0][2:0] fp_port;
+
+  always_comb begin
+    for (int q = 0; q < NumReq; q++) begin
+      cnt_t int_rank;
+      cnt_t fp_rank;
+      int_port[q] = '0;
+      fp_port[q]  = '0;
+      int_rank    = '0;
+      fp_rank     = '0;
+      for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
+        if (loan_int_q[q][j]) begin
+          int_port[q][int_rank] = 3'(j);
+          int_rank = int_rank + 1'b1;
+        end
+      end
+      for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
+        if (loan_fp_q[q][j]) begin
+          fp_port[q][fp_rank] = 3'(j);
+          fp_rank = fp_rank + 1'b1;
         end
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Read ports of every source
-  // ---------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0][NumSrc-1:0] need_int;
+  logic [NUM_PORTS-1:0][NumSrc-1:0] need_fp;
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [CntW-1:0] int_rank;
-      logic [CntW-1:0] fp_rank;
-      logic            taken;
-      taken    = (p < NUM_ALU) || grant[(p-NUM_ALU)%NumReq];
-      int_rank = (p >= NUM_ALU) ? int_base[(p-NUM_ALU)%NumReq] : '0;
-      fp_rank  = (p >= NUM_ALU) ? fp_base[(p-NUM_ALU)%NumReq] : '0;
-      grant_o[p] = taken;
-
+      pr_t  [NumSrc-1:0] srcs;
+      cnt_t              int_rank;
+      cnt_t              fp_rank;
+      srcs     = {sel_uop_i[p].psrc3, sel_uop_i[p].psrc2, sel_uop_i[p].psrc1};
+      int_rank = '0;
+      fp_rank  = '0;
       for (int s = 0; s < NumSrc; s++) begin
+        need_int[p][s]   = sel_need_i[p][s] && (srcs[s].rclass == RC_INT);
+        need_fp[p][s]    = sel_need_i[p][s] && (srcs[s].rclass == RC_FP);
         rd_o[p][s]       = '0;
-        rd_o[p][s].valid = taken && sel_need_i[p][s];
+        rd_o[p][s].valid = sel_valid_i[p] && sel_need_i[p][s];
         if (p < NUM_ALU) begin
           rd_o[p][s].idx = 3'(2 * p + s);
         end else if (need_int[p][s]) begin
-          // The rank-th idle integer port in port order
-          for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
-            if (idle_int[j] && (idle_prefix[j] == int_rank)) begin
-              rd_o[p][s].idx = 3'(j);
-            end
-          end
-          int_rank = int_rank + 1'b1;
+          rd_o[p][s].idx = int_port[(p-NUM_ALU)%NumReq][int_rank];
+          int_rank       = int_rank + 1'b1;
         end else if (need_fp[p][s]) begin
-          rd_o[p][s].idx = 3'(fp_rank);
+          rd_o[p][s].idx = fp_port[(p-NUM_ALU)%NumReq][fp_rank];
           fp_rank        = fp_rank + 1'b1;
         end
       end
@@ -203,33 +291,19 @@ module rks_iq_read
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  // The first refused part in the order gets its ports whenever they exist
-  for (genvar q = 0; q < NumReq; q++) begin : g_arb_chk
-    logic first_retry;
-
-    always_comb begin
-      first_retry = req[q] && retry[q];
-      for (int r = 0; r < NumReq; r++) begin
-        if ((r != q) && req[r] && retry[r] && older_q[r][q]) begin
-          first_retry = 1'b0;
-        end
-      end
-    end
-
-    `RKS_ASSERT_INV(a_oldest_retry_granted,
-                    !(first_retry && (cnt_int[q] <= free_int) &&
-                      (cnt_fp[q] <= CntW'(NUM_IQ_FP_RD)) && !grant[q]))
-    `RKS_ASSERT_INV(a_retry_finds_alu1_idle, !(req[q] && retry[q]) || !sel_valid_i[PORT_ALU1])
-  end
-
-  // Every integer and FP read port has at most one reader
 `ifndef SYNTHESIS
   logic [NUM_IQ_INT_RD-1:0][3:0] int_readers;
   logic [ NUM_IQ_FP_RD-1:0][3:0] fp_readers;
+  logic [NUM_IQ_INT_RD-1:0][3:0] int_lenders;
+  logic [ NUM_IQ_FP_RD-1:0][3:0] fp_lenders;
+  logic [       NumReq-1:0]      loan_fits;
+  logic [      NUM_ALU-1:0]      alu_off_lent;
 
   always_comb begin
     int_readers = '0;
     fp_readers  = '0;
+    int_lenders = '0;
+    fp_lenders  = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int s = 0; s < NumSrc; s++) begin
         if (rd_o[p][s].valid && need_int[p][s]) begin
@@ -242,14 +316,43 @@ module rks_iq_read
         end
       end
     end
+    for (int q = 0; q < NumReq; q++) begin
+      int n_int;
+      int n_fp;
+      n_int = 0;
+      n_fp  = 0;
+      for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
+        int_lenders[j] = int_lenders[j] + 4'(loan_int_q[q][j]);
+        n_int += int'(loan_int_q[q][j]);
+      end
+      for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
+        fp_lenders[j] = fp_lenders[j] + 4'(loan_fp_q[q][j]);
+        n_fp += int'(loan_fp_q[q][j]);
+      end
+      loan_fits[q] = (n_int == int'(int_cnt_q[q])) && (n_fp == int'(fp_cnt_q[q])) &&
+          (!sel_valid_i[NUM_ALU+q] ||
+           (($countones(need_int[NUM_ALU+q]) <= n_int) && ($countones(need_fp[NUM_ALU+q]) <= n_fp)))
+          ;
+    end
+    for (int a = 0; a < NUM_ALU; a++) begin
+      alu_off_lent[a] = !sel_valid_i[a] || ((sel_need_i[a][1:0] & lent_q[2*a+:2]) == '0);
+    end
   end
 
   for (genvar j = 0; j < NUM_IQ_INT_RD; j++) begin : g_int_port_chk
     `RKS_ASSERT_INV(a_int_port_one_reader, int_readers[j] <= 4'd1)
+    `RKS_ASSERT_INV(a_int_port_one_loan, int_lenders[j] <= 4'd1)
+    `RKS_ASSERT_INV(a_lent_exact, lent_q[j] == (int_lenders[j] != '0))
   end
   for (genvar j = 0; j < NUM_IQ_FP_RD; j++) begin : g_fp_port_chk
     `RKS_ASSERT_INV(a_fp_port_one_reader, fp_readers[j] <= 4'd1)
+    `RKS_ASSERT_INV(a_fp_port_one_loan, fp_lenders[j] <= 4'd1)
   end
+  `RKS_ASSERT_INV(a_loan_fits, &loan_fits)
+  `RKS_ASSERT_INV(a_alu_off_lent, &alu_off_lent)
 `endif
+
+  `RKS_COVER(c_busy_port_lent, busy_lent)
+  `RKS_COVER(c_all_ports_lent, lent_q == '1)
 
 endmodule

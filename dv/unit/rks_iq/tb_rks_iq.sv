@@ -895,17 +895,17 @@ module tb_rks_iq;
   endtask
 
   // Nine uops woken in one cycle by an FP result need more integer read ports
-  // than the ALU uops leave, so the load, store and FP parts are refused
-  // together, and one of them again while ALU0 and ALU2 stay busy
+  // than the ALU uops leave, so the load, store and FP parts are passed over
+  // together, and busy ALU ports are lent to them
   task automatic case_port_contention();
     pr_t     d;
     pr_t     f;
     pr_t     dst[8];
     rn_uop_t u;
-    int      retried;
+    int      busy_lent;
     if (!HAS_FP) return;
     $display("INFO: directed: read-port contention after one wakeup");
-    retried = model.n_retry_refused;
+    busy_lent = model.arb.n_busy_lent;
     d = alloc_reg(RC_INT);
     f = '{valid: 1'b1, rclass: RC_FP, preg: '0};
     foreach (dst[i]) dst[i] = alloc_reg(RC_INT);
@@ -925,7 +925,7 @@ module tb_rks_iq;
     plan_uops.push_back(plain(UC_ALU, PORT_ALU0, d, ready_reg(), dst[7]));
     dispatch(3 % NUM_THREADS);
     repeat (60) step();
-    if (HAS_FP && (model.n_retry_refused == retried)) fail("no retried part was refused again");
+    if (model.arb.n_busy_lent == busy_lent) fail("no busy ALU port was lent");
     drain();
   endtask
 
@@ -994,14 +994,18 @@ module tb_rks_iq;
     $display("INFO: %0d cycles, selects ALU0 %0d ALU1 %0d ALU2 %0d LOAD %0d STORE %0d", cycle,
              n_sel[0], n_sel[1], n_sel[2], n_sel[3], n_sel[4]);
     if (HAS_FP) $display("INFO: selects FP0 %0d FP1 %0d", n_sel[NUM_PORTS-2], n_sel[NUM_PORTS-1]);
-    $display("INFO: %0d speculative selects, %0d refusals, %0d squashes, %0d store data parts",
-             n_spec_sel, model.n_refused, n_squash, n_store_data_first);
-    $display("INFO: %0d selects of killed entries, %0d refusals of retried parts, at most %0d of one part (bound %0d)",
-             n_killed_sel, model.n_retry_refused, model.max_refusals, RR_REFUSE_MAX);
-    if (model.max_refusals > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
+    $display("INFO: %0d speculative selects, %0d parts passed over, %0d squashes, %0d store data parts",
+             n_spec_sel, model.n_passed, n_squash, n_store_data_first);
+    $display("INFO: %0d selects of killed entries, %0d cycles with a busy ALU port lent, %0d ALU uops passed over",
+             n_killed_sel, model.arb.n_busy_lent, model.n_alu_passed);
+    $display("INFO: at most %0d cycles in a row passed over (bound %0d), ALU uops %0d (bound 2)",
+             model.max_passed, RR_REFUSE_MAX, model.max_alu_passed);
+    if (model.max_passed > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
+    if (model.max_alu_passed > 2) fail("ALU wait for a lent port exceeds its bound");
     $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
-    if (n_spec_sel == 0 || model.n_refused == 0 || n_squash == 0 || n_store_data_first == 0 ||
-        n_killed_sel == 0 || model.n_retry_refused == 0 || (HAS_FP && (n_fp_illegal == 0))) begin
+    if (n_spec_sel == 0 || model.n_passed == 0 || n_squash == 0 || n_store_data_first == 0 ||
+        n_killed_sel == 0 || model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 ||
+        (HAS_FP && (n_fp_illegal == 0))) begin
       fail("a case class was never reached");
     end
     if (errors == 0) $display("PASS");

@@ -41,11 +41,8 @@ package tb_rks_iq_model;
     ldvec_t  vec [3];
     part_e   a;
     part_e   b;
-    bit      ra;   // part A was refused its read ports
-    bit      rb;
     longint  early[3];  // cycle of the ALU, multiply, divide or load wakeup
-    int      refusals_a;
-    int      refusals_b;
+    int      passed;    // cycles in a row passed over for its read ports
   endclass
 
   // Delayed wakeup of a multiply, divide or load
@@ -79,28 +76,30 @@ package tb_rks_iq_model;
     issue_t   iss_reg             [NUM_PORTS];
     int       release_reg         [   NUM_IQ] [NUM_THREADS];
     leave_t   left                [        $];
-    bit       retry_wait          [NUM_PORTS];
-    bit       retry_any;
     arb_model arb;
-    int       max_refusals;
-    int       n_refused;
-    int       n_retry_refused;
+    int       max_passed;
+    int       max_alu_passed;
+    int       n_passed;
+    int       n_alu_passed;
 
     // Selection of the current cycle
     entry_c   sel                 [NUM_PORTS];
     bit       sel_b               [NUM_PORTS];
     ldvec_t   sel_vec             [NUM_PORTS];
     wakeup_t  wake                [ NUM_WAKE];
-    bit       sel_grant           [NUM_PORTS];
-    bit       sel_retry           [NUM_PORTS];
+    entry_c   oldest              [NUM_PORTS];
     bit       sel_need            [NUM_PORTS] [3];
     rd_port_t sel_rd              [NUM_PORTS] [3];
+    int       dem_int             [  NUM_REQ];
+    int       dem_fp              [  NUM_REQ];
+    bit       busy                [NUM_IQ_INT_RD];
 
-    // Refusal counts run across resets
+    // Wait counts run across resets
     function new();
-      max_refusals    = 0;
-      n_refused       = 0;
-      n_retry_refused = 0;
+      max_passed     = 0;
+      max_alu_passed = 0;
+      n_passed       = 0;
+      n_alu_passed   = 0;
       reset();
     endfunction
 
@@ -115,9 +114,12 @@ package tb_rks_iq_model;
       fpdiv_free_at = 0;
       foreach (iss_reg[p]) iss_reg[p] = '0;
       foreach (release_reg[q, t]) release_reg[q][t] = 0;
-      foreach (retry_wait[p]) retry_wait[p] = 1'b0;
-      retry_any = 1'b0;
-      arb       = new();
+      // Keep the count of busy lends across resets
+      begin
+        int busy_lent = (arb == null) ? 0 : arb.n_busy_lent;
+        arb = new();
+        arb.n_busy_lent = busy_lent;
+      end
     endfunction
 
     static function int queue_of(port_e port);
@@ -186,72 +188,88 @@ package tb_rks_iq_model;
       return s < 2;
     endfunction
 
-    // Read-port grants of this cycle's selects
-    function void arbitrate();
-      bit present [NUM_REQ];
-      bit retry   [NUM_REQ];
-      int need_int[NUM_REQ];
-      int need_fp [NUM_REQ];
-      bit grant   [NUM_REQ];
-      int int_base[NUM_REQ];
-      int fp_base [NUM_REQ];
-      bit idle    [NUM_IQ_INT_RD];
-      int idle_int;
+    // Sources that need a port in the next cycle, when a wakeup of the
+    // cycle before this one no longer counts
+    function bit next_need(entry_c e, int part, int s);
+      pr_t x = src(e.uop, s);
+      if (!x.valid) return 1'b0;
+      if (e.early[s] == cycle - 1) return 1'b0;
+      if (e.uop.uclass == UC_STORE) return (part == 0) ? (s == 0) : (s == 1);
+      if (part != 0) return 1'b0;
+      if (e.uop.port == PORT_FP0 || e.uop.port == PORT_FP1) return 1'b1;
+      return s < 2;
+    endfunction
+
+    // The part fits the read ports its port holds in this cycle
+    function bit fits(entry_c e, int part);
+      int p = int'(e.uop.port);
+      int n_int = 0;
+      int n_fp = 0;
+      if (is_alu_port(e.uop.port)) begin
+        for (int s = 0; s < 2; s++) if (port_need(e, 0, s) && arb.lent(2 * p + s)) return 1'b0;
+        return 1'b1;
+      end
+      for (int s = 0; s < 3; s++) begin
+        if (!port_need(e, part, s)) continue;
+        if (src(e.uop, s).rclass == RC_INT) n_int++;
+        else n_fp++;
+      end
+      return arb.fits(p - NUM_ALU, n_int, n_fp);
+    endfunction
+
+    // Read ports of this cycle's selects, from the loans
+    function void read_ports();
       foreach (sel[p]) begin
-        sel_retry[p] = (sel[p] != null) && (sel_b[p] ? sel[p].rb : sel[p].ra);
+        int ri = 0;
+        int rf = 0;
         for (int s = 0; s < 3; s++) begin
           sel_need[p][s] = (sel[p] != null) && port_need(sel[p], sel_b[p], s);
           sel_rd[p][s]   = '0;
-        end
-      end
-      idle_int = 0;
-      for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
-        idle[j] = !(sel[j/2] != null && sel_need[j/2][j%2] && src(sel[j/2].uop, j % 2).rclass == RC_INT);
-        if (idle[j]) idle_int++;
-      end
-      for (int q = 0; q < NUM_REQ; q++) begin
-        int p = NUM_ALU + q;
-        present[q] = sel[p] != null;
-        retry[q]   = sel_retry[p];
-        need_int[q] = 0;
-        need_fp[q]  = 0;
-        for (int s = 0; s < 3; s++) begin
-          if (!sel_need[p][s]) continue;
-          if (src(sel[p].uop, s).rclass == RC_INT) need_int[q]++;
-          else need_fp[q]++;
-        end
-      end
-      arb.decide(present, retry, need_int, need_fp, idle_int, NUM_IQ_FP_RD, grant, int_base, fp_base);
-
-      foreach (sel[p]) begin
-        int ri;
-        int rf;
-        sel_grant[p] = (p < NUM_ALU) || grant[(p-NUM_ALU)%NUM_REQ];
-        if (sel[p] == null || !sel_grant[p]) continue;
-        ri = (p < NUM_ALU) ? 0 : int_base[p-NUM_ALU];
-        rf = (p < NUM_ALU) ? 0 : fp_base[p-NUM_ALU];
-        for (int s = 0; s < 3; s++) begin
           if (!sel_need[p][s]) continue;
           sel_rd[p][s].valid = 1'b1;
           if (p < NUM_ALU) sel_rd[p][s].idx = 3'(2 * p + s);
-          else if (src(sel[p].uop, s).rclass == RC_INT) begin
-            int n = 0;
-            for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
-              if (idle[j]) begin
-                if (n == ri) sel_rd[p][s].idx = 3'(j);
-                n++;
-              end
-            end
-            ri++;
-          end else begin
-            sel_rd[p][s].idx = 3'(rf);
-            rf++;
+          else if (src(sel[p].uop, s).rclass == RC_INT) sel_rd[p][s].idx = 3'(arb.int_port(p - NUM_ALU, ri++));
+          else sel_rd[p][s].idx = 3'(arb.fp_port(p - NUM_ALU, rf++));
+        end
+      end
+    endfunction
+
+    // Demand of the borrowing ports and busy ALU ports for the next loans
+    function void demand(in_t in);
+      foreach (dem_int[q]) begin
+        dem_int[q] = 0;
+        dem_fp[q]  = 0;
+      end
+      foreach (busy[j]) busy[j] = 1'b0;
+      foreach (entries[i]) begin
+        entry_c e = entries[i];
+        int     p = int'(e.uop.port);
+        if (squash_hit(in.squash, e.uop.tid, e.uop.robid)) continue;
+        for (int part = 0; part < 2; part++) begin
+          int n_int = 0;
+          int n_fp = 0;
+          if (!raw_request(e, part, in)) continue;
+          if (is_alu_port(e.uop.port)) begin
+            for (int s = 0; s < 2; s++) if (next_need(e, 0, s)) busy[2*p+s] = 1'b1;
+            continue;
           end
+          for (int s = 0; s < 3; s++) begin
+            if (!next_need(e, part, s)) continue;
+            if (src(e.uop, s).rclass == RC_INT) n_int++;
+            else n_fp++;
+          end
+          if (n_int > dem_int[p-NUM_ALU]) dem_int[p-NUM_ALU] = n_int;
+          if (n_fp > dem_fp[p-NUM_ALU]) dem_fp[p-NUM_ALU] = n_fp;
         end
       end
     endfunction
 
     function bit eligible(entry_c e, int part, in_t in);
+      return raw_request(e, part, in) && fits(e, part);
+    endfunction
+
+    // Request of a part apart from its read ports
+    function bit raw_request(entry_c e, int part, in_t in);
       ldvec_t v;
       bit spec;
       if (part == 1 && (e.uop.uclass != UC_STORE || e.b != PART_WAIT)) return 1'b0;
@@ -260,8 +278,6 @@ package tb_rks_iq_model;
       v    = part_vec(e, part, in.clear, 1'b0);
       spec = part == 0 && (e.uop.uclass == UC_ALU || e.uop.uclass == UC_MUL);
       if (!spec && v != '0) return 1'b0;
-      // While a refused part of the port waits, only refused parts go
-      if (retry_wait[int'(e.uop.port)] && !((part == 0) ? e.ra : e.rb)) return 1'b0;
       if (part == 1) return 1'b1;
       if (e.uop.serialize && e.uop.robid != in.rob_head[e.uop.tid]) return 1'b0;
       case (e.uop.port)
@@ -273,7 +289,6 @@ package tb_rks_iq_model;
           if (fp1_claim.exists(cycle + fp1_latency(e.uop.uclass))) return 1'b0;
           if (e.uop.uclass == UC_FP_DIV && cycle < fpdiv_free_at) return 1'b0;
         end
-        PORT_ALU1: if (retry_any) return 1'b0;
         PORT_LOAD: begin
           if (in.fill_pending) return 1'b0;
           foreach (entries[j]) if (store_blocks(e, entries[j])) return 1'b0;
@@ -289,6 +304,21 @@ package tb_rks_iq_model;
         sel[p]     = null;
         sel_b[p]   = 1'b0;
         sel_vec[p] = '0;
+        oldest[p]  = null;
+      end
+
+      // Part each port would select with every read port it needs
+      foreach (entries[i]) begin
+        entry_c e = entries[i];
+        int     p = int'(e.uop.port);
+        bit     ra = raw_request(e, 0, in);
+        bit     rb = raw_request(e, 1, in);
+        bit     first;
+        if (squash_hit(in.squash, e.uop.tid, e.uop.robid) || !(ra || rb)) continue;
+        if (oldest[p] == null) first = 1'b1;
+        else if ((p == int'(PORT_STORE)) && (ra != raw_request(oldest[p], 0, in))) first = ra;
+        else first = e.seq < oldest[p].seq;
+        if (first) oldest[p] = e;
       end
 
       // Oldest eligible per port; the address part of a store goes first, and
@@ -308,7 +338,8 @@ package tb_rks_iq_model;
           sel_vec[p] = ea ? part_vec(e, 0, in.clear, 1'b0) : '0;
         end
       end
-      arbitrate();
+      read_ports();
+      demand(in);
 
       foreach (wake[w]) wake[w] = '0;
       for (int p = 0; p < NUM_ALU; p++) begin
@@ -380,41 +411,29 @@ package tb_rks_iq_model;
       int     freed   [   NUM_IQ] [NUM_THREADS];
       entry_c keep    [        $];
       bit     sel_kill[NUM_PORTS];
-      bit     refused[NUM_REQ];
-      bit     retried[NUM_REQ];
       foreach (freed[q, t]) freed[q][t] = 0;
       left.delete();
       foreach (sel[p])
       sel_kill[p] = sel[p] != null && squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid);
 
-      // Refused parts still to go, leaving out the part selected now
-      foreach (retry_wait[p]) retry_wait[p] = 1'b0;
+      // Parts passed over for their read ports
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
-        if (squash_hit(in.squash, e.uop.tid, e.uop.robid)) continue;
-        if (e.ra && e.a == PART_WAIT && !(sel[p] == e && !sel_b[p])) retry_wait[p] = 1'b1;
-        if (e.rb && e.b == PART_WAIT && !(sel[p] == e && sel_b[p])) retry_wait[p] = 1'b1;
-      end
-      foreach (sel[p]) if (sel[p] != null && !sel_grant[p]) retry_wait[p] = 1'b1;
-      retry_any = 1'b0;
-      foreach (retry_wait[p]) retry_any |= retry_wait[p];
-
-      // Refusals and the order of the refused parts
-      for (int q = 0; q < NUM_REQ; q++) begin
-        int p = NUM_ALU + q;
-        refused[q] = sel[p] != null && !sel_grant[p];
-        retried[q] = sel_retry[p];
-        if (refused[q] && !sel_kill[p]) begin
-          int n;
-          if (sel_b[p]) n = ++sel[p].refusals_b;
-          else n = ++sel[p].refusals_a;
-          if (n > max_refusals) max_refusals = n;
-          n_refused++;
-          if (sel_retry[p]) n_retry_refused++;
+        if (oldest[p] == e && sel[p] != e) begin
+          e.passed++;
+          if (is_alu_port(e.uop.port)) begin
+            n_alu_passed++;
+            if (e.passed > max_alu_passed) max_alu_passed = e.passed;
+          end else begin
+            n_passed++;
+            if (e.passed > max_passed) max_passed = e.passed;
+          end
+        end else begin
+          e.passed = 0;
         end
       end
-      arb.update(refused, retried, cycle);
+      arb.decide(dem_int, dem_fp, busy);
 
       // Delayed wakeups: kill, mask, add this cycle's selects
       for (int i = pend.size() - 1; i >= 0; i--) begin
@@ -440,12 +459,12 @@ package tb_rks_iq_model;
         end
         if (e.uop.uclass == UC_DIV) div_free_at = cycle + DIV_LATENCY;
       end
-      if (HAS_FP && sel[NUM_PORTS-1] != null && sel_grant[NUM_PORTS-1]) begin
+      if (HAS_FP && sel[NUM_PORTS-1] != null) begin
         entry_c e = sel[NUM_PORTS-1];
         fp1_claim[cycle+fp1_latency(e.uop.uclass)] = 1'b1;
         if (e.uop.uclass == UC_FP_DIV) fpdiv_free_at = cycle + FPDIV_LATENCY;
       end
-      if (sel[PORT_LOAD] != null && sel_grant[PORT_LOAD] && !sel_kill[PORT_LOAD] &&
+      if (sel[PORT_LOAD] != null && !sel_kill[PORT_LOAD] &&
           sel[PORT_LOAD].uop.uclass == UC_LOAD && sel[PORT_LOAD].uop.pdst.valid) begin
         pending_c d = new();
         entry_c   e = sel[PORT_LOAD];
@@ -465,15 +484,11 @@ package tb_rks_iq_model;
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
         bit     gone;
-        bit     selected_a = sel[p] == e && !sel_b[p] && sel_grant[p];
-        bit     selected_b = sel[p] == e && sel_b[p] && sel_grant[p];
+        bit     selected_a = sel[p] == e && !sel_b[p];
+        bit     selected_b = sel[p] == e && sel_b[p];
         ldvec_t eff = part_vec(e, 0, in.clear, 1'b0);
         ldvec_t raw = part_vec(e, 0, in.clear, 1'b1);
 
-        if (sel[p] == e && !sel_grant[p]) begin
-          if (sel_b[p]) e.rb = 1'b1;
-          else e.ra = 1'b1;
-        end
         if (selected_a)
           e.a = is_alu_port(e.uop.port) ? ((eff != '0) ? PART_HELD : PART_DONE) : PART_DONE;
         else if (e.a == PART_HELD) begin
@@ -554,7 +569,7 @@ package tb_rks_iq_model;
       // Issue registers and release counts
       foreach (iss_reg[p]) begin
         iss_reg[p] = '0;
-        if (sel[p] != null && sel_grant[p] && !sel_kill[p]) begin
+        if (sel[p] != null && !sel_kill[p]) begin
           rn_uop_t u = sel[p].uop;
           iss_reg[p] = '{
               valid: 1'b1,

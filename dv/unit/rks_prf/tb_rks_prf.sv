@@ -690,36 +690,30 @@ module tb_rks_prf;
   endfunction
 
   task automatic plan_select(bit hog, bit fp_heavy);
-    bit retry_pending[NUM_PORTS];
-    bit throttle;
     hog_now = hog;
     for (int p = 0; p < NUM_PORTS; p++) next_rr[p] = null;
 
-    // Refused parts still to go, as rks_iq sees them at the end of the last
-    // cycle: they keep new uops off their port and ALU1 idle
-    throttle = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      retry_pending[p] = 1'b0;
-      foreach (retry[p][j]) if (!retry[p][j].killed) retry_pending[p] = 1'b1;
-      throttle |= retry_pending[p];
-    end
-    if (throttle) cnt_throttle++;
-
-    // ALU ports
+    // ALU ports; one whose read port is lent away selects nothing, as rks_iq
+    // selects no uop that reads a lent port
     for (int k = 0; k < NUM_ALU; k++) begin
       tb_uop u;
       u = null;
-      if ((k == int'(PORT_ALU1)) && throttle) continue;
+      if (arb.lent(2 * k) || arb.lent(2 * k + 1)) begin
+        cnt_throttle++;
+        continue;
+      end
       if (hog) u = make_alu(k, 1'b1);
       else if (chance(40)) u = make_load_consumer(k);
       if ((u == null) && !hog && chance(fp_heavy ? 20 : 65)) u = make_alu(k, 1'b0);
       next_rr[k] = u;
     end
 
-    // Load, store and FP ports, refused uops first
+    // Load, store and FP ports, waiting uops first
     for (int p = NUM_ALU; p < NUM_PORTS; p++) begin
       tb_uop u;
+      bit    waiting;
       u = null;
+      waiting = 1'b0;
       while ((retry[p].size() > 0) && (u == null)) begin
         tb_uop r;
         r = retry[p].pop_front();
@@ -733,15 +727,18 @@ module tb_rks_prf;
           if (fp1_res_busy.exists(
                   cyc + 3 + u.lat
               ) || ((u.lat == FPDIV_LATENCY) && (fpdiv_free_at > cyc))) begin
+            // Not requesting in this cycle, which ends its count
+            u.refusals = 0;
             retry[p].push_front(u);
             u = null;
+            waiting = 1'b1;
             break;
           end
           fp1_res_busy[cyc+3+u.lat] = 1'b1;
           if (u.lat == FPDIV_LATENCY) fpdiv_free_at = cyc + u.lat + 4;
         end
       end
-      if ((u == null) && !retry_pending[p]) begin
+      if ((u == null) && !waiting) begin
         if (p == int'(PORT_LOAD) && chance(fp_heavy ? 10 : 45)) u = make_load();
         if (p == int'(PORT_STORE) && chance(fp_heavy ? 70 : 35)) u = make_store_part();
         if (HAS_FP && (p >= int'(PORT_FP0)) && chance(fp_heavy ? 95 : 30)) u = make_fp(p, fp_heavy);
@@ -780,31 +777,23 @@ module tb_rks_prf;
     return 1'b1;
   endfunction
 
-  // Read-port arbitration of rks_iq for this cycle's selects. A refused part
-  // does not reach RR and is selected again later.
+  // Read ports of this cycle's selects from the loans of rks_iq. A part that
+  // does not fit its loan is not selected and waits, and its sources set the
+  // demand for the next cycle's loans.
   task automatic give_read_ports();
-    bit present [NUM_REQ];
-    bit retried [NUM_REQ];
-    bit refused [NUM_REQ];
-    bit grant   [NUM_REQ];
-    int need_int[NUM_REQ];
-    int need_fp [NUM_REQ];
-    int int_base[NUM_REQ];
-    int fp_base [NUM_REQ];
     bit need    [NUM_PORTS][3];
-    bit idle    [NUM_IQ_INT_RD];
-    int idle_int;
+    int dem_int [NUM_REQ];
+    int dem_fp  [NUM_REQ];
+    bit busy    [NUM_IQ_INT_RD];
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int j = 0; j < 3; j++) need[p][j] = (next_rr[p] != null) && port_need(next_rr[p], j);
       if (next_rr[p] != null) next_rr[p].iss.rd = '0;
     end
-    idle_int = 0;
     for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
-      idle[j] = !need[j/2][j%2];
-      if (idle[j]) idle_int++;
-      if (idle[j] && (next_rr[j/2] != null) && (j % 2 == 0 ? next_rr[j/2].iss.psrc1.valid :
-                                                              next_rr[j/2].iss.psrc2.valid))
+      busy[j] = need[j/2][j%2];
+      if (!need[j/2][j%2] && (next_rr[j/2] != null) &&
+          (j % 2 == 0 ? next_rr[j/2].iss.psrc1.valid : next_rr[j/2].iss.psrc2.valid))
         cnt_stolen++;
     end
     for (int k = 0; k < NUM_ALU; k++) begin
@@ -815,79 +804,85 @@ module tb_rks_prf;
         end
       end
     end
-    for (int q = 0; q < NUM_REQ; q++) begin
-      tb_uop u;
-      pr_t   s [3];
-      u = next_rr[NUM_ALU+q];
-      present[q]  = (u != null);
-      retried[q]  = (u != null) && u.retried;
-      need_int[q] = 0;
-      need_fp[q]  = 0;
-      if (u == null) continue;
-      s[0] = u.iss.psrc1;
-      s[1] = u.iss.psrc2;
-      s[2] = u.iss.psrc3;
-      for (int j = 0; j < 3; j++) begin
-        if (!need[NUM_ALU+q][j]) continue;
-        if (s[j].rclass == RC_INT) need_int[q]++;
-        else need_fp[q]++;
-      end
-    end
-    arb.decide(present, retried, need_int, need_fp, idle_int, NUM_IQ_FP_RD, grant, int_base,
-               fp_base);
 
     for (int q = 0; q < NUM_REQ; q++) begin
       int    p;
+      int    n_int;
+      int    n_fp;
+      int    ri;
+      int    rf;
       tb_uop u;
       pr_t   s [3];
       p = NUM_ALU + q;
       u = next_rr[p];
-      refused[q] = present[q] && !grant[q];
       if (u == null) continue;
-      if (grant[q]) begin
-        int ri;
-        int rf;
-        if (retried[q]) cnt_retry_grants++;
-        s[0] = u.iss.psrc1;
-        s[1] = u.iss.psrc2;
-        s[2] = u.iss.psrc3;
-        ri = int_base[q];
-        rf = fp_base[q];
+      s[0] = u.iss.psrc1;
+      s[1] = u.iss.psrc2;
+      s[2] = u.iss.psrc3;
+      n_int = 0;
+      n_fp  = 0;
+      for (int j = 0; j < 3; j++) begin
+        if (!need[p][j]) continue;
+        if (s[j].rclass == RC_INT) n_int++;
+        else n_fp++;
+      end
+      if (arb.fits(q, n_int, n_fp)) begin
+        if (u.retried) cnt_retry_grants++;
+        ri = 0;
+        rf = 0;
         for (int j = 0; j < 3; j++) begin
           if (!need[p][j]) continue;
           u.iss.rd[j].valid = 1'b1;
-          if (s[j].rclass == RC_INT) begin
-            int n;
-            n = 0;
-            for (int i = 0; i < NUM_IQ_INT_RD; i++) begin
-              if (idle[i]) begin
-                if (n == ri) u.iss.rd[j].idx = 3'(i);
-                n++;
-              end
-            end
-            ri++;
-          end else begin
-            u.iss.rd[j].idx = 3'(rf);
-            rf++;
-          end
+          if (s[j].rclass == RC_INT) u.iss.rd[j].idx = 3'(arb.int_port(q, ri++));
+          else u.iss.rd[j].idx = 3'(arb.fp_port(q, rf++));
         end
         continue;
       end
 
-      // Refused: count it against the bound and put it back
+      // Passed over: count it against the bound and keep it waiting
       cnt_refused++;
       u.refusals++;
       if (u.refusals > max_refusals) max_refusals = u.refusals;
       if (!u.killed && (u.refusals > RR_REFUSE_MAX)) begin
-        fail($sformatf("uop %0d on port %0d refused %0d times, bound %0d", u.id, p, u.refusals,
-                       RR_REFUSE_MAX));
+        fail($sformatf("uop %0d on port %0d passed over %0d times, bound %0d", u.id, p,
+                       u.refusals, RR_REFUSE_MAX));
       end
       unreserve(u);
       u.retried = 1'b1;
       retry[p].push_back(u);
       next_rr[p] = null;
     end
-    arb.update(refused, retried, cyc);
+
+    // Demand of the waiting parts, counting every source they read
+    for (int q = 0; q < NUM_REQ; q++) begin
+      int p;
+      p = NUM_ALU + q;
+      dem_int[q] = 0;
+      dem_fp[q]  = 0;
+      foreach (retry[p][i]) begin
+        tb_uop u;
+        pr_t   s [3];
+        int    n_int;
+        int    n_fp;
+        u = retry[p][i];
+        if (u.killed) continue;
+        s[0] = u.iss.psrc1;
+        s[1] = u.iss.psrc2;
+        s[2] = u.iss.psrc3;
+        n_int = 0;
+        n_fp  = 0;
+        for (int j = 0; j < 3; j++) begin
+          if (!s[j].valid) continue;
+          if ((p == int'(PORT_STORE)) && ((j == 1) != u.iss.store_data)) continue;
+          if ((p < int'(PORT_FP0)) && (p != int'(PORT_STORE)) && (j == 2)) continue;
+          if (s[j].rclass == RC_INT) n_int++;
+          else n_fp++;
+        end
+        if (n_int > dem_int[q]) dem_int[q] = n_int;
+        if (n_fp > dem_fp[q]) dem_fp[q] = n_fp;
+      end
+    end
+    arb.decide(dem_int, dem_fp, busy);
   endtask
 
   // A refused uop keeps its sources only while they stay readable
@@ -2156,9 +2151,9 @@ module tb_rks_prf;
 
     $display("INFO %0d operands checked, level-1 matches %0d, level-2 matches %0d",
              cnt_checked_opnd, cnt_byp1, cnt_byp2);
-    $display("INFO %0d refusals, at most %0d of one part (bound %0d), %0d retried parts granted",
+    $display("INFO %0d parts passed over, at most %0d in a row (bound %0d), %0d waiting parts selected",
              cnt_refused, max_refusals, RR_REFUSE_MAX, cnt_retry_grants);
-    $display("INFO %0d selects with ALU1 left idle, %0d FP requests with the dynamic mode",
+    $display("INFO %0d ALU selects skipped for a lent port, %0d FP requests with the dynamic mode",
              cnt_throttle, cnt_frm_dyn);
     $display("INFO %0d ALU read ports left idle by a source sure to come from the bypass",
              cnt_stolen);
