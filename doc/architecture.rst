@@ -879,6 +879,9 @@ ALU, multiply, divide or load wakeup set its ready bit one or two cycles
 before the select, at DS or in the queue, because every such wakeup means a
 register write three cycles later (bypass level 1 or 2 in RR). A source made
 ready any other way gets a port even if rks_prf later finds it on the bypass.
+This includes a source that the scoreboard returns as ready at DS after a
+wakeup in the cycle before DS, because the scoreboard does not keep the cycle
+of the wakeup.
 A part needs at most two integer ports (AMO) and at most three FP ports (FP0
 fused multiply-add). The integer ports 2k and 2k + 1 belong to ALU port k and
 are read by its sources 1 and 2.
@@ -903,9 +906,10 @@ these registers:
      - Integer read port *j* is lent to some borrowing port, so ALU port
        *j* / 2 may not read it
    * - ``first_q``
-     - Round-robin pointer over the borrowing ports
+     - Round-robin pointer over the borrowing ports, reset to the load port
    * - ``victim_q``
-     - Round-robin pointer over the ALU ports whose busy ports may be lent
+     - Round-robin pointer over the ALU ports whose busy ports may be lent,
+       reset to ALU1
 
 A part of a borrowing port requests in *n* as before, and it is selected only
 if its integer needs are no more than the ports in ``loan_int_q`` of its port
@@ -913,9 +917,9 @@ and its FP needs no more than those in ``loan_fp_q``. A part that needs no
 port fits always. An ALU uop is selected only if it needs neither of its
 port's integer read ports that ``lent_q`` marks. The fit is a gate on each
 entry's request in front of the age-matrix select, and the select is the
-grant, so nothing is refused after it. The k-th integer source of a selected
-part, in the order source 1, 2, 3, reads the k-th lowest port of its loan, and
-FP sources likewise. A lent port that the selected part does not read, or a
+grant, so nothing is refused after it. Counting only the sources that need an
+integer port, in the order source 1, 2, 3, the k-th such source of a selected
+part reads the k-th lowest integer port of its loan, and FP sources likewise. A lent port that the selected part does not read, or a
 loan to a port that selects nothing, stays idle for that cycle.
 
 The decision in *n* − 1 uses two estimates of what the queues will request in
@@ -925,7 +929,9 @@ as needing a port in *n* unless an ALU, multiply, divide or load wakeup made
 it ready in *n* − 2:
 
 - The demand of a borrowing port is the largest integer need and,
-  separately, the largest FP need of its requesting parts.
+  separately, the largest FP need of its requesting parts. On the store port
+  these include data parts that the address-first rule holds back. A port
+  whose demand is FP only has a non-zero demand.
 - Integer read port *j* is busy when a requesting uop of ALU port *j* / 2
   needs it.
 
@@ -944,7 +950,9 @@ Ports are then lent in this order:
    ports not yet lent, or no FP port.
 
 A port that no borrowing port gets is not lent, so an ALU uop keeps both of
-its ports whenever the borrowing ports ask for nothing.
+its ports whenever the borrowing ports ask for nothing. On the store port the
+address-first rule applies to the parts that fit the loan, so a data part that
+fits is selected ahead of an address part that does not.
 
 A worked case: a load (base register), a store address part (base register)
 and an FP conversion from an integer register are written at DS in *d*, all
@@ -978,18 +986,22 @@ non-zero demand in every following cycle in which the part still requests, and
 (borrowing ports) decisions. The first such decision lends the part every port
 it needs. A part is therefore passed over at most ``RR_REFUSE_MAX`` =
 (borrowing ports) cycles in a row, 4 in the full build and 2 in the management
-build, counted over the cycles in which it requests. rks_iq_queue counts this
+build. The count ends in any cycle in which the part is not passed over: it
+does not request (fill pending, write slot taken, squash), or an older part
+of its port requests. The bound therefore covers the wait for read ports only,
+not the wait behind older parts or behind the gates. rks_iq_queue counts this
 for every part and checks it with the assertion ``a_read_port_wait_bounded``,
-and the rks_iq testbench counts it for every part. A cycle in which the part
-does not request (fill pending, write slot taken, squash) ends the count.
+and the rks_iq testbench counts it for every part.
 
 The wait of an ALU uop for a lent port is bounded too. Busy ports are lent
 only when fewer than two integer ports are free, that is, when at most one of
 the six is free. Then the first borrowing port takes its ports from ALU port
-``victim_q`` alone, which moves on after every such cycle. A uop that waits
-keeps its port busy, so it is passed over in at most two cycles in a row, the
-first because its port was lent as not busy in the cycle it became ready, the
-second when ``victim_q`` points at its ALU port. rks_iq_queue checks this with
+``victim_q`` alone, which moves on after every such cycle. A uop that keeps
+requesting keeps its port busy, so it is passed over in at most two cycles in
+a row, the first because its port was lent as not busy in the cycle it became
+ready, the second when ``victim_q`` points at its ALU port. A cycle in which
+the uop does not request (ALU2 write slot taken) makes none of its ports busy
+and ends the count, as for the borrowing parts. rks_iq_queue checks this with
 the assertion ``a_alu_lend_wait_bounded``. A dependent ALU uop is selected in
 the cycle after its producer whenever it does not need a lent port, so
 back-to-back wakeup is kept. Its source from the producer is on the bypass and
@@ -1120,7 +1132,8 @@ arbitration lies in front of the register-file read. The operand select takes
 bypass level 1, then level 2, then the read port. A source that rks_iq judged
 sure to come from the bypass has no port, and the assertion
 ``ReadPortGiven`` checks in every RR cycle that such a source is found on the
-bypass. Nothing is refused in RR.
+bypass, for every uop that the squash and the load-miss cancel of that cycle
+do not kill. Nothing is refused in RR.
 
 The FP ports register ``rm`` resolved with ``fp_rm()`` from the thread's frm
 on ``fp_csr_i``. A load of size ``MEM_W`` into an FP register is NaN-boxed on
