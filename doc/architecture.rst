@@ -175,6 +175,17 @@ latency, also after a squash of the divide.
      - *n* + 3 + *L*
      - *n* + 4 + *L*, wakeup in the same cycle
 
+An FP result wakes its consumers only from the FP WB flop. The FP pipes are
+outside the block, so the result exists only from *n* + 3 + *L* on the FP
+result port, and rks_prf bypasses only from its own WB flops. A consumer
+selected earlier would need the result bypassed from the result port into the
+FP request register, which rks_prf does not have. The consumer's source then
+needs an FP read port. It is selected at the earliest in *n* + *L* + 5 if its
+port holds an FP loan that fits in that cycle, and otherwise in *n* + *L* + 6,
+because the loan follows its first request. A chain of dependent FP uops alone
+on one port therefore selects one uop every *L* + 6 cycles: 10 on FP0, 8 for
+FP1's two-cycle operations and 26 for its divides and square roots.
+
 Resource accounting
 -------------------
 
