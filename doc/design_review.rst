@@ -366,7 +366,9 @@ cases worked through cycle by cycle.
        its wakeup comes from the result at the write-back flop.
      - low
      - None. No FP throughput target is given. Listed in the README's known
-       issues.
+       issues. The microarchitecture document gives the cycles from an FP
+       uop's select to its dependent's earliest select (*L* + 5, or *L* + 6
+       when the dependent's port holds no FP loan, see R8-3).
      - None
 
 Review of the steering and reserve rules
@@ -535,5 +537,134 @@ microarchitecture document.
        flop-to-flop path misses by 3,681 ps, from the FP divider count
        through the INT0 select and the port counts of the arbitration to the
        part state of the FP queue (management build: 176 ps). The grants
-       must be formed from flops a cycle ahead, which is not done.
+       are now formed from flops a cycle ahead, see R8-1.
+     - Unit synthesis of rks_iq
+
+Read ports lent one cycle ahead
+-------------------------------
+
+The read-port arbitration at select (R7-3) was replaced by loans that
+``rks_iq_read`` decides one cycle ahead from flops. The first row is the
+timing failure that led to it. The other rows were found by a review of the
+new rule in the microarchitecture document, worked through with concrete
+cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R8-1
+     - rks_iq synthesized alone at full size missed setup by 3,681 ps flop
+       to flop (management build 176 ps). The path ran from the FP divider
+       count through the INT0 age-matrix select and the port counts of the
+       arbitration into the part state of the FP queue (R7-3).
+     - high
+     - The load, store and FP ports use read ports that were lent to them in
+       the cycle before, from the previous cycle's requests, and an ALU uop
+       that needs a lent port is not selected. Each select gates its requests
+       by the registered loans, so the select is the grant, and the path from
+       the select to the issue register, part state, pipes and release count
+       is one age-matrix select plus a few levels. A part is passed over at
+       most ``RR_REFUSE_MAX`` cycles in a row and an ALU uop at most two.
+     - Unit synthesis of rks_iq, flop to flop: +295 ps in the management
+       build, −358 ps at full size (R8-7), assertions
+       ``a_read_port_wait_bounded`` and ``a_alu_lend_wait_bounded``, rks_iq
+       and rks_prf unit tests
+   * - R8-2
+     - ALU uop A is selected on ALU2 in *n* − 1 and wakes B on ALU1, whose
+       other source is in the register file. No ALU1 uop requests in
+       *n* − 1, and a load of another thread requests in *n* − 1 and is
+       selected then. The decision in *n* − 1 still sees the load's demand and
+       lends it port 3 as not busy. In *n*, B needs port 3 and is not
+       selected, the load port selects nothing, and the port stays idle. B
+       misses its back-to-back select whenever a borrowing port had demand in
+       the cycle before.
+     - medium
+     - None in this change. A fix would lend ports first from ALU ports with
+       no queued entry that needs them (a mask in flops) and leave a part
+       selected in *n* − 1 out of the demand where timing allows. The cost
+       is measured by the tests named here.
+     - ``alu_alone`` (2.72 commits a cycle, management build 2.91),
+       ``fair_alu_chase`` (68.5%), ``fair_alu_deps`` (54.1%),
+       ``alumem_target``
+   * - R8-3
+     - A part that becomes ready in *n* − 1 adds no demand to the decision of
+       *n* − 1, so unless another part of its port was waiting, it is passed
+       over in *n* and selected in *n* + 1 at the earliest. A load written at
+       DS in *d* with its base in the register file is selected in *d* + 2,
+       not *d* + 1. An FP uop whose source is the result of an FP uop
+       selected in *n* with latency *L* is selected in *n* + *L* + 6 when no
+       other part of its port waits, although all four FP read ports are
+       idle, because a port that no demand takes is not lent.
+     - medium
+     - None in this change. A fix would count in the demand the parts that
+       this cycle's late wakeups make ready (late wakeups come from flops),
+       lend the FP ports that no demand takes to FP0 and FP1, and keep one
+       port lent to the load and store ports while an ALU port has no queued
+       entry that needs it. Counting DS writes would put the late DS ready
+       bits of rks_prf in front of the loan flops.
+     - ``alumem_target`` (3.60 commits a cycle, 3.95 under R7-1;
+       management build 2.39, 2.65 under R7-1), ``fp_kernels_alone``
+   * - R8-4
+     - Both estimates come from the requests of *n* − 1, so a part that does
+       not request in *n* − 1 adds no demand and makes no port busy. An ALU2
+       uop of thread 0 with both sources in the register file is refused its
+       write slot in two of every three cycles by the multiply chains of
+       threads 1 and 2, so it requests only in cycles *c* ≡ 1 (mod 3). The
+       load and store ports of thread 3 always have demand, so port 5 is lent
+       as not busy for every such *c*, and the uop is never selected. Thread
+       0 stops renaming. In the same way, with ``fill_pending_i`` high in
+       every other cycle, the load port gets its loan only for the cycles in
+       which no load may be selected.
+     - high
+     - None in this change. The finding came after the unit synthesis and
+       the top-level runs of this RTL had started. A fix would take both
+       estimates from entries that are ready and not killed, ignoring the
+       write-slot, fill-pending and divider gates, and keep one flop per ALU
+       port, set while its oldest ready uop is passed over for a lent port,
+       that keeps its ports from being lent.
+     - None yet, listed in the README's known issues
+   * - R8-5
+     - Threads 1, 2 and 3 each run a dependent multiply chain and select on
+       ALU2 in cycles ≡ 0, 1 and 2 (mod 3). Each multiply claims the WB slot
+       that a single-cycle ALU2 uop selected two cycles later needs, so a
+       single-cycle ALU2 uop of thread 0 never requests, whatever the read
+       ports do, and thread 0 stops renaming. This does not depend on the
+       read-port rule.
+     - high
+     - None in this change. A fix would select no multiply on ALU2 in the
+       cycle in which the oldest ready single-cycle ALU2 uop is refused its
+       write slot, or in the next one.
+     - None yet, listed in the README's known issues
+   * - R8-6
+     - The pipeline model of the replay rules still allows one RR refusal per
+       load, which no longer happens, and does not delay a load's select by
+       pass-overs. The constant ``RR_REFUSE_MAX`` keeps the name of the
+       removed refusal.
+     - low
+     - None in this change. The model is outside rks_iq, and ``rks_pkg`` is
+       being changed elsewhere, so the constant keeps its name and its value
+       (the number of borrowing ports).
+     - None
+   * - R8-7
+     - rks_iq synthesized alone at full size still misses setup by 358 ps
+       flop to flop. The path runs from the FP divider count through FP
+       port 1's write-slot gate, the FP queue's requests and demand, and the
+       loan decision, about 35 levels that serve the borrowing ports one after
+       the other, into the loan flops. The management build meets by 295 ps.
+       The worst paths overall start at ``ld_cancel_i`` and run through the
+       requests into the loan flops (−1,447 ps) and through the select to
+       ``wakeup_o`` (−1,446 ps, management build −1,366 ps), against the SDC's
+       port budgets.
+     - high
+     - None in this change, because the figure came from the last unit
+       synthesis. A fix would take the demand from ready entries without the
+       write-slot, fill-pending and divider gates, which R8-4 also needs, and
+       form each borrowing port's loan in parallel from masks of the ports
+       left by the ports ahead of it instead of from running counts.
      - Unit synthesis of rks_iq
