@@ -192,9 +192,13 @@ selected earlier would need the result bypassed from the result port into the
 FP request register, which rks_prf does not have. The consumer's source then
 needs an FP read port. It is selected at the earliest in *n* + *L* + 5 if its
 port holds an FP loan that fits in that cycle, and otherwise in *n* + *L* + 6,
-because the loan follows its first request. A chain of dependent FP uops alone
-on one port therefore selects one uop every *L* + 6 cycles: 10 on FP0, 8 for
-FP1's two-cycle operations and 26 for its divides and square roots.
+because the loan follows its first request. FP read ports that no demand takes
+are lent to FP0 and FP1 by default, two each when nothing else reads FP
+registers, so a consumer with at most two FP sources fits in *n* + *L* + 5 and
+a fused multiply-add, which has three, waits until *n* + *L* + 6. A chain of
+dependent FP uops alone on one port therefore selects one uop every *L* + 5
+cycles: 9 on FP0 (10 for fused multiply-adds), 7 for FP1's two-cycle
+operations and 25 for its divides and square roots.
 
 Resource accounting
 -------------------
@@ -944,6 +948,9 @@ these registers:
    * - ``lent_q[j]``
      - Integer read port *j* is lent to some borrowing port, so ALU port
        *j* / 2 may not read it
+   * - ``hold_q[a]``
+     - ALU port *a* lends neither of its integer read ports, because a uop of
+       it needed a lent port and the port has selected nothing since
    * - ``first_q``
      - Round-robin pointer over the borrowing ports, reset to the load port
    * - ``victim_q``
@@ -962,31 +969,48 @@ part reads the k-th lowest integer port of its loan, and FP sources likewise. A 
 loan to a port that selects nothing, stays idle for that cycle.
 
 The decision in *n* − 1 uses two estimates of what the queues will request in
-*n*. Both are taken from the requests of *n* − 1 apart from the read-port gate,
-leaving out entries killed by the squash of *n* − 1, and both count a source
-as needing a port in *n* unless an ALU, multiply, divide or load wakeup made
-it ready in *n* − 2:
+*n*. Both are taken from the entries that are ready in *n* − 1 and not killed
+by its squash. The read-port gate, the ALU2 and FP1 write-slot gates, the
+divider gates and ``fill_pending_i`` are ignored, so a part that these gates
+hold back in *n* − 1 still counts. A load that waits for an older store
+address does not count. Both count a source as needing a port in *n* unless an
+ALU, multiply, divide or load wakeup made it ready in *n* − 2:
 
 - The demand of a borrowing port is the largest integer need and,
-  separately, the largest FP need of its requesting parts. On the store port
+  separately, the largest FP need of its ready parts. On the store port
   these include data parts that the address-first rule holds back. A port
   whose demand is FP only has a non-zero demand.
-- Integer read port *j* is busy when a requesting uop of ALU port *j* / 2
-  needs it.
+- Integer read port *j* is busy when a ready uop of ALU port *j* / 2 needs it.
 
-Ports are then lent in this order:
+``hold_q[a]`` is set at the end of a cycle in which a requesting uop of ALU
+port *a* needs a port that ``lent_q`` marks. It stays set until ALU port *a*
+selects a uop or has no ready uop that needs a port. An integer read port is
+free for the decision when it is neither busy nor owned by a held ALU port.
 
-#. The first borrowing port with a non-zero demand at or after ``first_q`` is
-   served first. It gets its whole integer demand, taken from the ports that
-   are not busy in the order 3, 5, 1, 2, 4, 0 and then from busy ports. Busy
-   ports are taken from ALU port ``victim_q`` first (port 2k, then 2k + 1),
-   then from the ALU ports after it. It also gets its whole FP demand from
-   the lowest FP ports. ``first_q`` moves to the port after it, and
-   ``victim_q`` moves to the next ALU port whenever a busy port was lent.
-#. The other borrowing ports follow in the order load, store, FP0, FP1. Each
-   gets its whole integer demand from the ports not yet lent and not busy, in
-   the order above, or no integer port, and its whole FP demand from the FP
-   ports not yet lent, or no FP port.
+Every borrowing port's loan is formed at once, not one port after another:
+
+#. The first borrowing port with a non-zero demand at or after ``first_q``
+   ranks first, and the others follow in port order after it, wrapping
+   around. ``first_q`` moves to the port after the first one.
+#. The free integer ports are numbered in the order 3, 5, 1, 2, 4, 0. A port
+   whose integer demand is *d* and whose higher-ranked ports have a total
+   integer demand of *s* gets the free ports numbered *s* to *s* + *d* − 1
+   if *s* + *d* is no more than the number of free ports, and no integer port
+   otherwise.
+#. If the first port's integer demand exceeds the free ports, it gets every
+   free port and the ports it still misses from the busy ports of one ALU
+   port, port 2k before 2k + 1. That ALU port is ``victim_q``, or the next one
+   after it that is not held. ``victim_q`` then moves to the ALU port after
+   the one lent. If all three ALU ports are held, no busy port is lent.
+#. FP ports are given in the same way over FP ports 0 to 3. A port whose FP
+   demand is *d* and whose higher-ranked ports have a total FP demand of *s*
+   gets FP ports *s* to *s* + *d* − 1 if *s* + *d* is at most 4, and no FP
+   port otherwise.
+#. The FP ports left over are lent by default, in turn to FP0 and FP1 from
+   the lowest one, FP0 first. When FP0 got three FP ports for its own demand,
+   all of them go to FP1. With no FP demand at all, FP0 gets FP ports 0 and 2
+   and FP1 gets ports 1 and 3, so an FP part with at most two FP sources that
+   becomes ready in *n* fits in *n* whenever nothing else reads FP registers.
 
 A port that no borrowing port gets is not lent, so an ALU uop keeps both of
 its ports whenever the borrowing ports ask for nothing. On the store port the
@@ -999,52 +1023,57 @@ with sources ready in the register file, together with three two-source ALU
 uops, one on each ALU port, with both sources in the register file. The queues
 hold nothing else and ``first_q`` points at the load port.
 
-- In *d* + 1 nothing is lent, because the decision in *d* saw no request. The
-  three ALU uops are selected with their own ports, and the three borrowing
-  parts are passed over.
+- In *d* + 1 no integer port is lent, because the decision in *d* saw no
+  ready part. The three ALU uops are selected with their own ports, and the
+  three borrowing parts are passed over.
 - The decision in *d* + 1 sees all six integer ports busy and a demand of one
-  integer port at the load, store and FP1 ports. The load port is served
-  first and gets port 2 (``victim_q`` at ALU1, which then moves to ALU2). No
+  integer port at the load, store and FP1 ports. The load port ranks first
+  and gets port 2 (``victim_q`` at ALU1, which then moves to ALU2). No free
   port is left for the store and FP1 ports.
 - In *d* + 2 the load is selected and reads port 2. The decision in *d* + 2
-  sees no busy port. The store port is served first and gets port 3, and the
-  load and FP1 ports get ports 5 and 1.
+  sees no busy port. The store port ranks first and gets port 3, FP1 gets
+  port 5 and the load port gets port 1.
 - In *d* + 3 the store address part reads port 3 and the conversion reads
-  port 1. Port 5 stays idle because the load has gone.
+  port 5. Port 1 stays idle because the load has gone.
 
 If a fourth two-source ALU uop of ALU1 is also ready from *d* + 1, it is
-passed over in *d* + 2 because port 2 is lent. Its ports 2 and 3 are then busy
-in the decision of *d* + 2, so the store port gets port 5 instead, the load and
-FP1 ports get ports 1 and 4, and the ALU uop is selected in *d* + 3.
+passed over in *d* + 2 because port 2 is lent, and ALU1 is held from *d* + 3.
+Its ports 2 and 3 are busy in the decision of *d* + 2, so the store port gets
+port 5 instead, FP1 gets port 1 and the load port gets port 4, and the ALU uop
+is selected in *d* + 3.
 
 The wait of a borrowing part is bounded. Call a part passed over in a cycle
 in which it is its port's oldest requesting part apart from the read-port gate
-but is not selected. A passed-over part has a non-zero need, so its port has a
-non-zero demand in every following cycle in which the part still requests, and
-``first_q`` serves each borrowing port with a demand at least once in every
-(borrowing ports) decisions. The first such decision lends the part every port
-it needs. A part is therefore passed over at most ``RR_REFUSE_MAX`` =
-(borrowing ports) cycles in a row, 4 in the full build and 2 in the management
-build. The count ends in any cycle in which the part is not passed over: it
-does not request (fill pending, write slot taken, squash), or an older part
-of its port requests. The bound therefore covers the wait for read ports only,
-not the wait behind older parts or behind the gates. rks_iq_queue counts this
-for every part and checks it with the assertion ``a_read_port_wait_bounded``,
-and the rks_iq testbench counts it for every part.
+but is not selected. A passed-over part is ready and has a non-zero need, so
+its port has a non-zero demand in every following decision while the part is
+waiting, and ``first_q`` ranks each borrowing port with a demand first at
+least once in every (borrowing ports) decisions. The first port gets every
+port it needs unless all three ALU ports are held. A part is therefore passed
+over at most ``RR_REFUSE_MAX`` = (borrowing ports) cycles in a row, 4 in the
+full build and 2 in the management build, apart from decisions in which all
+three ALU ports are held. The count ends in any cycle in which the part is not
+passed over: it does not request (fill pending, write slot taken, squash), or
+an older part of its port requests. The bound therefore covers the wait for
+read ports only, not the wait behind older parts or behind the gates.
+rks_iq_queue counts this for every part and checks it with the assertion
+``a_read_port_wait_bounded``, and the rks_iq testbench counts it for every
+part.
 
-The wait of an ALU uop for a lent port is bounded too. Busy ports are lent
-only when fewer than two integer ports are free, that is, when at most one of
-the six is free. Then the first borrowing port takes its ports from ALU port
-``victim_q`` alone, which moves on after every such cycle. A uop that keeps
-requesting keeps its port busy, so it is passed over in at most two cycles in
-a row, the first because its port was lent as not busy in the cycle it became
-ready, the second when ``victim_q`` points at its ALU port. A cycle in which
-the uop does not request (ALU2 write slot taken) makes none of its ports busy
-and ends the count, as for the borrowing parts. rks_iq_queue checks this with
-the assertion ``a_alu_lend_wait_bounded``. A dependent ALU uop is selected in
-the cycle after its producer whenever it does not need a lent port, so
-back-to-back wakeup is kept. Its source from the producer is on the bypass and
-never needs a port.
+The wait of an ALU uop for a lent port is bounded too. A ready uop makes its
+ports busy whether or not it requests, and busy ports are lent only to the
+first borrowing port, from one ALU port, when fewer than two integer ports
+are free. A uop is passed over first either because it became ready after the
+decision, or because its ALU port was the victim. Its ALU port is then held
+from the next cycle on and lends nothing from the decision of that cycle
+until the port selects. The loan of the cycle after the first pass-over was
+decided before the hold, so it can lend the port once more as the victim.
+A uop that keeps requesting is therefore passed over at most two cycles in a
+row, and a uop that requests only in some cycles (ALU2 write slot taken) is
+passed over at most twice before it is selected. rks_iq_queue checks the
+first bound with the assertion ``a_alu_lend_wait_bounded``. A dependent ALU
+uop is selected in the cycle after its producer whenever it does not need a
+lent port, so back-to-back wakeup is kept. Its source from the producer is on
+the bypass and never needs a port.
 
 A load, store or FP part is never cancelled after its select, because these
 ports only select parts with empty load-dependency vectors. An ALU uop issued

@@ -635,14 +635,18 @@ cases.
        other part of its port waits, although all four FP read ports are
        idle, because a port that no demand takes is not lent.
      - medium
-     - None in this change. A fix would count in the demand the parts that
-       this cycle's late wakeups make ready (late wakeups come from flops),
-       lend the FP ports that no demand takes to FP0 and FP1, and keep one
-       port lent to the load and store ports while an ALU port has no queued
-       entry that needs it. Counting DS writes would put the late DS ready
-       bits of rks_prf in front of the loan flops.
-     - ``alumem_target`` (3.60 commits a cycle, 3.95 under R7-1;
-       management build 2.39, 2.65 under R7-1), ``fp_kernels_alone``
+     - Partly fixed. FP read ports that no demand takes are lent by default,
+       alternately to FP0 and FP1 (all to FP1 when FP0 already holds three),
+       so an FP consumer with at most two FP sources is selected in
+       *n* + *L* + 5 when nothing else reads FP registers. A fused
+       multiply-add still waits until *n* + *L* + 6, and a load or integer
+       part that becomes ready in *n* − 1 still has no loan in *n*. The
+       demand does not count parts made ready by this cycle's wakeups or DS
+       writes, because that would put the late ready bits in front of the
+       loan flops.
+     - rks_iq unit test (FP loans checked against the loan model, every
+       cycle). The top-level figures (``alumem_target``,
+       ``fp_kernels_alone``) were not measured with this change.
    * - R8-4
      - Both estimates come from the requests of *n* − 1, so a part that does
        not request in *n* − 1 adds no demand and makes no port busy. An ALU2
@@ -655,13 +659,16 @@ cases.
        every other cycle, the load port gets its loan only for the cycles in
        which no load may be selected.
      - high
-     - None in this change. The finding came after the unit synthesis and
-       the top-level runs of this RTL had started. A fix would take both
-       estimates from entries that are ready and not killed, ignoring the
-       write-slot, fill-pending and divider gates, and keep one flop per ALU
-       port, set while its oldest ready uop is passed over for a lent port,
-       that keeps its ports from being lent.
-     - None yet, listed in the README's known issues
+     - Fixed. Both estimates are taken from entries that are ready and not
+       killed, ignoring the write-slot, fill-pending and divider gates, so a
+       gated part still adds its demand and keeps its ALU ports busy. Each
+       ALU port has a hold flop, set when a requesting uop of it needs a lent
+       port and cleared when the port selects or has no ready uop that needs
+       a port. A held ALU port lends neither of its ports, so the ALU2 uop of
+       the case is passed over at most twice before it is selected.
+     - rks_iq unit test (hold flops compared with the loan model in every
+       cycle, assertions ``a_alu_lend_wait_bounded`` and
+       ``a_read_port_wait_bounded``). No directed test of the case.
    * - R8-5
      - Threads 1, 2 and 3 each run a dependent multiply chain and select on
        ALU2 in cycles ≡ 0, 1 and 2 (mod 3). Each multiply claims the WB slot
@@ -695,9 +702,10 @@ cases.
        ``wakeup_o`` (−1,446 ps, management build −1,366 ps), against the SDC's
        port budgets.
      - high
-     - None in this change, because the figure came from the last unit
-       synthesis. A fix would take the demand from ready entries without the
-       write-slot, fill-pending and divider gates, which R8-4 also needs, and
-       form each borrowing port's loan in parallel from masks of the ports
-       left by the ports ahead of it instead of from running counts.
-     - Unit synthesis of rks_iq
+     - Every borrowing port's loan is formed at once. The first port with a
+       demand from ``first_q`` ranks first, and each port gets the slice of
+       the free ports that starts at the demand ranked ahead of it, whole or
+       not at all. The demand no longer passes through the write-slot, fill
+       and divider gates.
+     - Unit synthesis of rks_iq (figures in the README's known issues if the
+       path still misses)

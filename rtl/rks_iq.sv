@@ -61,6 +61,7 @@ module rks_iq
   logic     [   NUM_PORTS-1:0][             1:0]                  dem_int;
   logic     [   NUM_PORTS-1:0][             1:0]                  dem_fp;
   logic     [   NUM_PORTS-1:0][             1:0]                  busy;
+  logic     [   NUM_PORTS-1:0]                                    alu_wait;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic iq_e queue_of(port_e port);
@@ -175,6 +176,7 @@ module rks_iq
       .dem_int_o     (dem_int[PORT_ALU1:PORT_ALU0]),
       .dem_fp_o      (dem_fp[PORT_ALU1:PORT_ALU0]),
       .busy_o        (busy[PORT_ALU1:PORT_ALU0]),
+      .alu_wait_o    (alu_wait[PORT_ALU1:PORT_ALU0]),
       .freed_o       (freed[IQ_INT0]),
       .sel_leave_o   (sel_leave[IQ_INT0]),
       .shadow_vec_o  (shadow_vec[IQ_INT0]),
@@ -211,6 +213,7 @@ module rks_iq
       .dem_int_o     (dem_int[PORT_ALU2]),
       .dem_fp_o      (dem_fp[PORT_ALU2]),
       .busy_o        (busy[PORT_ALU2]),
+      .alu_wait_o    (alu_wait[PORT_ALU2]),
       .freed_o       (freed[IQ_INT1]),
       .sel_leave_o   (sel_leave[IQ_INT1][0]),
       .shadow_vec_o  (shadow_vec[IQ_INT1]),
@@ -249,6 +252,7 @@ module rks_iq
       .dem_int_o     (dem_int[PORT_STORE:PORT_LOAD]),
       .dem_fp_o      (dem_fp[PORT_STORE:PORT_LOAD]),
       .busy_o        (busy[PORT_STORE:PORT_LOAD]),
+      .alu_wait_o    (alu_wait[PORT_STORE:PORT_LOAD]),
       .freed_o       (freed[IQ_MEM]),
       .sel_leave_o   (sel_leave[IQ_MEM]),
       .shadow_vec_o  (shadow_vec[IQ_MEM]),
@@ -286,6 +290,7 @@ module rks_iq
         .dem_int_o     (dem_int[NUM_PORTS-1:NUM_PORTS-2]),
         .dem_fp_o      (dem_fp[NUM_PORTS-1:NUM_PORTS-2]),
         .busy_o        (busy[NUM_PORTS-1:NUM_PORTS-2]),
+        .alu_wait_o    (alu_wait[NUM_PORTS-1:NUM_PORTS-2]),
         .freed_o       (freed[NUM_IQ-1]),
         .sel_leave_o   (sel_leave[NUM_IQ-1]),
         .shadow_vec_o  (shadow_vec[NUM_IQ-1]),
@@ -303,6 +308,7 @@ module rks_iq
       .dem_int_i  (dem_int[NUM_PORTS-1:NUM_ALU]),
       .dem_fp_i   (dem_fp[NUM_PORTS-1:NUM_ALU]),
       .busy_i     (busy[NUM_ALU-1:0]),
+      .alu_wait_i (alu_wait[NUM_ALU-1:0]),
       .alu_lent_o (alu_lent[NUM_ALU-1:0]),
       .loan_int_o (loan_int[NUM_PORTS-1:NUM_ALU]),
       .loan_fp_o  (loan_fp[NUM_PORTS-1:NUM_ALU]),

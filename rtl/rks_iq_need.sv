@@ -24,9 +24,11 @@ module rks_iq_need
     input logic [IQ_SIZE-1:0]      is_alu_i,
     input logic [IQ_SIZE-1:0]      port_idx_i,
 
-    // Requests apart from the read ports, killed entries left out
+    // Ready parts apart from the write-slot, fill and divider gates, and
+    // requests apart from the read ports, killed entries left out
     input logic [IQ_SIZE-1:0] a_live_i,
     input logic [IQ_SIZE-1:0] b_live_i,
+    input logic [IQ_SIZE-1:0] a_req_i,
 
     // Ports lent in this cycle
     input logic [NUM_QPORTS-1:0][1:0] alu_lent_i,
@@ -41,7 +43,10 @@ module rks_iq_need
     // Estimates for the next cycle's loans
     output logic [NUM_QPORTS-1:0][1:0] dem_int_o,
     output logic [NUM_QPORTS-1:0][1:0] dem_fp_o,
-    output logic [NUM_QPORTS-1:0][1:0] busy_o
+    output logic [NUM_QPORTS-1:0][1:0] busy_o,
+
+    // An ALU uop requests but needs a port lent away
+    output logic [NUM_QPORTS-1:0] wait_o
 );
 
   localparam int unsigned NumSrc = 3;
@@ -133,6 +138,7 @@ module rks_iq_need
       int_at_least = '0;
       fp_at_least  = '0;
       busy_o[p]    = '0;
+      wait_o[p]    = 1'b0;
       for (int i = 0; i < IQ_SIZE; i++) begin
         if (int'(port_idx_i[i]) == p) begin
           for (int k = 1; k <= 3; k++) begin
@@ -145,6 +151,9 @@ module rks_iq_need
           end
           if (a_live_i[i] && is_alu_i[i]) begin
             busy_o[p] = busy_o[p] | next_a[i][1:0];
+          end
+          if (a_req_i[i] && is_alu_i[i] && !fit_a_o[i]) begin
+            wait_o[p] = 1'b1;
           end
         end
       end

@@ -51,6 +51,7 @@ module rks_iq_queue
     output logic [NUM_QPORTS-1:0][1:0] dem_int_o,
     output logic [NUM_QPORTS-1:0][1:0] dem_fp_o,
     output logic [NUM_QPORTS-1:0][1:0] busy_o,
+    output logic [NUM_QPORTS-1:0]      alu_wait_o,
 
     output logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] freed_o,
     output logic [NUM_QPORTS-1:0][NUM_THREADS-1:0] sel_leave_o,
@@ -104,6 +105,7 @@ module rks_iq_queue
   ldvec_t                                 src_vec        [     IQ_SIZE] [NumSrc];
   ldvec_t                                 a_vec          [     IQ_SIZE];
   ldvec_t                                 a_vec_raw      [     IQ_SIZE];
+  logic   [     IQ_SIZE-1:0]              a_ready;
   logic   [     IQ_SIZE-1:0]              a_raw;
   logic   [     IQ_SIZE-1:0]              b_raw;
   logic   [     IQ_SIZE-1:0]              fit_a;
@@ -229,12 +231,14 @@ module rks_iq_queue
           end
         end
         PORT_FP1:  gate = (uop_q[i].uclass == UC_FP_DIV) ? fp1_free_i[1] : fp1_free_i[0];
-        PORT_LOAD: gate = !fill_pending_i && !st_block[i];
+        PORT_LOAD: gate = !fill_pending_i;
         default:   gate = 1'b1;
       endcase
 
-      a_raw[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
-                 (spec_ok || (a_vec[i] == '0)) && head_ok && gate;
+      a_ready[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
+                   (spec_ok || (a_vec[i] == '0)) && head_ok &&
+                   ((uop_q[i].port != PORT_LOAD) || !st_block[i]);
+      a_raw[i] = a_ready[i] && gate;
       b_raw[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
                  src_ok[i][1] && (src_vec[i][1] == '0);
     end
@@ -254,8 +258,9 @@ module rks_iq_queue
       .is_fp_i    (is_fp),
       .is_alu_i   (is_alu_port),
       .port_idx_i (port_idx),
-      .a_live_i   (a_raw & ~kill),
+      .a_live_i   (a_ready & ~kill),
       .b_live_i   (b_raw & ~kill),
+      .a_req_i    (a_raw & ~kill),
       .alu_lent_i (alu_lent_i),
       .loan_int_i (loan_int_i),
       .loan_fp_i  (loan_fp_i),
@@ -265,7 +270,8 @@ module rks_iq_queue
       .fit_b_o    (fit_b),
       .dem_int_o  (dem_int_o),
       .dem_fp_o   (dem_fp_o),
-      .busy_o     (busy_o)
+      .busy_o     (busy_o),
+      .wait_o     (alu_wait_o)
   );
 
   // Requests of each port. On the store port any address part goes ahead of

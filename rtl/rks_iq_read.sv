@@ -17,6 +17,9 @@ module rks_iq_read
     input logic [NUM_PORTS-NUM_ALU-1:0][1:0] dem_fp_i,
     input logic [    NUM_IQ_INT_RD-1:0]      busy_i,
 
+    // ALU ports whose requesting uop needs a port lent away
+    input logic [NUM_ALU-1:0] alu_wait_i,
+
     // Loans of this cycle, from flops
     output logic [          NUM_ALU-1:0][1:0] alu_lent_o,
     output logic [NUM_PORTS-NUM_ALU-1:0][1:0] loan_int_o,
@@ -34,11 +37,16 @@ module rks_iq_read
   localparam int unsigned NumReq = NUM_PORTS - NUM_ALU;
   localparam int unsigned ReqW = (NumReq > 1) ? $clog2(NumReq) : 1;
   localparam int unsigned CntW = 2;
+  localparam int unsigned SumW = 4;
+  localparam int unsigned FpFull = 3;
+  localparam int unsigned ReqFp0 = (int'(PORT_FP0) - NUM_ALU) % NumReq;
+  localparam int unsigned ReqFp1 = (int'(PORT_FP1) - NUM_ALU) % NumReq;
 
   // Ports not read by an ALU uop go first, second sources before first ones
   localparam int unsigned FreeOrder[NUM_IQ_INT_RD] = '{3, 5, 1, 2, 4, 0};
 
   typedef logic [CntW-1:0] cnt_t;
+  typedef logic [SumW-1:0] sum_t;
 
   logic [       NumReq-1:0][NUM_IQ_INT_RD-1:0] loan_int_q;
   logic [       NumReq-1:0][NUM_IQ_INT_RD-1:0] loan_int_d;
@@ -50,6 +58,8 @@ module rks_iq_read
   cnt_t [       NumReq-1:0]                    fp_cnt_d;
   logic [NUM_IQ_INT_RD-1:0]                    lent_q;
   logic [NUM_IQ_INT_RD-1:0]                    lent_d;
+  logic [      NUM_ALU-1:0]                    hold_q;
+  logic [      NUM_ALU-1:0]                    hold_d;
   logic [         ReqW-1:0]                    first_q;
   logic [         ReqW-1:0]                    first_d;
   logic [              1:0]                    victim_q;
@@ -62,8 +72,22 @@ module rks_iq_read
   logic [       NumReq-1:0]                    hungry;
   logic                                        found;
   logic [         ReqW-1:0]                    first;
-  logic [NUM_IQ_INT_RD-1:0]                    int_used;
-  logic [ NUM_IQ_FP_RD-1:0]                    fp_used;
+  sum_t [       NumReq-1:0][       NumReq-1:0] int_ahead;
+  sum_t [       NumReq-1:0][       NumReq-1:0] fp_ahead;
+  sum_t [       NumReq-1:0]                    int_before;
+  sum_t [       NumReq-1:0]                    fp_before;
+  logic [NUM_IQ_INT_RD-1:0]                    int_free;
+  sum_t [NUM_IQ_INT_RD-1:0]                    free_rank;
+  sum_t                                        free_count;
+  logic [              1:0]                    victim;
+  logic                                        victim_ok;
+  logic                                        first_short;
+  logic [NUM_IQ_INT_RD-1:0]                    victim_loan;
+  cnt_t                                        victim_cnt;
+  logic [       NumReq-1:0]                    int_fits;
+  logic [       NumReq-1:0]                    fp_fits;
+  sum_t                                        fp_total;
+  logic                                        fp0_full;
 
   // Find the first port with a demand from the round-robin pointer
   always_comb begin
@@ -86,117 +110,161 @@ module rks_iq_read
     end
   end
 
-  // Serve the first port in full, from busy ports if it must, then the other
-  // ports in port order, each class whole or not at all
+  // Sum the demand ranked ahead of each port for every port that may rank
+  // first, then pick the sums of the actual first port. This keeps the
+  // priority search off the adders.
   always_comb begin
-    cnt_t                     got;
-    cnt_t                     have;
-    logic [              2:0] alu;
-    logic [NUM_IQ_INT_RD-1:0] int_free;
-    logic [ NUM_IQ_FP_RD-1:0] fp_free;
-    loan_int_d = '0;
-    loan_fp_d  = '0;
-    int_cnt_d  = '0;
-    fp_cnt_d   = '0;
-    busy_lent  = 1'b0;
-    got        = '0;
-    have       = '0;
-    alu        = '0;
-    int_used   = '0;
-    fp_used    = '0;
-    int_free   = '0;
-    fp_free    = '0;
-
-    for (int q = 0; q < NumReq; q++) begin
-      if (found && (first == ReqW'(q))) begin
-        got = '0;
-        for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
-          if (!busy_i[FreeOrder[k]] && (got < dem_int_i[q])) begin
-            loan_int_d[q][FreeOrder[k]] = 1'b1;
-            got = got + 1'b1;
-          end
-        end
-        for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
-          alu = {1'b0, victim_q} + 3'(k / 2);
-          if (alu >= 3'(NUM_ALU)) begin
-            alu = alu - 3'(NUM_ALU);
-          end
-          if (busy_i[2*alu+3'(k%2)] && (got < dem_int_i[q])) begin
-            loan_int_d[q][2*alu+3'(k%2)] = 1'b1;
-            got                          = got + 1'b1;
-            busy_lent                    = 1'b1;
-          end
-        end
-        int_cnt_d[q] = dem_int_i[q];
-
-        got = '0;
-        for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
-          if (got < dem_fp_i[q]) begin
-            loan_fp_d[q][j] = 1'b1;
-            got = got + 1'b1;
-          end
-        end
-        fp_cnt_d[q] = dem_fp_i[q];
-        int_used    = loan_int_d[q];
-        fp_used     = loan_fp_d[q];
+    for (int f = 0; f < NumReq; f++) begin
+      sum_t int_run;
+      sum_t fp_run;
+      int_run = '0;
+      fp_run  = '0;
+      for (int k = 0; k < NumReq; k++) begin
+        int_ahead[f][(f+k)%NumReq] = int_run;
+        fp_ahead[f][(f+k)%NumReq]  = fp_run;
+        int_run                    = int_run + sum_t'(dem_int_i[(f+k)%NumReq]);
+        fp_run                     = fp_run + sum_t'(dem_fp_i[(f+k)%NumReq]);
       end
     end
-
     for (int q = 0; q < NumReq; q++) begin
-      if (!(found && (first == ReqW'(q)))) begin
-        int_free = ~busy_i & ~int_used;
-        fp_free = ~fp_used;
+      int_before[q] = int_ahead[first][q];
+      fp_before[q]  = fp_ahead[first][q];
+    end
+  end
 
-        have = '0;
-        for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
-          if (int_free[FreeOrder[k]] && (have < dem_int_i[q])) begin
-            have = have + 1'b1;
-          end
-        end
-        if (have == dem_int_i[q]) begin
-          got = '0;
-          for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
-            if (int_free[FreeOrder[k]] && (got < dem_int_i[q])) begin
-              loan_int_d[q][FreeOrder[k]] = 1'b1;
-              got = got + 1'b1;
-            end
-          end
-          int_cnt_d[q] = dem_int_i[q];
-        end
+  // Number the ports that are neither busy nor held in the free order
+  always_comb begin
+    sum_t seen;
+    seen = '0;
+    for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
+      int_free[j] = !busy_i[j] && !hold_q[j/2];
+    end
+    free_rank = '0;
+    for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
+      free_rank[FreeOrder[k]] = seen;
+      seen                    = seen + sum_t'(int_free[FreeOrder[k]]);
+    end
+    free_count = seen;
+  end
 
-        have = '0;
-        for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
-          if (fp_free[j] && (have < dem_fp_i[q])) begin
-            have = have + 1'b1;
-          end
-        end
-        if (HAS_FP && (have == dem_fp_i[q])) begin
-          got = '0;
-          for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
-            if (fp_free[j] && (got < dem_fp_i[q])) begin
-              loan_fp_d[q][j] = 1'b1;
-              got = got + 1'b1;
-            end
-          end
-          fp_cnt_d[q] = dem_fp_i[q];
-        end
-
-        int_used = int_used | loan_int_d[q];
-        fp_used  = fp_used | loan_fp_d[q];
+  // Pick the first ALU port from the victim pointer that is not held
+  always_comb begin
+    logic [2:0] alu;
+    victim    = victim_q;
+    victim_ok = 1'b0;
+    alu       = '0;
+    for (int k = NUM_ALU - 1; k >= 0; k--) begin
+      alu = {1'b0, victim_q} + 3'(k);
+      if (alu >= 3'(NUM_ALU)) begin
+        alu = alu - 3'(NUM_ALU);
+      end
+      if (!hold_q[alu[1:0]]) begin
+        victim    = alu[1:0];
+        victim_ok = 1'b1;
       end
     end
   end
 
-  // Move the pointers past the port served first and the ALU port lent
+  // Lend busy ports of the victim to the first port when too few are free,
+  // port 2k before 2k + 1
   always_comb begin
-    lent_d  = int_used;
+    logic [1:0] pair_busy;
+    sum_t       missing;
+    logic       lent_low;
+    logic       lent_high;
+    first_short = found && (sum_t'(dem_int_i[first]) > free_count);
+    missing     = sum_t'(dem_int_i[first]) - free_count;
+    pair_busy   = '0;
+    for (int a = 0; a < NUM_ALU; a++) begin
+      if (victim == 2'(a)) begin
+        pair_busy = busy_i[2*a+:2];
+      end
+    end
+    victim_loan = '0;
+    for (int a = 0; a < NUM_ALU; a++) begin
+      if (victim == 2'(a)) begin
+        victim_loan[2*a]   = pair_busy[0];
+        victim_loan[2*a+1] = pair_busy[1] && ((missing > sum_t'(1)) || !pair_busy[0]);
+      end
+    end
+    lent_low   = victim_loan[0] | victim_loan[2] | victim_loan[4];
+    lent_high  = victim_loan[1] | victim_loan[3] | victim_loan[5];
+    victim_cnt = cnt_t'(free_count) + {1'b0, lent_low} + {1'b0, lent_high};
+    busy_lent  = first_short && victim_ok;
+  end
+
+  // Give each port its whole demand from its slice of the free ports, or
+  // nothing, and its whole FP demand from its slice of the FP ports
+  always_comb begin
+    loan_int_d = '0;
+    loan_fp_d  = '0;
+    int_cnt_d  = '0;
+    fp_total   = '0;
+    for (int q = 0; q < NumReq; q++) begin
+      int_fits[q] = (int_before[q] + sum_t'(dem_int_i[q])) <= free_count;
+      fp_fits[q]  = HAS_FP && ((fp_before[q] + sum_t'(dem_fp_i[q])) <= sum_t'(NUM_IQ_FP_RD));
+      if (first_short && (first == ReqW'(q))) begin
+        if (victim_ok) begin
+          loan_int_d[q] = int_free | victim_loan;
+          int_cnt_d[q]  = victim_cnt;
+        end
+      end else if (int_fits[q]) begin
+        for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
+          loan_int_d[q][j] = int_free[j] && (free_rank[j] >= int_before[q]) &&
+                             (free_rank[j] < (int_before[q] + sum_t'(dem_int_i[q])));
+        end
+        int_cnt_d[q] = dem_int_i[q];
+      end
+      if (fp_fits[q]) begin
+        for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
+          loan_fp_d[q][j] = (sum_t'(j) >= fp_before[q]) &&
+                            (sum_t'(j) < (fp_before[q] + sum_t'(dem_fp_i[q])));
+        end
+        fp_total = fp_total + sum_t'(dem_fp_i[q]);
+      end
+    end
+
+    // Lend the FP ports left over to FP0 and FP1 in turn, all to FP1 when FP0
+    // got three for its own demand
+    fp0_full = fp_fits[ReqFp0] && (dem_fp_i[ReqFp0] == 2'(FpFull));
+    if (HAS_FP && (NumReq > 2)) begin
+      for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
+        if (sum_t'(j) >= fp_total) begin
+          if ((1'(j % 2) != fp_total[0]) || fp0_full) begin
+            loan_fp_d[ReqFp1][j] = 1'b1;
+          end else begin
+            loan_fp_d[ReqFp0][j] = 1'b1;
+          end
+        end
+      end
+    end
+
+    for (int q = 0; q < NumReq; q++) begin
+      fp_cnt_d[q] = '0;
+      for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
+        fp_cnt_d[q] = fp_cnt_d[q] + cnt_t'(loan_fp_d[q][j]);
+      end
+    end
+  end
+
+  // Move the pointers past the port served first and the ALU port lent, and
+  // hold an ALU port whose uop was passed over until it selects or has no
+  // ready uop
+  always_comb begin
+    lent_d = '0;
+    for (int q = 0; q < NumReq; q++) begin
+      lent_d = lent_d | loan_int_d[q];
+    end
     first_d = first_q;
     if (found) begin
       first_d = (first == ReqW'(NumReq - 1)) ? '0 : first + 1'b1;
     end
     victim_d = victim_q;
     if (busy_lent) begin
-      victim_d = (victim_q == 2'(NUM_ALU - 1)) ? '0 : victim_q + 1'b1;
+      victim_d = (victim == 2'(NUM_ALU - 1)) ? '0 : victim + 1'b1;
+    end
+    for (int a = 0; a < NUM_ALU; a++) begin
+      hold_d[a] = (hold_q[a] || alu_wait_i[a]) && !sel_valid_i[a] && (busy_i[2*a+:2] != '0);
     end
   end
 
@@ -207,6 +275,7 @@ module rks_iq_read
       int_cnt_q  <= '0;
       fp_cnt_q   <= '0;
       lent_q     <= '0;
+      hold_q     <= '0;
       first_q    <= '0;
       victim_q   <= 2'(PORT_ALU1);
     end else begin
@@ -215,6 +284,7 @@ module rks_iq_read
       int_cnt_q  <= int_cnt_d;
       fp_cnt_q   <= fp_cnt_d;
       lent_q     <= lent_d;
+      hold_q     <= hold_d;
       first_q    <= first_d;
       victim_q   <= victim_d;
     end

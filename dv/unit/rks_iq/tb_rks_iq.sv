@@ -122,6 +122,7 @@ module tb_rks_iq;
   int           n_fp_illegal;
   int           n_squash;
   int           n_killed_sel;
+  int           n_hold;
   int           n_store_data_first;
 
   function automatic void fail(string msg);
@@ -498,6 +499,15 @@ module tb_rks_iq;
                ));
         end
       end
+    end
+
+    // Check the ALU hold flops against the loan model
+    for (int a = 0; a < NUM_ALU; a++) begin
+      if (dut.u_read.hold_q[a] !== model.arb.hold[a]) begin
+        fail($sformatf("hold_q[%0d] %b, expected %b", a, dut.u_read.hold_q[a],
+                       model.arb.hold[a]));
+      end
+      if (model.arb.hold[a]) n_hold++;
     end
   endtask
 
@@ -998,13 +1008,14 @@ module tb_rks_iq;
              n_spec_sel, model.n_passed, n_squash, n_store_data_first);
     $display("INFO: %0d selects of killed entries, %0d cycles with a busy ALU port lent, %0d ALU uops passed over",
              n_killed_sel, model.arb.n_busy_lent, model.n_alu_passed);
+    $display("INFO: %0d ALU port cycles held", n_hold);
     $display("INFO: at most %0d cycles in a row passed over (bound %0d), ALU uops %0d (bound 2)",
              model.max_passed, RR_REFUSE_MAX, model.max_alu_passed);
     if (model.max_passed > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
     if (model.max_alu_passed > 2) fail("ALU wait for a lent port exceeds its bound");
     $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
     if (n_spec_sel == 0 || model.n_passed == 0 || n_squash == 0 || n_store_data_first == 0 ||
-        n_killed_sel == 0 || model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 ||
+        n_killed_sel == 0 || model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 ||
         (HAS_FP && (n_fp_illegal == 0))) begin
       fail("a case class was never reached");
     end

@@ -93,6 +93,7 @@ package tb_rks_iq_model;
     int       dem_int             [  NUM_REQ];
     int       dem_fp              [  NUM_REQ];
     bit       busy                [NUM_IQ_INT_RD];
+    bit       alu_wait            [      NUM_ALU];
 
     // Wait counts run across resets
     function new();
@@ -241,14 +242,16 @@ package tb_rks_iq_model;
         dem_fp[q]  = 0;
       end
       foreach (busy[j]) busy[j] = 1'b0;
+      foreach (alu_wait[a]) alu_wait[a] = 1'b0;
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
         if (squash_hit(in.squash, e.uop.tid, e.uop.robid)) continue;
+        if (is_alu_port(e.uop.port) && raw_request(e, 0, in) && !fits(e, 0)) alu_wait[p] = 1'b1;
         for (int part = 0; part < 2; part++) begin
           int n_int = 0;
           int n_fp = 0;
-          if (!raw_request(e, part, in)) continue;
+          if (!raw_request(e, part, in, 1'b1)) continue;
           if (is_alu_port(e.uop.port)) begin
             for (int s = 0; s < 2; s++) if (next_need(e, 0, s)) busy[2*p+s] = 1'b1;
             continue;
@@ -268,8 +271,9 @@ package tb_rks_iq_model;
       return raw_request(e, part, in) && fits(e, part);
     endfunction
 
-    // Request of a part apart from its read ports
-    function bit raw_request(entry_c e, int part, in_t in);
+    // Request of a part apart from its read ports, or with gates clear its
+    // readiness apart from the write-slot, fill and divider gates
+    function bit raw_request(entry_c e, int part, in_t in, bit no_gates = 1'b0);
       ldvec_t v;
       bit spec;
       if (part == 1 && (e.uop.uclass != UC_STORE || e.b != PART_WAIT)) return 1'b0;
@@ -280,6 +284,10 @@ package tb_rks_iq_model;
       if (!spec && v != '0) return 1'b0;
       if (part == 1) return 1'b1;
       if (e.uop.serialize && e.uop.robid != in.rob_head[e.uop.tid]) return 1'b0;
+      if (no_gates) begin
+        if (e.uop.port == PORT_LOAD) foreach (entries[j]) if (store_blocks(e, entries[j])) return 1'b0;
+        return 1'b1;
+      end
       case (e.uop.port)
         PORT_ALU2: begin
           if (alu2_claim.exists(cycle + alu2_latency(e.uop.uclass))) return 1'b0;
@@ -434,6 +442,11 @@ package tb_rks_iq_model;
         end
       end
       arb.decide(dem_int, dem_fp, busy);
+      begin
+        bit sel_alu[NUM_ALU];
+        foreach (sel_alu[a]) sel_alu[a] = sel[a] != null;
+        arb.update_hold(alu_wait, sel_alu, busy);
+      end
 
       // Delayed wakeups: kill, mask, add this cycle's selects
       for (int i = pend.size() - 1; i >= 0; i--) begin

@@ -16,6 +16,7 @@ package tb_rks_read_arb;
     bit loan_int   [NUM_REQ][NUM_IQ_INT_RD];
     bit loan_fp    [NUM_REQ][ NUM_IQ_FP_RD];
     int n_busy_lent;
+    bit hold       [NUM_ALU];
 
     function new();
       first       = 0;
@@ -23,6 +24,7 @@ package tb_rks_read_arb;
       n_busy_lent = 0;
       foreach (loan_int[q, j]) loan_int[q][j] = 1'b0;
       foreach (loan_fp[q, j]) loan_fp[q][j] = 1'b0;
+      foreach (hold[a]) hold[a] = 1'b0;
     endfunction
 
     // Integer port j is lent to a borrowing port in this cycle
@@ -71,85 +73,92 @@ package tb_rks_read_arb;
       return -1;
     endfunction
 
-    // Loans of the next cycle from this cycle's demand and busy ALU ports
+    // Hold an ALU port whose requesting uop needed a lent port until the port
+    // selects or has no ready uop
+    function automatic void update_hold(bit wait_alu[NUM_ALU], bit sel_alu[NUM_ALU],
+                                        bit busy[NUM_IQ_INT_RD]);
+      foreach (hold[a]) hold[a] = (hold[a] || wait_alu[a]) && !sel_alu[a] && (busy[2*a] || busy[2*a+1]);
+    endfunction
+
+    // Loans of the next cycle from this cycle's demand, busy and held ALU
+    // ports. Each port gets its slice of the free ports behind the demand
+    // ranked ahead of it, whole or not at all.
     function automatic void decide(int dem_int[NUM_REQ], int dem_fp[NUM_REQ],
                                    bit busy[NUM_IQ_INT_RD]);
       int f;
-      bit used_int[NUM_IQ_INT_RD];
-      bit used_fp [ NUM_IQ_FP_RD];
+      int rank      [NUM_REQ];
+      int free_rank [NUM_IQ_INT_RD];
+      bit free      [NUM_IQ_INT_RD];
+      int n_free;
+      int v;
+      int fp_total;
+      int fp_granted[NUM_REQ];
       foreach (loan_int[q, j]) loan_int[q][j] = 1'b0;
       foreach (loan_fp[q, j]) loan_fp[q][j] = 1'b0;
-      foreach (used_int[j]) used_int[j] = 1'b0;
-      foreach (used_fp[j]) used_fp[j] = 1'b0;
 
-      // The first port with a demand from the pointer gets it all
       f = -1;
       for (int k = 0; k < NUM_REQ; k++) begin
         int q = (first + k) % NUM_REQ;
         if ((f < 0) && ((dem_int[q] > 0) || (dem_fp[q] > 0))) f = q;
       end
-      if (f >= 0) begin
-        int got = 0;
-        bit took_busy = 1'b0;
-        foreach (FREE_ORDER[k]) begin
-          int j = FREE_ORDER[k];
-          if (!busy[j] && got < dem_int[f]) begin
-            loan_int[f][j] = 1'b1;
-            used_int[j] = 1'b1;
-            got++;
+      foreach (rank[q]) rank[q] = (q + NUM_REQ - ((f < 0) ? first : f)) % NUM_REQ;
+
+      n_free = 0;
+      foreach (FREE_ORDER[k]) begin
+        int j = FREE_ORDER[k];
+        free[j] = !busy[j] && !hold[j/2];
+        free_rank[j] = n_free;
+        if (free[j]) n_free++;
+      end
+      v = -1;
+      for (int k = 0; k < NUM_ALU; k++) begin
+        int a = (victim + k) % NUM_ALU;
+        if (v < 0 && !hold[a]) v = a;
+      end
+
+      fp_total = 0;
+      foreach (fp_granted[q]) fp_granted[q] = 0;
+      for (int q = 0; q < NUM_REQ; q++) begin
+        int int_before = 0;
+        int fp_before = 0;
+        for (int r = 0; r < NUM_REQ; r++) begin
+          if (rank[r] < rank[q]) begin
+            int_before += dem_int[r];
+            fp_before  += dem_fp[r];
           end
         end
-        for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
-          int j = 2 * ((victim + k / 2) % NUM_ALU) + k % 2;
-          if (busy[j] && got < dem_int[f]) begin
-            loan_int[f][j] = 1'b1;
-            used_int[j] = 1'b1;
-            got++;
-            took_busy = 1'b1;
+        if (f >= 0 && rank[q] == 0 && dem_int[q] > n_free) begin
+          if (v >= 0) begin
+            int short_by = dem_int[q] - n_free;
+            foreach (free[j]) if (free[j]) loan_int[q][j] = 1'b1;
+            if (busy[2*v]) loan_int[q][2*v] = 1'b1;
+            if (busy[2*v+1] && (short_by > 1 || !busy[2*v])) loan_int[q][2*v+1] = 1'b1;
+            victim = (v + 1) % NUM_ALU;
+            n_busy_lent++;
           end
+        end else if (int_before + dem_int[q] <= n_free) begin
+          foreach (free[j])
+          if (free[j] && free_rank[j] >= int_before && free_rank[j] < int_before + dem_int[q])
+            loan_int[q][j] = 1'b1;
         end
-        for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
-          if (j < dem_fp[f]) begin
-            loan_fp[f][j] = 1'b1;
-            used_fp[j] = 1'b1;
-          end
-        end
-        first = (f + 1) % NUM_REQ;
-        if (took_busy) begin
-          victim = (victim + 1) % NUM_ALU;
-          n_busy_lent++;
+        if (HAS_FP && fp_before + dem_fp[q] <= NUM_IQ_FP_RD) begin
+          for (int j = fp_before; j < fp_before + dem_fp[q]; j++) loan_fp[q][j] = 1'b1;
+          fp_granted[q] = dem_fp[q];
+          fp_total += dem_fp[q];
         end
       end
 
-      // The others in port order, each class whole or not at all
-      for (int q = 0; q < NUM_REQ; q++) begin
-        int free_int = 0;
-        int free_fp = 0;
-        if (q == f) continue;
-        foreach (FREE_ORDER[k]) if (!busy[FREE_ORDER[k]] && !used_int[FREE_ORDER[k]]) free_int++;
-        foreach (used_fp[j]) if (!used_fp[j]) free_fp++;
-        if (free_int >= dem_int[q]) begin
-          int got = 0;
-          foreach (FREE_ORDER[k]) begin
-            int j = FREE_ORDER[k];
-            if (!busy[j] && !used_int[j] && got < dem_int[q]) begin
-              loan_int[q][j] = 1'b1;
-              used_int[j] = 1'b1;
-              got++;
-            end
-          end
-        end
-        if (HAS_FP && free_fp >= dem_fp[q]) begin
-          int got = 0;
-          for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
-            if (!used_fp[j] && got < dem_fp[q]) begin
-              loan_fp[q][j] = 1'b1;
-              used_fp[j] = 1'b1;
-              got++;
-            end
-          end
+      // FP ports left over go to FP0 and FP1 in turn, all to FP1 when FP0
+      // already holds three
+      if (HAS_FP && NUM_REQ > 2) begin
+        int q0 = (int'(PORT_FP0) - NUM_ALU) % NUM_REQ;
+        int q1 = (int'(PORT_FP1) - NUM_ALU) % NUM_REQ;
+        for (int j = fp_total; j < NUM_IQ_FP_RD; j++) begin
+          if ((j - fp_total) % 2 == 1 || fp_granted[q0] == 3) loan_fp[q1][j] = 1'b1;
+          else loan_fp[q0][j] = 1'b1;
         end
       end
+      if (f >= 0) first = (f + 1) % NUM_REQ;
     endfunction
   endclass
 
