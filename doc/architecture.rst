@@ -982,9 +982,10 @@ ALU, multiply, divide or load wakeup made it ready in *n* − 2:
   whose demand is FP only has a non-zero demand.
 - Integer read port *j* is busy when a ready uop of ALU port *j* / 2 needs it.
 
-``hold_q[a]`` is set at the end of a cycle in which a requesting uop of ALU
-port *a* needs a port that ``lent_q`` marks. It stays set until ALU port *a*
-selects a uop or has no ready uop that needs a port. An integer read port is
+``hold_q[a]`` is set at the end of a cycle in which ALU port *a* selects
+nothing while a requesting uop of it needs a port that ``lent_q`` marks. It
+stays set until ALU port *a* selects a uop or has no ready uop that needs a
+port. An integer read port is
 free for the decision when it is neither busy nor owned by a held ALU port.
 
 Every borrowing port's loan is formed at once, not one port after another:

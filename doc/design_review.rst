@@ -623,7 +623,7 @@ cases.
        selected in *n* − 1 out of the demand where timing allows. The cost
        is measured by the tests named here.
      - ``alu_alone`` (2.72 commits a cycle, management build 2.91),
-       ``fair_alu_chase`` (68.5%), ``fair_alu_deps`` (54.1%),
+       ``fair_alu_chase`` (68.6%), ``fair_alu_deps`` (54.8%),
        ``alumem_target``
    * - R8-3
      - A part that becomes ready in *n* − 1 adds no demand to the decision of
@@ -636,17 +636,18 @@ cases.
        idle, because a port that no demand takes is not lent.
      - medium
      - Partly fixed. FP read ports that no demand takes are lent by default,
-       alternately to FP0 and FP1 (all to FP1 when FP0 already holds three),
-       so an FP consumer with at most two FP sources is selected in
+       alternately to FP0 and FP1 (all to FP1 when FP0's own demand took
+       three), so an FP consumer with at most two FP sources is selected in
        *n* + *L* + 5 when nothing else reads FP registers. A fused
        multiply-add still waits until *n* + *L* + 6, and a load or integer
        part that becomes ready in *n* − 1 still has no loan in *n*. The
        demand does not count parts made ready by this cycle's wakeups or DS
        writes, because that would put the late ready bits in front of the
        loan flops.
-     - rks_iq unit test (FP loans checked against the loan model, every
-       cycle). The top-level figures (``alumem_target``,
-       ``fp_kernels_alone``) were not measured with this change.
+     - ``fp_dependent_latency`` (every dependent pair 9 cycles apart on FP0
+       and 7 on FP1), rks_iq unit test (FP loans checked against the loan
+       model in every cycle), ``fp_kernels_alone`` (0.422 commits a cycle),
+       ``alumem_target`` (3.598 commits a cycle)
    * - R8-4
      - Both estimates come from the requests of *n* − 1, so a part that does
        not request in *n* − 1 adds no demand and makes no port busy. An ALU2
