@@ -98,8 +98,8 @@ Pipeline
        cleared
    * - IS
      - rks_iq, rks_replay
-     - Wakeup and age-matrix select, one select per port, read-port
-       arbitration for the load, store and FP ports
+     - Wakeup and age-matrix select, one select per port, read ports lent
+       for the next cycle
    * - RR
      - rks_prf
      - Register read at the ports given at select, bypass select
@@ -184,6 +184,21 @@ latency, also after a squash of the divide.
      - *n* + 3
      - *n* + 3 + *L*
      - *n* + 4 + *L*, wakeup in the same cycle
+
+An FP result wakes its consumers only from the FP WB flop. The FP pipes are
+outside the block, so the result exists only from *n* + 3 + *L* on the FP
+result port, and rks_prf bypasses only from its own WB flops. A consumer
+selected earlier would need the result bypassed from the result port into the
+FP request register, which rks_prf does not have. The consumer's source then
+needs an FP read port. It is selected at the earliest in *n* + *L* + 5 if its
+port holds an FP loan that fits in that cycle, and otherwise in *n* + *L* + 6,
+because the loan follows its first request. FP read ports that no demand takes
+are lent to FP0 and FP1 by default, two each when nothing else reads FP
+registers, so a consumer with at most two FP sources fits in *n* + *L* + 5 and
+a fused multiply-add, which has three, waits until *n* + *L* + 6. A chain of
+dependent FP uops alone on one port therefore selects one uop every *L* + 5
+cycles: 9 on FP0 (10 for fused multiply-adds), 7 for FP1's two-cycle
+operations and 25 for its divides and square roots.
 
 Resource accounting
 -------------------
@@ -392,11 +407,11 @@ the squash cycle, and the table says why no live state is hit.
      - rks_prf does not register it into WB. Its hit or miss still reaches
        rks_replay, whose clear or cancel touches only the load's own
        dependency tree, which is killed at the same edge.
-   * - Read ports taken or refused by a killed select (rks_iq)
-     - The arbitration does not look at the squash. A killed part that is
-       refused keeps an entry that is killed at the same edge, and a killed
-       part that is granted only wastes its ports, because the issue register
-       drops it.
+   * - Read ports lent to a port whose part is killed (rks_iq)
+     - A killed part adds no demand from its squash cycle on. A loan made in
+       the cycle before the squash is used by the port's oldest fitting part
+       or left idle, and a killed part that uses it only wastes the ports,
+       because the issue register drops it.
    * - RN1 pop of a killed group
      - rks_free, rks_ckpt, rks_rob and rks_disp ignore the group at the edge:
        the pre-pick queue does not advance, occupancy and allocated-since
@@ -527,22 +542,20 @@ A store's address and data parts issue separately on the store port. A ready
 address part goes ahead of every data part, oldest first, and a data part is
 selected, oldest first, only in a cycle with no address part ready. A load is
 selected only when every older store of its thread has had its address part
-selected and granted its read port, so a load reaches the LSU only after every
-older address part of its thread.
+selected, so a load reaches the LSU only after every older address part of its
+thread.
 Serializing uops (CSR, fence, fence.i, AMO, mret, ecall, ebreak, wfi) issue
 only at their thread's ROB head (``rob_head_i``).
 
-The load, store and FP ports have no read ports of their own. They take
-integer read ports that the ALU uops selected in the same cycle leave idle (FP
-ports take FP read ports likewise). rks_iq decides this at select, after the
-age-matrix selects of every queue, and writes the read port of every source
-into the issue register (``rd`` in ``issue_t``). A selected part that gets no
-ports is refused. It keeps its queue entry, is not written into the issue
-register and may be selected again from the next cycle. It has woken nobody
-and booked no write slot, divider time or shadow slot. rks_iq frees an entry
-at select once its last part is granted, or later for an entry held in a load
-shadow. rks_prf only reads the ports it is given, so no arbitration lies
-between the issue register and the register-file read.
+The load, store and FP ports have no read ports of their own. rks_iq lends
+them integer read ports of the ALU ports and the four FP read ports one cycle
+ahead, from flops, and each select only takes a part whose reads fit the ports
+its port holds in that cycle. A selected part therefore always has its ports.
+rks_iq writes the read port of every source into the issue register (``rd``
+in ``issue_t``), and rks_prf only reads the ports it is given, so no
+arbitration lies between the issue register and the register-file read. rks_iq
+frees an entry at the select of its last part, or later for an entry held in a
+load shadow.
 
 While ``fill_pending_i`` is high, rks_iq selects no load, so a load-issue cycle
 is empty four cycles after the input rises and the LSU can deliver its fill in
@@ -900,54 +913,181 @@ it. Each pipe stage drops a killed uop from its next state, while a wakeup
 already on the last stage in the squash cycle is still sent. A divide selected in
 *n* blocks the next divide until *n* + ``DIV_LATENCY``, and an FP divide or
 square root the next one until *n* + ``FPDIV_LATENCY``, even when squashed. A
-part refused its read ports books neither. A
 cancelled multiply keeps the ALU2 write slot it claimed, and its reissue claims
 a new one. Loads that write x0, and AMO, LR and SC, take no shadow slot.
 
-Read ports are given by ``rks_iq_read`` from the selects of every queue. A
-source needs a port unless it is x0, unused by its part, or sure to come from
-the bypass. A source is sure to come from the bypass when an ALU, multiply,
-divide or load wakeup set its ready bit one or two cycles before the select,
-at DS or in the queue, because every such wakeup means a register write three
-cycles later (bypass level 1 or 2 in RR). A source made ready any other way
-gets a port even if rks_prf later finds it on the bypass, so the rule is
-conservative but never gives an ALU port away that its uop reads.
+A source needs a register-file port unless it is x0, unused by its part, or
+sure to come from the bypass. A source is sure to come from the bypass when an
+ALU, multiply, divide or load wakeup set its ready bit one or two cycles
+before the select, at DS or in the queue, because every such wakeup means a
+register write three cycles later (bypass level 1 or 2 in RR). A source made
+ready any other way gets a port even if rks_prf later finds it on the bypass.
+This includes a source that the scoreboard returns as ready at DS after a
+wakeup in the cycle before DS, because the scoreboard does not keep the cycle
+of the wakeup.
+A part needs at most two integer ports (AMO) and at most three FP ports (FP0
+fused multiply-add). The integer ports 2k and 2k + 1 belong to ALU port k and
+are read by its sources 1 and 2.
 
-The ALU ports own integer read ports 2k and 2k + 1 and are never refused. A
-port that an ALU uop of the cycle does not need is idle. Parts of the load,
-store and FP ports that were refused before go first, ordered by the cycle of
-their first refusal (ties to the lower port), then the others in the order
-load, store, FP0, FP1. A part gets all its ports or none, taking the lowest
-idle integer ports and the lowest free FP ports in that order, and a refused
-part that was refused before keeps the later parts off the class it lacked.
-The arbitration does not look at the squash, so a killed select can be
-refused. Its entry is killed at the same edge.
+Read ports are lent one cycle ahead. In every cycle *n* − 1, ``rks_iq_read``
+decides from flops which ports are lent in *n* and registers the result. The
+load, store and FP ports are the ports that borrow (four in the full build,
+load and store in the management build). In *n* every select looks only at
+these registers:
 
-A refused part stays waiting with its retry bit set. Each queue keeps, per
-port, a flop that is set while a refused part of that port waits. While it is
-set, only the part with the retry bit is selected on that port, so a port
-holds at most one refused part, and the flop is the retry bit of the port's
-next select (assertion ``a_retry_flag_exact``). While any such flop is set,
-ALU1 selects nothing, so ALU1's two integer ports are idle in every cycle in
-which a refused part is selected again.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
 
-The wait is bounded, in every build. A part needs at most two integer and
-three FP read ports, so the first refused part in the order always gets its
-ports. A part refused for the first time can be refused again only in a cycle
-in which a refused part ahead of it is granted and leaves, and the parts ahead
-of it are fixed at its first refusal, at most one for each other port, because
-a part refused later goes behind it. A part is therefore refused at most
-``RR_REFUSE_MAX`` = (ports that arbitrate) times, 4 in the full build and 2
-without FP, and is granted at the latest on its fifth (or third) presentation
-with its sources ready. rks_iq_queue checks the count of every part with the
-assertion ``a_read_port_wait_bounded``, and the rks_iq and rks_prf testbenches
-count it for every part.
+   * - Register
+     - Meaning in cycle *n*
+   * - ``loan_int_q[q]``
+     - Integer read ports lent to borrowing port *q*, as a mask of six
+   * - ``loan_fp_q[q]``
+     - FP read ports lent to borrowing port *q*, as a mask of four
+   * - ``lent_q[j]``
+     - Integer read port *j* is lent to some borrowing port, so ALU port
+       *j* / 2 may not read it
+   * - ``hold_q[a]``
+     - ALU port *a* lends neither of its integer read ports, because a uop of
+       it needed a lent port and the port has selected nothing since
+   * - ``first_q``
+     - Round-robin pointer over the borrowing ports, reset to the load port
+   * - ``victim_q``
+     - Round-robin pointer over the ALU ports whose busy ports may be lent,
+       reset to ALU1
 
-An entry whose part is selected leaves the queue only if that part is granted,
-and the grant is known late in the cycle. The queues therefore count the
-entries that leave for other reasons apart and report, per port and thread,
-the selected entry that leaves if granted. rks_iq adds those after the grant,
-just ahead of the ``iq_release_o`` register.
+A part of a borrowing port requests in *n* as before, and it is selected only
+if its integer needs are no more than the ports in ``loan_int_q`` of its port
+and its FP needs no more than those in ``loan_fp_q``. A part that needs no
+port fits always. An ALU uop is selected only if it needs neither of its
+port's integer read ports that ``lent_q`` marks. The fit is a gate on each
+entry's request in front of the age-matrix select, and the select is the
+grant, so nothing is refused after it. Counting only the sources that need an
+integer port, in the order source 1, 2, 3, the k-th such source of a selected
+part reads the k-th lowest integer port of its loan, and FP sources likewise. A lent port that the selected part does not read, or a
+loan to a port that selects nothing, stays idle for that cycle.
+
+The decision in *n* − 1 uses two estimates of what the queues will request in
+*n*. Both are taken from the entries that are ready in *n* − 1 and not killed
+by its squash. The read-port gate, the ALU2 and FP1 write-slot gates, the
+divider gates and ``fill_pending_i`` are ignored, so a part that these gates
+hold back in *n* − 1 still counts. A load that waits for an older store
+address does not count. Both count a source as needing a port in *n* unless an
+ALU, multiply, divide or load wakeup made it ready in *n* − 2:
+
+- The demand of a borrowing port is the largest integer need and,
+  separately, the largest FP need of its ready parts. On the store port
+  these include data parts that the address-first rule holds back. A port
+  whose demand is FP only has a non-zero demand.
+- Integer read port *j* is busy when a ready uop of ALU port *j* / 2 needs it.
+
+``hold_q[a]`` is set at the end of a cycle in which ALU port *a* selects
+nothing while a requesting uop of it needs a port that ``lent_q`` marks. It
+stays set until ALU port *a* selects a uop or has no ready uop that needs a
+port. An integer read port is
+free for the decision when it is neither busy nor owned by a held ALU port.
+
+Every borrowing port's loan is formed at once, not one port after another:
+
+#. The first borrowing port with a non-zero demand at or after ``first_q``
+   ranks first, and the others follow in port order after it, wrapping
+   around. ``first_q`` moves to the port after the first one.
+#. The free integer ports are numbered in the order 3, 5, 1, 2, 4, 0. A port
+   whose integer demand is *d* and whose higher-ranked ports have a total
+   integer demand of *s* gets the free ports numbered *s* to *s* + *d* − 1
+   if *s* + *d* is no more than the number of free ports, and no integer port
+   otherwise.
+#. If the first port's integer demand exceeds the free ports, it gets every
+   free port and the ports it still misses from the busy ports of one ALU
+   port, port 2k before 2k + 1. That ALU port is ``victim_q``, or the next one
+   after it that is not held. ``victim_q`` then moves to the ALU port after
+   the one lent. If all three ALU ports are held, no busy port is lent.
+#. FP ports are given in the same way over FP ports 0 to 3. A port whose FP
+   demand is *d* and whose higher-ranked ports have a total FP demand of *s*
+   gets FP ports *s* to *s* + *d* − 1 if *s* + *d* is at most 4, and no FP
+   port otherwise.
+#. The FP ports left over are lent by default, in turn to FP0 and FP1 from
+   the lowest one, FP0 first. When FP0 got three FP ports for its own demand,
+   all of them go to FP1. With no FP demand at all, FP0 gets FP ports 0 and 2
+   and FP1 gets ports 1 and 3, so an FP part with at most two FP sources that
+   becomes ready in *n* fits in *n* whenever nothing else reads FP registers.
+
+A port that no borrowing port gets is not lent, so an ALU uop keeps both of
+its ports whenever the borrowing ports ask for nothing. On the store port the
+address-first rule applies to the parts that fit the loan, so a data part that
+fits is selected ahead of an address part that does not.
+
+A worked case: a load (base register), a store address part (base register)
+and an FP conversion from an integer register are written at DS in *d*, all
+with sources ready in the register file, together with three two-source ALU
+uops, one on each ALU port, with both sources in the register file. The queues
+hold nothing else and ``first_q`` points at the load port.
+
+- In *d* + 1 no integer port is lent, because the decision in *d* saw no
+  ready part. The three ALU uops are selected with their own ports, and the
+  three borrowing parts are passed over.
+- The decision in *d* + 1 sees all six integer ports busy and a demand of one
+  integer port at the load, store and FP1 ports. The load port ranks first
+  and gets port 2 (``victim_q`` at ALU1, which then moves to ALU2). No free
+  port is left for the store and FP1 ports.
+- In *d* + 2 the load is selected and reads port 2. The decision in *d* + 2
+  sees no busy port. The store port ranks first and gets port 3, FP1 gets
+  port 5 and the load port gets port 1.
+- In *d* + 3 the store address part reads port 3 and the conversion reads
+  port 5. Port 1 stays idle because the load has gone.
+
+If a fourth two-source ALU uop of ALU1 is also ready from *d* + 1, it is
+passed over in *d* + 2 because port 2 is lent, and ALU1 is held from *d* + 3.
+Its ports 2 and 3 are busy in the decision of *d* + 2, so the store port gets
+port 5 instead, FP1 gets port 1 and the load port gets port 4, and the ALU uop
+is selected in *d* + 3.
+
+The wait of a borrowing part is bounded. Call a part passed over in a cycle
+in which it is its port's oldest requesting part apart from the read-port gate
+but is not selected. A passed-over part is ready and has a non-zero need, so
+its port has a non-zero demand in every following decision while the part is
+waiting, and ``first_q`` ranks each borrowing port with a demand first at
+least once in every (borrowing ports) decisions. The first port gets every
+port it needs unless all three ALU ports are held. A part is therefore passed
+over at most ``RR_REFUSE_MAX`` = (borrowing ports) cycles in a row, 4 in the
+full build and 2 in the management build, apart from decisions in which all
+three ALU ports are held. The count ends in any cycle in which the part is not
+passed over: it does not request (fill pending, write slot taken, squash), or
+an older part of its port requests. The bound therefore covers the wait for
+read ports only, not the wait behind older parts or behind the gates.
+rks_iq_queue counts this for every part and checks it with the assertion
+``a_read_port_wait_bounded``, and the rks_iq testbench counts it for every
+part.
+
+The wait of an ALU uop for a lent port is bounded too. A ready uop makes its
+ports busy whether or not it requests, and busy ports are lent only to the
+first borrowing port, from one ALU port, when fewer than two integer ports
+are free. A uop is passed over first either because it became ready after the
+decision, or because its ALU port was the victim. Its ALU port is then held
+from the next cycle on and lends nothing from the decision of that cycle
+until the port selects. The loan of the cycle after the first pass-over was
+decided before the hold, so it can lend the port once more as the victim.
+A uop that keeps requesting is therefore passed over at most two cycles in a
+row, and a uop that requests only in some cycles (ALU2 write slot taken) is
+passed over at most twice before it is selected. rks_iq_queue checks the
+first bound with the assertion ``a_alu_lend_wait_bounded``. A dependent ALU
+uop is selected in the cycle after its producer whenever it does not need a
+lent port, so back-to-back wakeup is kept. Its source from the producer is on
+the bypass and never needs a port.
+
+A load, store or FP part is never cancelled after its select, because these
+ports only select parts with empty load-dependency vectors. An ALU uop issued
+inside a load shadow has read its own ports, so a cancel that returns it to
+waiting changes no loan. It requests again as a new requester and is counted
+from the next decision on. A squash in *n* kills the parts of its thread at the
+edge. A loan made for *n* from a part that is killed in *n* is still used by its
+port's oldest fitting part, possibly the killed one, which the issue register
+drops, and the decision in *n* leaves killed parts out.
+
+An entry whose part is selected leaves the queue if that was its last part
+and it is not held in a load shadow. The queues count the entries that leave
+per thread, and rks_iq registers the counts as ``iq_release_o``.
 
 Load-hit speculation (rks_replay)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1081,7 +1221,8 @@ arbitration lies in front of the register-file read. The operand select takes
 bypass level 1, then level 2, then the read port. A source that rks_iq judged
 sure to come from the bypass has no port, and the assertion
 ``ReadPortGiven`` checks in every RR cycle that such a source is found on the
-bypass. Nothing is refused in RR.
+bypass, for every uop that the squash and the load-miss cancel of that cycle
+do not kill. Nothing is refused in RR.
 
 The FP ports register ``rm`` resolved with ``fp_rm()`` from the thread's frm
 on ``fp_csr_i``. A load of size ``MEM_W`` into an FP register is NaN-boxed on
