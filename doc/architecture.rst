@@ -225,6 +225,14 @@ keep such groups rare, the pick of the resolution cycle puts a thread whose
 branch or jump is in ALU0's EX stage behind every other thread (see `Thread
 select and suspension (rks_alloc)`_).
 
+The reservations of such a group return only at the end of the squash cycle,
+so admission in that cycle reads a second set of register limits and queue
+rooms, formed in the cycle before without that cycle's pick. rks_free
+registers the limits as ``int_limit_unpromised_o`` and
+``fp_limit_unpromised_o``, and rks_disp registers the rooms. rks_disp chooses
+the second set when the squash register names the thread of its RN1 copy, so
+a discarded group costs no other thread a rename cycle or a register.
+
 A group is cut at the first uop that does not fit, at a second uop that takes
 a checkpoint, after a serializing uop, and never spans more than four uops.
 
@@ -249,6 +257,12 @@ one cycle later than in the counts themselves, which can only lower a limit.
 The pickers move at least one register a cycle from the bitmap into the queue
 while any is free, so a thread whose need fits its reserve is admitted within
 a bounded number of cycles.
+
+``int_limit_unpromised_o[t]`` (and ``fp_limit_unpromised_o[t]``) is the same
+limit without the promise to the group admitted in the previous cycle. It is
+never lower than ``int_limit_o[t]``, and rks_disp reads it only in a cycle in
+which that group is discarded at RN1, because its pops are then ignored and
+its registers stay at the queue head.
 
 Occupancy of a thread and class is its number of in-flight destinations. It
 rises at the RN1 pop and falls at commit (the destination becomes committed),
@@ -420,9 +434,12 @@ no other thread loses that rename cycle. The pick of the resolution cycle
 cannot leave the mispredicting thread out, because ALU0 decides the
 mispredict in that cycle. rks_alloc therefore orders a thread with a branch or
 jump in ALU0's register read behind the others one cycle ahead, from rks_iq's
-issue register, even when the thread is starved. Its wrong-path group is then
-picked in the resolution cycle only when no other thread can rename, and its
-loss at RN1 in the squash cycle costs nobody a rename cycle.
+issue register, even when the thread is starved, and a restore mark does not
+lift it over the others in that cycle. Its wrong-path group is then picked in
+the resolution cycle only when no other thread can rename. In the squash
+cycle the same squash register selects the register limits and queue rooms
+formed without that group (see `Resource accounting`_), so its loss at RN1
+costs nobody a rename cycle or a register.
 
 Every path between units starts or ends at a flop. Besides the RN0 pick, the
 five paths below pass through a unit with no flop on them. Each starts and
@@ -643,7 +660,8 @@ picked for 16 cycles goes first. With ICOUNT disabled the order is
 round-robin. A thread whose branch or jump resolves in the cycle of the order
 goes behind the others, starved or not. rks_disp picks the first admissible
 thread in that order, except that a thread restored from a checkpoint wins the
-first cycle in which its correct-path group is admissible. A suspended thread (``susp_o``) never wins.
+first cycle in which its correct-path group is admissible and no older branch
+of it resolves. A suspended thread (``susp_o``) never wins.
 
 The suspension policy follows the reference document on thread suspension for
 physical register file allocation (Wang and Lin, "Efficient Physical Register
@@ -701,7 +719,7 @@ Each room is held as a thermometer code of 0 to 4 entries. A slot of the head
 group is checked against the bit selected by its rank among the older slots
 that take the same resource, so admission needs no adder, and the pick is one
 AND-OR level over the eligible threads with a precedence matrix decoded from
-``prio_i`` and the restore marks. The next rooms are formed from the counts
+``prio_i``, ``resolving_i`` and the restore marks. The next rooms are formed from the counts
 before the pick, saturated to eight, less what the pick takes, so the pick
 reaches only a 4-bit compare ahead of the room flops.
 
@@ -788,7 +806,10 @@ cycle, and ``elig_o``, from which rks_alloc counts starvation, leaves it out as
 well. A suspended thread (``susp_i``) is left out in every cycle in which the
 input is high. A restore marks the thread as waiting: the first waiting thread
 in priority order that is eligible wins the pick, and the mark clears when the
-thread is admitted, squashed again or made inactive. ICOUNT is the thread's
+thread is admitted, squashed again or made inactive. The mark does not act in
+a cycle in which ``resolving_i`` shows that rks_alloc put the thread last for
+an older branch or jump in EX, because the group would be discarded if that
+branch mispredicts. The thread then keeps its place in ``prio_i``. ICOUNT is the thread's
 queue reservations. ``lsu_squash_o`` carries ``lq_none`` or ``sq_none`` when
 the new tail, wrap bit included, equals the tail before the squash.
 
@@ -836,7 +857,10 @@ goes inactive.
 
 A thread is resolving when ``alu0_rr_i``, rks_iq's issue register of ALU0,
 holds its branch, JAL or JALR. That uop is in EX, and resolves, in the next
-cycle, which is the cycle in which the order is used.
+cycle, which is the cycle in which the order is used. ``resolving_o`` is
+registered with the order and shows the active threads that it puts last for
+resolving, so a starved thread past its ``IQ_SIZE`` demotions is not among
+them.
 
 Every window lasts exactly W cycles and adds each cycle's integer occupancy to
 the thread's accumulator. The window length and both thresholds are latched

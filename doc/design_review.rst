@@ -232,23 +232,23 @@ below are the faults shown.
        squash cycle still count that reservation, so another thread with a
        destination cannot rename in that cycle.
      - low
-     - Reduced, not removed. The thread of a branch or jump in ALU0's
-       register read is ordered last for the pick of the resolution cycle,
-       now also when it is starved (R6-3), so the squashed thread has an RN1
-       group only when no other thread could rename in that cycle. Its
-       reservation still counts in the squash cycle, and another thread whose
-       block ends in that cycle can find the shared registers or queue
-       entries short. Computing each shared limit and room twice at the edge
-       before the squash cycle, with and without the discarded group, and
-       choosing with a flop would remove it. The choice cannot be made with
-       the squash register, whose compare would lengthen the input path of
-       the pick, so rks_disp would need the EX resolution as a new input, and
-       rks_free the same for the register limits. Listed in the README's
-       known issues.
-     - ``recovery_rename_loss`` (all other threads within their reserves,
-       no loss seen); ``recovery_rename_loss_regs`` (free list at the reserve
-       limit, no loss seen, with the squashed thread's RN1 group holding
-       registers in 18 squash cycles on seed 1); cover ``c_squash_rn1_regs``
+     - Fixed. rks_free registers each limit also without the promise of the
+       cycle's pick (``int_limit_unpromised_o``, ``fp_limit_unpromised_o``),
+       and rks_disp registers each queue room also without the pick. In a
+       cycle in which the group at RN1 is discarded, admission reads that
+       second set, so the squashed thread's reservation costs no other thread
+       a rename cycle or a register. The set is chosen by the squash register
+       against rks_disp's copy of the RN1 thread, two flops, which puts a
+       2:1 mux and a 2-bit compare at the start of admission.
+     - rks_free unit test (a directed pick beyond a limit lowered by a
+       squashed RN1 group, and every limit against its model), rks_disp unit
+       test (rooms and limits without the discarded group in its model),
+       free list proof (a pick up to the limit without the promise while the
+       RN1 group is squashed), ``recovery_rename_loss_regs`` (no cycle lost
+       or undecided on seed 1, with the squashed thread's RN1 group holding
+       registers in 17 squash cycles), covers ``c_squash_rn1_regs`` and
+       ``c_squash_rn1_reuse``. The top-level testbench does not yet print
+       how often ``c_squash_rn1_reuse`` is hit
    * - R3-5
      - A killed load's miss arrives in the squash cycle, its slot is cleared
        and reused by another thread's load in the next cycle, and a cancel
@@ -445,16 +445,27 @@ sections of the microarchitecture document.
        thread whose older branch is resolving can win the pick with a group
        that is then discarded.
      - low
-     - None. The fix of R6-3 leaves the restore mark ahead of the order,
-       so this case is unchanged. The mark could wait one cycle while its
-       thread resolves, but a restored thread whose older branch then
-       resolves correctly would miss the four-cycle recovery target when
-       another thread takes the cycle. Listed in the README's known issues.
-     - ``recovery_rename_loss_two_pending``, which fails on seed 1. In the
-       full build each of the 166 judged recoveries in which the older branch
-       resolved with the restore mark pending has a rename cycle lost (88) or
-       undecided (78) at *R* + 1. In the management build 18 of 436 have
-       one (6 lost, 12 undecided)
+     - Fixed, with a cost. rks_alloc registers the threads that it puts
+       last for resolving (``resolving_o``) with the order, and a restore
+       mark lifts a thread over the order only in a cycle in which it is not
+       among them. If the older branch then resolves correctly, the younger
+       mispredict's first correct-path rename comes a cycle late whenever
+       another thread can take that cycle, which misses the four-cycle target
+       when the older branch resolves in *R* + 3. Holding ALU0's select of
+       the restored thread's branches and jumps in its restore cycle, in
+       rks_iq, would keep such a branch out of *R* + 3. Listed in the
+       README's known issues.
+     - ``recovery_rename_loss_two_pending`` (full build on seed 1: no cycle
+       lost or undecided in 2,545 judged recoveries, 151 of them with the
+       restore mark pending when the older branch resolved, every recovery
+       in four cycles; management build: none lost or undecided in 3,633,
+       450 with the mark pending, but one recovery of a younger branch
+       renames in *R* + 5 for a cause not yet isolated, so the test still
+       fails there), rks_disp unit test (a
+       restored thread resolving in its first admissible cycle is held back
+       and wins the next one), rks_alloc unit test (``resolving_o`` against
+       its model), assertion ``a_pick_resolving_last``. The test injects
+       every branch, so no older branch resolves correctly there
    * - R6-5
      - The larger reserve stays raised through a squash, a walk or a block
        behind a serializing uop, and a wrong-path group in the squash cycle

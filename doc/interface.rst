@@ -163,7 +163,13 @@ most one thread is redirected a cycle.
 
 A mispredicted branch resolves in cycle *R* and the redirect is valid in
 *R* + 1. A front end that presents correct-path uops in *R* + 2 gets them renamed
-in *R* + 4 if the thread has a free checkpoint.
+in *R* + 4 if the thread has a free checkpoint and no older branch or jump of
+the thread resolves in *R* + 3. If one does, the group is renamed in *R* + 4
+only when no other thread can rename in *R* + 3, because a group picked in the
+resolution cycle of a branch of its own thread is discarded if that branch
+mispredicts. Each later cycle in which an older branch or jump of the thread
+resolves can delay it in the same way. Other threads lose no rename cycle and
+no register to a group of the mispredicting thread that the squash discards.
 
 A trap is chosen at the thread's ROB head in cycle *T*, and its redirect is
 valid in *T* + 1. A completion with an exception reported in cycle *c* can be

@@ -1253,6 +1253,11 @@ a cover property over its generate indices.
      - The squashed thread's RN1 group holds integer registers in the squash
        cycle (Design review, R3-4). The recovery tests print its count, 18
        in ``recovery_rename_loss_regs`` on seed 1
+   * - ``c_squash_rn1_reuse``
+     - rks_disp
+     - In a squash cycle whose RN1 group is discarded, another thread's group
+       takes more registers or queue entries than the limits and rooms
+       lowered by the discarded group allow (Design review, R3-4)
 
 Limitations
 -----------

@@ -22,32 +22,36 @@ module rks_free_formal
   preg_t [RENAME_WIDTH-1:0]                 fp_head;
   logic  [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] int_limit;
   logic  [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] fp_limit;
+  logic  [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] int_limit_unpromised;
+  logic  [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] fp_limit_unpromised;
   logic  [  PREG_CNT_W-1:0]                 int_free;
   logic  [  PREG_CNT_W-1:0]                 fp_free;
   logic  [ NUM_THREADS-1:0][PREG_CNT_W-1:0] int_occ;
   logic  [ NUM_THREADS-1:0][PREG_CNT_W-1:0] fp_occ;
 
   rks_free u_free (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .active_i   (active_i),
-      .pick_i     (pick_i),
-      .int_pop_i  (int_pop_i),
-      .fp_pop_i   ('0),
-      .alloc_i    (alloc_i),
-      .rn1_tid_i  (rn1_tid_i),
-      .squash_i   (squash_i),
-      .int_head_o (int_head),
-      .fp_head_o  (fp_head),
-      .int_limit_o(int_limit),
-      .fp_limit_o (fp_limit),
-      .commit_i   (commit_i),
-      .walk_i     (walk_i),
-      .restore_i  (restore_i),
-      .int_free_o (int_free),
-      .fp_free_o  (fp_free),
-      .int_occ_o  (int_occ),
-      .fp_occ_o   (fp_occ)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .active_i              (active_i),
+      .pick_i                (pick_i),
+      .int_pop_i             (int_pop_i),
+      .fp_pop_i              ('0),
+      .alloc_i               (alloc_i),
+      .rn1_tid_i             (rn1_tid_i),
+      .squash_i              (squash_i),
+      .int_head_o            (int_head),
+      .fp_head_o             (fp_head),
+      .int_limit_o           (int_limit),
+      .fp_limit_o            (fp_limit),
+      .int_limit_unpromised_o(int_limit_unpromised),
+      .fp_limit_unpromised_o (fp_limit_unpromised),
+      .commit_i              (commit_i),
+      .walk_i                (walk_i),
+      .restore_i             (restore_i),
+      .int_free_o            (int_free),
+      .fp_free_o             (fp_free),
+      .int_occ_o             (int_occ),
+      .fp_occ_o              (fp_occ)
   );
 
   // Hold reset for the first cycle only
@@ -68,7 +72,13 @@ module rks_free_formal
     assume (rn1_tid_i == pick_tid_q);
     if (pick_i.valid) begin
       assume (active_i[pick_i.tid]);
-      assume (pick_i.int_regs <= int_limit[pick_i.tid]);
+      // Take the limit without the last promise while the RN1 group is
+      // squashed, as rks_disp does
+      if (squash_i.valid && (squash_i.tid == rn1_tid_i) && (pick_i.tid != squash_i.tid)) begin
+        assume (pick_i.int_regs <= int_limit_unpromised[pick_i.tid]);
+      end else begin
+        assume (pick_i.int_regs <= int_limit[pick_i.tid]);
+      end
       assume (pick_i.fp_regs == '0);
     end
     for (int k = 0; k < RENAME_WIDTH; k++) begin
@@ -87,6 +97,7 @@ module rks_free_formal
       cover (walk_i[0].valid);
       cover (int_pop_i == GRP_CNT_W'(RENAME_WIDTH));
       cover ((int_pop_i != '0) && squash_i.valid && (squash_i.tid == rn1_tid_i));
+      cover (pick_i.valid && (pick_i.int_regs > int_limit[pick_i.tid]));
     end
   end
 

@@ -27,6 +27,7 @@ module rks_progress_formal
 );
 
   tid_t        [NUM_THREADS-1:0]                prio;
+  tmask_t                                       resolving;
   tmask_t                                       susp;
   pick_t                                        pick;
   tmask_t                                       elig;
@@ -49,9 +50,12 @@ module rks_progress_formal
       .rb_need_i    (rb_need_i),
       .int_limit_i  (int_limit_i),
       .fp_limit_i   ('0),
+      .int_limit_unpromised_i(int_limit_i),
+      .fp_limit_unpromised_i('0),
       .int_free_i   ('0),
       .int_occ_i    ('0),
       .prio_i       (prio),
+      .resolving_i  (resolving),
       .susp_i       (susp),
       .iq_release_i (iq_release_i),
       .rob_release_i(rob_release_i),
@@ -84,6 +88,7 @@ module rks_progress_formal
       .alu0_rr_i   (alu0_rr_i),
       .br_res_i    (br_res_i),
       .prio_o      (prio),
+      .resolving_o (resolving),
       .susp_o      (susp),
       .acc_last_o  (acc_last),
       .susp_count_o(susp_count),

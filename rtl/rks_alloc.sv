@@ -6,34 +6,35 @@
 module rks_alloc
   import rks_pkg::*;
 (
-    input  logic                                     clk_i,
+    input  logic                                      clk_i,
     // Assertions sample the asynchronous reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                     rst_ni,
+    input  logic                                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Queue caps and the thread-enable target are read by other units
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                                     cfg_i,
+    input  cfg_t                                      cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tmask_t                                   active_i,
-    input  logic   [NUM_THREADS-1:0][PREG_CNT_W-1:0] int_occ_i,
-    input  logic   [NUM_THREADS-1:0][  ICOUNT_W-1:0] icount_i,
-    input  tmask_t                                   elig_i,
+    input  tmask_t                                    active_i,
+    input  logic    [NUM_THREADS-1:0][PREG_CNT_W-1:0] int_occ_i,
+    input  logic    [NUM_THREADS-1:0][  ICOUNT_W-1:0] icount_i,
+    input  tmask_t                                    elig_i,
     // Only the thread of the pick is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pick_t                                    pick_i,
+    input  pick_t                                     pick_i,
     // Only the valid bit, thread and class of ALU0's register-read uop are read
-    input  issue_t                                   alu0_rr_i,
+    input  issue_t                                    alu0_rr_i,
     // Only the cover of a starved thread's mispredict reads the resolution,
     // which synthesis leaves unconnected
-    input  br_res_t                                  br_res_i,
+    input  br_res_t                                   br_res_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output tid_t   [NUM_THREADS-1:0]                 prio_o,
-    output tmask_t                                   susp_o,
-    output logic   [NUM_THREADS-1:0][     ACC_W-1:0] acc_last_o,
-    output logic   [NUM_THREADS-1:0][          31:0] susp_count_o,
-    output logic                                     susp_valid_o,
-    output tid_t                                     susp_tid_o
+    output tid_t    [NUM_THREADS-1:0]                 prio_o,
+    output tmask_t                                    resolving_o,
+    output tmask_t                                    susp_o,
+    output logic    [NUM_THREADS-1:0][     ACC_W-1:0] acc_last_o,
+    output logic    [NUM_THREADS-1:0][          31:0] susp_count_o,
+    output logic                                      susp_valid_o,
+    output tid_t                                      susp_tid_o
 );
 
   // Window cycle (from 0) in which the decision is registered. The two
@@ -223,8 +224,11 @@ module rks_alloc
   tid_t                                      rr_q;
   tid_t                                      rr_d;
   tid_t   [  NUM_THREADS:0][NUM_THREADS-1:0] order;
+  tmask_t [  NUM_THREADS:0]                  order_last;
   tid_t   [NUM_THREADS-1:0]                  prio_q;
   tid_t   [NUM_THREADS-1:0]                  prio_d;
+  tmask_t                                    resolving_q;
+  tmask_t                                    resolving_d;
 
   // Starvation counts
   always_comb begin
@@ -295,6 +299,7 @@ module rks_alloc
         resolving[t] = branch_rr[t] && !(exempt[t] && (t != v));
         rr_distance[t] = TID_W'(tid_t'(t) - rr_next);
       end
+      order_last[v] = resolving & active_i;
     end
 
     always_comb begin
@@ -323,13 +328,17 @@ module rks_alloc
     end
   end
 
+  // Register the threads put last for resolving with the order, because
+  // rks_disp keeps their restore marks from lifting them over it
   always_comb begin
     if (pick_i.valid) begin
-      rr_d   = (pick_i.tid == tid_t'(NUM_THREADS - 1)) ? '0 : pick_i.tid + 1'b1;
-      prio_d = order[pick_i.tid];
+      rr_d        = (pick_i.tid == tid_t'(NUM_THREADS - 1)) ? '0 : pick_i.tid + 1'b1;
+      prio_d      = order[pick_i.tid];
+      resolving_d = order_last[pick_i.tid];
     end else begin
-      rr_d   = rr_q;
-      prio_d = order[NUM_THREADS];
+      rr_d        = rr_q;
+      prio_d      = order[NUM_THREADS];
+      resolving_d = order_last[NUM_THREADS];
     end
   end
 
@@ -359,6 +368,7 @@ module rks_alloc
       starve_q     <= '0;
       demote_q     <= '0;
       rr_q         <= '0;
+      resolving_q  <= '0;
       for (int i = 0; i < NUM_THREADS; i++) begin
         prio_q[i] <= tid_t'(i);
       end
@@ -385,10 +395,12 @@ module rks_alloc
       demote_q     <= demote_d;
       rr_q         <= rr_d;
       prio_q       <= prio_d;
+      resolving_q  <= resolving_d;
     end
   end
 
   assign prio_o       = prio_q;
+  assign resolving_o  = resolving_q;
   assign acc_last_o   = acc_last_q;
   assign susp_count_o = susp_count_q;
   assign susp_valid_o = susp_valid_q;

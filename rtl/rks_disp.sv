@@ -21,11 +21,14 @@ module rks_disp
     input  rb_need_t    [ NUM_THREADS-1:0][RENAME_WIDTH-1:0]               rb_need_i,
     input  logic        [ NUM_THREADS-1:0][   GRP_CNT_W-1:0]               int_limit_i,
     input  logic        [ NUM_THREADS-1:0][   GRP_CNT_W-1:0]               fp_limit_i,
+    input  logic        [ NUM_THREADS-1:0][   GRP_CNT_W-1:0]               int_limit_unpromised_i,
+    input  logic        [ NUM_THREADS-1:0][   GRP_CNT_W-1:0]               fp_limit_unpromised_i,
     // Only the cover of the register reserve corner reads the free count and
     // occupancy, which synthesis leaves unconnected
     input  logic        [  PREG_CNT_W-1:0]                                 int_free_i,
     input  logic        [ NUM_THREADS-1:0][  PREG_CNT_W-1:0]               int_occ_i,
     input  tid_t        [ NUM_THREADS-1:0]                                 prio_i,
+    input  tmask_t                                                         resolving_i,
     input  tmask_t                                                         susp_i,
     input  logic        [      NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_release_i,
     input  logic        [ NUM_THREADS-1:0][   ROB_CNT_W-1:0]               rob_release_i,
@@ -82,55 +85,73 @@ module rks_disp
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic        [NUM_THREADS-1:0][   ROB_CNT_W-1:0]               rob_used_q;
-  logic        [NUM_THREADS-1:0][   ROB_CNT_W-1:0]               rob_used_d;
-  logic        [     NUM_IQ-1:0][ NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_thread_q;
+  logic   [NUM_THREADS-1:0][  ROB_CNT_W-1:0]               rob_used_q;
+  logic   [NUM_THREADS-1:0][  ROB_CNT_W-1:0]               rob_used_d;
+  logic   [     NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_thread_q;
   // Only the integer queue totals are read, to steer plain ALU uops
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [     NUM_IQ-1:0][    IQ_CNT_W-1:0]               iq_total_d;
+  logic   [     NUM_IQ-1:0][   IQ_CNT_W-1:0]               iq_total_d;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [NUM_THREADS-1:0][    ICOUNT_W-1:0]               icount_q;
-  logic        [NUM_THREADS-1:0][    ICOUNT_W-1:0]               icount_d;
+  logic   [NUM_THREADS-1:0][   ICOUNT_W-1:0]               icount_q;
+  logic   [NUM_THREADS-1:0][   ICOUNT_W-1:0]               icount_d;
 
-  room_t       [NUM_THREADS-1:0]                                 rob_room_q;
-  room_t       [NUM_THREADS-1:0]                                 rob_room_d;
-  room_t       [NUM_THREADS-1:0][      NUM_IQ-1:0]               iq_room_q;
-  room_t       [NUM_THREADS-1:0]                                 lq_room_q;
-  room_t       [NUM_THREADS-1:0]                                 sq_room_q;
-  logic                                                          int1_first_q;
-  logic                                                          int1_first_d;
+  room_t  [NUM_THREADS-1:0]                                rob_room_q;
+  room_t  [NUM_THREADS-1:0]                                rob_room_d;
+  room_t  [NUM_THREADS-1:0][     NUM_IQ-1:0]               iq_room_q;
+  room_t  [NUM_THREADS-1:0][     NUM_IQ-1:0]               iq_room_unpicked_q;
+  room_t  [NUM_THREADS-1:0]                                lq_room_q;
+  room_t  [NUM_THREADS-1:0]                                sq_room_q;
+  logic                                                    int1_first_q;
+  logic                                                    int1_first_d;
 
-  tmask_t                                                        ser_block_q;
-  tmask_t                                                        ser_block_d;
-  tmask_t                                                        restore_wait_q;
-  tmask_t                                                        restore_wait_d;
+  tmask_t                                                  ser_block_q;
+  tmask_t                                                  ser_block_d;
+  tmask_t                                                  restore_wait_q;
+  tmask_t                                                  restore_wait_d;
 
   // Copy of the group now at RN1
-  logic                                                          rn1_valid_q;
-  tid_t                                                          rn1_tid_q;
-  count_t                                                        rn1_count_q;
-  count_t      [     NUM_IQ-1:0]                                 rn1_iq_q;
-  count_t                                                        rn1_queued_q;
-  count_t                                                        rn1_loads_q;
-  count_t                                                        rn1_stores_q;
+  logic                                                    rn1_valid_q;
+  tid_t                                                    rn1_tid_q;
+  count_t                                                  rn1_count_q;
+  count_t [     NUM_IQ-1:0]                                rn1_iq_q;
+  count_t                                                  rn1_queued_q;
+  count_t                                                  rn1_loads_q;
+  count_t                                                  rn1_stores_q;
 
   // ---------------------------------------------------------------------------
   // Per-thread admission of the head group
   // ---------------------------------------------------------------------------
-  room_t       [NUM_THREADS-1:0]                                 grp_fit;
-  count_t      [NUM_THREADS-1:0]                                 grp_count;
-  count_t      [NUM_THREADS-1:0]                                 grp_int;
-  count_t      [NUM_THREADS-1:0]                                 grp_fp;
-  count_t      [NUM_THREADS-1:0][      NUM_IQ-1:0]               grp_iq;
-  count_t      [NUM_THREADS-1:0]                                 grp_queued;
-  count_t      [NUM_THREADS-1:0]                                 grp_loads;
-  count_t      [NUM_THREADS-1:0]                                 grp_stores;
-  tmask_t                                                        grp_serialize;
-  logic        [NUM_THREADS-1:0][      NUM_IQ-1:0]               grp_short;
-  port_e       [NUM_THREADS-1:0][RENAME_WIDTH-1:0]               grp_port;
-  tmask_t                                                        squash_thread;
-  tmask_t                                                        ready;
-  tmask_t                                                        elig;
+  // A group at RN1 of a squashed thread is ignored and returns its reservations
+  logic                                                    rn1_return;
+
+  assign rn1_return = rn1_valid_q && squash_i.valid && (squash_i.tid == rn1_tid_q);
+
+  // Admit against the register limits and queue rooms formed without the last
+  // pick while its group is discarded at RN1, so that the squashed thread's
+  // reservation costs no other thread a rename cycle or a register. The squash
+  // is rks_rob's flop and selects at the start of admission.
+  logic  [NUM_THREADS-1:0][GRP_CNT_W-1:0] int_limit;
+  logic  [NUM_THREADS-1:0][GRP_CNT_W-1:0] fp_limit;
+  room_t [NUM_THREADS-1:0][   NUM_IQ-1:0] iq_room;
+
+  assign int_limit = rn1_return ? int_limit_unpromised_i : int_limit_i;
+  assign fp_limit  = rn1_return ? fp_limit_unpromised_i : fp_limit_i;
+  assign iq_room   = rn1_return ? iq_room_unpicked_q : iq_room_q;
+
+  room_t  [NUM_THREADS-1:0]                   grp_fit;
+  count_t [NUM_THREADS-1:0]                   grp_count;
+  count_t [NUM_THREADS-1:0]                   grp_int;
+  count_t [NUM_THREADS-1:0]                   grp_fp;
+  count_t [NUM_THREADS-1:0][      NUM_IQ-1:0] grp_iq;
+  count_t [NUM_THREADS-1:0]                   grp_queued;
+  count_t [NUM_THREADS-1:0]                   grp_loads;
+  count_t [NUM_THREADS-1:0]                   grp_stores;
+  tmask_t                                     grp_serialize;
+  logic   [NUM_THREADS-1:0][      NUM_IQ-1:0] grp_short;
+  port_e  [NUM_THREADS-1:0][RENAME_WIDTH-1:0] grp_port;
+  tmask_t                                     squash_thread;
+  tmask_t                                     ready;
+  tmask_t                                     elig;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_admit
     rks_disp_admit u_admit (
@@ -138,9 +159,9 @@ module rks_disp
         .rst_ni      (rst_ni),
         .need_i      (rb_need_i[t]),
         .rob_room_i  (rob_room_q[t]),
-        .int_limit_i (int_limit_i[t]),
-        .fp_limit_i  (fp_limit_i[t]),
-        .iq_room_i   (iq_room_q[t]),
+        .int_limit_i (int_limit[t]),
+        .fp_limit_i  (fp_limit[t]),
+        .iq_room_i   (iq_room[t]),
         .lq_room_i   (lq_room_q[t]),
         .sq_room_i   (sq_room_q[t]),
         .int1_first_i(int1_first_q),
@@ -170,10 +191,13 @@ module rks_disp
   // ---------------------------------------------------------------------------
   // Thread pick
   // ---------------------------------------------------------------------------
-  // A thread restored from a checkpoint goes ahead of the priority order once.
-  // The order is decoded from flops into a matrix, so that the pick is one
-  // AND-OR level after the admission of the first slot.
+  // A thread restored from a checkpoint goes ahead of the priority order once,
+  // except in a cycle in which an older branch of it resolves. Its group would
+  // be discarded if that branch mispredicts, so it keeps its place at the end
+  // of the order then. The order is decoded from flops into a matrix, so that
+  // the pick is one AND-OR level after the admission of the first slot.
   logic   [NUM_THREADS-1:0][      TID_W-1:0] order_pos;
+  tmask_t                                    restore_first;
   logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead;
   tmask_t                                    pick_hot;
   logic                                      pick_any;
@@ -184,6 +208,8 @@ module rks_disp
   count_t                                    pick_loads;
   count_t                                    pick_stores;
 
+  assign restore_first = restore_wait_q & ~resolving_i;
+
   always_comb begin
     order_pos = '0;
     for (int i = 0; i < NUM_THREADS; i++) begin
@@ -191,8 +217,8 @@ module rks_disp
     end
     for (int u = 0; u < NUM_THREADS; u++) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (restore_wait_q[u] != restore_wait_q[t]) begin
-          ahead[u][t] = restore_wait_q[u];
+        if (restore_first[u] != restore_first[t]) begin
+          ahead[u][t] = restore_first[u];
         end else begin
           ahead[u][t] = order_pos[u] < order_pos[t];
         end
@@ -239,11 +265,6 @@ module rks_disp
     pick_o.tid   = pick_tid;
     pick_o.count = pick_count;
   end
-
-  // A group at RN1 of a squashed thread is ignored and returns its reservations
-  logic rn1_return;
-
-  assign rn1_return = rn1_valid_q && squash_i.valid && (squash_i.tid == rn1_tid_q);
 
   // ---------------------------------------------------------------------------
   // Counters
@@ -318,27 +339,28 @@ module rks_disp
 
   // Issue-queue counts, reserves and rooms
   rks_disp_queue u_queue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfg_i          (cfg_i),
-      .active_i       (active_i),
-      .drain_i        (drain_i),
-      .susp_i         (susp_i),
-      .walk_busy_i    (walk_busy_i),
-      .ser_block_i    (ser_block_q),
-      .squash_thread_i(squash_thread),
-      .iq_release_i   (iq_release_i),
-      .rn1_return_i   (rn1_return),
-      .rn1_tid_i      (rn1_tid_q),
-      .rn1_iq_i       (rn1_iq_q),
-      .pick_hot_i     (pick_hot),
-      .pick_iq_i      (pick_iq),
-      .grp_iq_i       (grp_iq),
-      .short_i        (grp_short),
-      .ahead_i        (ahead),
-      .iq_room_o      (iq_room_q),
-      .iq_thread_o    (iq_thread_q),
-      .iq_total_next_o(iq_total_d)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .active_i          (active_i),
+      .drain_i           (drain_i),
+      .susp_i            (susp_i),
+      .walk_busy_i       (walk_busy_i),
+      .ser_block_i       (ser_block_q),
+      .squash_thread_i   (squash_thread),
+      .iq_release_i      (iq_release_i),
+      .rn1_return_i      (rn1_return),
+      .rn1_tid_i         (rn1_tid_q),
+      .rn1_iq_i          (rn1_iq_q),
+      .pick_hot_i        (pick_hot),
+      .pick_iq_i         (pick_iq),
+      .grp_iq_i          (grp_iq),
+      .short_i           (grp_short),
+      .ahead_i           (ahead),
+      .iq_room_o         (iq_room_q),
+      .iq_room_unpicked_o(iq_room_unpicked_q),
+      .iq_thread_o       (iq_thread_q),
+      .iq_total_next_o   (iq_total_d)
   );
 
   // Send plain ALU uops to INT1 first while it holds fewer per port
@@ -447,6 +469,8 @@ module rks_disp
                   ((pick_hot & (pick_hot - 1'b1)) == '0) && (pick_any == (pick_hot != '0)))
   `RKS_ASSERT(a_pick_eligible, pick_o.valid |-> elig[pick_o.tid])
   `RKS_ASSERT(a_pick_not_suspended, pick_o.valid |-> !susp_i[pick_o.tid])
+  `RKS_ASSERT(a_pick_resolving_last,
+              (pick_o.valid && resolving_i[pick_o.tid]) |-> ((elig & ~resolving_i) == '0))
   `RKS_ASSERT(a_pick_not_squashed,
               (pick_o.valid && squash_i.valid) |-> (pick_o.tid != squash_i.tid))
   `RKS_ASSERT(
@@ -480,8 +504,7 @@ module rks_disp
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_progress_admissible
-    `RKS_ASSERT_INV(a_progress_admissible,
-                    admissible_wait_q[t] <= ProgressW'(AdmissibleBound))
+    `RKS_ASSERT_INV(a_progress_admissible, admissible_wait_q[t] <= ProgressW'(AdmissibleBound))
   end
 
 `ifndef RKS_SBY
@@ -490,23 +513,23 @@ module rks_disp
   // register class and queue admits it or the thread is below its reserve
   // there. Suspended cycles are not counted, because rks_alloc bounds each
   // suspension by its window.
-  tmask_t                                needs_met;
-  tmask_t                                excused;
-  logic [NUM_THREADS-1:0][ProgressW-1:0] wait_q;
+  tmask_t                                  needs_met;
+  tmask_t                                  excused;
+  logic   [NUM_THREADS-1:0][ProgressW-1:0] wait_q;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic     branch;
-      logic     queued;
-      int       queue;
+      logic branch;
+      logic queued;
+      int   queue;
       branch = rb_need_i[t][0].steer == STEER_ALU0;
       queued = 1'b1;
       queue  = int'(IQ_INT0);
       unique case (rb_need_i[t][0].steer)
         STEER_ALU0: queue = int'(IQ_INT0);
         STEER_ALU2: queue = int'(IQ_INT1);
-        STEER_ANY:  queue = (grp_port[t][0] == PORT_ALU2) ? int'(IQ_INT1) : int'(IQ_INT0);
-        STEER_MEM:  queue = int'(IQ_MEM);
+        STEER_ANY: queue = (grp_port[t][0] == PORT_ALU2) ? int'(IQ_INT1) : int'(IQ_INT0);
+        STEER_MEM: queue = int'(IQ_MEM);
         STEER_FP0, STEER_FP1: begin
           queue  = NUM_IQ - 1;
           queued = HAS_FP;
@@ -516,13 +539,12 @@ module rks_disp
       needs_met[t] = rb_need_i[t][0].valid && rob_room_q[t][0] &&
                      (!(rb_need_i[t][0].load || branch) || lq_room_q[t][0]) &&
                      (!(rb_need_i[t][0].store || branch) || sq_room_q[t][0]) &&
-                     (!rb_need_i[t][0].int_dst || (int_limit_i[t] != '0) ||
+                     (!rb_need_i[t][0].int_dst || (int_limit[t] != '0) ||
                       (int_occ_i[t] < PREG_CNT_W'(RESERVE_REGS))) &&
-                     (!(HAS_FP && rb_need_i[t][0].fp_dst) || (fp_limit_i[t] != '0)) &&
-                     (!queued || iq_room_q[t][queue][0] ||
+                     (!(HAS_FP && rb_need_i[t][0].fp_dst) || (fp_limit[t] != '0)) &&
+                     (!queued || iq_room[t][queue][0] ||
                       (iq_thread_q[queue][t] < IQ_CNT_W'(QUEUE_RESERVE)));
-      excused[t] = !active_i[t] || drain_i || walk_busy_i[t] || ser_block_q[t] ||
-                   squash_thread[t];
+      excused[t] = !active_i[t] || drain_i || walk_busy_i[t] || ser_block_q[t] || squash_thread[t];
     end
   end
 
@@ -600,6 +622,34 @@ module rks_disp
   end
 
   `RKS_COVER(c_squash_rn1_regs, squash_rn1_regs)
+
+  // Count squash cycles in which another thread's group takes more registers
+  // or queue entries than the limits and rooms lowered by the discarded group
+  // would give it
+  logic        squash_rn1_reuse;
+  int unsigned squash_rn1_reuse_q;
+
+  always_comb begin
+    squash_rn1_reuse = 1'b0;
+    if (rn1_return && pick_any) begin
+      squash_rn1_reuse = (pick_o.int_regs > int_limit_i[pick_tid]) ||
+                         (pick_o.fp_regs > fp_limit_i[pick_tid]);
+      for (int q = 0; q < NUM_IQ; q++) begin
+        squash_rn1_reuse = squash_rn1_reuse ||
+            (int'(pick_iq[q]) > $countones(iq_room_q[pick_tid][q]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squash_rn1_reuse_q <= 0;
+    end else if (squash_rn1_reuse) begin
+      squash_rn1_reuse_q <= squash_rn1_reuse_q + 1;
+    end
+  end
+
+  `RKS_COVER(c_squash_rn1_reuse, squash_rn1_reuse)
 `endif
 `endif
 

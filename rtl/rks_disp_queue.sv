@@ -32,6 +32,7 @@ module rks_disp_queue
     input  logic   [NUM_THREADS-1:0][     NUM_IQ-1:0]               short_i,
     input  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0]               ahead_i,
     output room_t  [NUM_THREADS-1:0][     NUM_IQ-1:0]               iq_room_o,
+    output room_t  [NUM_THREADS-1:0][     NUM_IQ-1:0]               iq_room_unpicked_o,
     output logic   [     NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_thread_o,
     output logic   [     NUM_IQ-1:0][   IQ_CNT_W-1:0]               iq_total_next_o
 );
@@ -56,6 +57,8 @@ module rks_disp_queue
   logic  [     NUM_IQ-1:0][   IQ_CNT_W-1:0]               iq_total_d;
   room_t [NUM_THREADS-1:0][     NUM_IQ-1:0]               iq_room_q;
   room_t [NUM_THREADS-1:0][     NUM_IQ-1:0]               iq_room_d;
+  room_t [NUM_THREADS-1:0][     NUM_IQ-1:0]               iq_room_unpicked_q;
+  room_t [NUM_THREADS-1:0][     NUM_IQ-1:0]               iq_room_unpicked_d;
   logic  [NUM_THREADS-1:0][     NUM_IQ-1:0][   HoldW-1:0] short_q;
   logic  [NUM_THREADS-1:0][     NUM_IQ-1:0][   HoldW-1:0] short_d;
   logic                                                   capped;
@@ -223,12 +226,16 @@ module rks_disp_queue
     end
   end
 
+  // Form the rooms twice, with and without this cycle's pick. The second set
+  // is used in the next cycle if the pick is discarded at RN1, because the
+  // squashed group's entries return only at the end of that cycle.
   always_comb begin
     for (int q = 0; q < NUM_IQ; q++) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         count_t sub;
         left_t  avail;
         room_t  shared_room;
+        room_t  shared_unpicked;
         room_t  cap_room;
         avail_t cap_avail;
         sub = pick_hot_i[t] ? grp_iq_i[t][q] : pick_beyond[q];
@@ -237,38 +244,44 @@ module rks_disp_queue
         // Take the cost of another thread's raise from this room, formed for
         // every cost and selected last
         shared_room = room_after(avail_of(avail), sub);
+        shared_unpicked = room_after(avail_of(avail), '0);
         for (int c = 1; c <= RaiseMax; c++) begin
           if (!raise_cand[q][t] && (raise_cost[q] == left_t'(c))) begin
             shared_room = room_after(avail_of(avail - left_t'(c)), sub);
+            shared_unpicked = room_after(avail_of(avail - left_t'(c)), '0);
           end
         end
         cap_avail = capped ? avail_of(left_t'(cfg_i.queue_cap[q]) - left_t'(iq_base[q][t])) :
             avail_t'(AVAIL_MAX);
         cap_room = room_after(cap_avail, pick_hot_i[t] ? grp_iq_i[t][q] : '0);
         iq_room_d[t][q] = shared_room & cap_room;
+        iq_room_unpicked_d[t][q] = shared_unpicked & room_after(cap_avail, '0);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      iq_thread_q <= '0;
-      iq_total_q  <= '0;
-      iq_room_q   <= '0;
-      short_q     <= '0;
-      raise_q     <= '0;
+      iq_thread_q        <= '0;
+      iq_total_q         <= '0;
+      iq_room_q          <= '0;
+      iq_room_unpicked_q <= '0;
+      short_q            <= '0;
+      raise_q            <= '0;
     end else begin
-      iq_thread_q <= iq_thread_d;
-      iq_total_q  <= iq_total_d;
-      iq_room_q   <= iq_room_d;
-      short_q     <= short_d;
-      raise_q     <= raise_d;
+      iq_thread_q        <= iq_thread_d;
+      iq_total_q         <= iq_total_d;
+      iq_room_q          <= iq_room_d;
+      iq_room_unpicked_q <= iq_room_unpicked_d;
+      short_q            <= short_d;
+      raise_q            <= raise_d;
     end
   end
 
-  assign iq_room_o       = iq_room_q;
-  assign iq_thread_o     = iq_thread_q;
-  assign iq_total_next_o = iq_total_d;
+  assign iq_room_o          = iq_room_q;
+  assign iq_room_unpicked_o = iq_room_unpicked_q;
+  assign iq_thread_o        = iq_thread_q;
+  assign iq_total_next_o    = iq_total_d;
 
 `ifndef SYNTHESIS
   logic count_wrap;
@@ -322,6 +335,7 @@ module rks_disp_queue
 
   `RKS_ASSERT_INV(a_counter_range, !count_wrap)
   `RKS_ASSERT_INV(a_raise_held, raise_ok)
+  `RKS_ASSERT_INV(a_unpicked_room, (iq_room_unpicked_q & iq_room_q) == iq_room_q)
   `RKS_ASSERT(a_queue_reserve, ($stable(active_i) && $past($stable(active_i)) && $past
                                (reserve_kept)) |-> reserve_kept)
 

@@ -28,6 +28,8 @@ module rks_free
     output preg_t       [RENAME_WIDTH-1:0]                 fp_head_o,
     output logic        [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] int_limit_o,
     output logic        [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] fp_limit_o,
+    output logic        [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] int_limit_unpromised_o,
+    output logic        [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] fp_limit_unpromised_o,
     /* verilator lint_off UNUSEDSIGNAL */
     input  commit_t     [COMMIT_WIDTH-1:0]                 commit_i,
     input  walk_t       [  WALK_WIDTH-1:0]                 walk_i,
@@ -96,26 +98,27 @@ module rks_free
       .NUM_FIXED(NUM_THREADS * NUM_AREG_INT),
       .NUM_PUSH (NUM_PUSH)
   ) u_int_list (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .active_i       (active_i),
-      .promise_i      (int_promise),
-      .pop_i          (int_pop),
-      .pop_tid_i      (rn1_tid_i),
-      .alloc_valid_i  (int_alloc_valid),
-      .alloc_tid_i    (alloc_tid),
-      .alloc_preg_i   (alloc_preg),
-      .push_valid_i   (int_push_valid),
-      .push_tid_i     (push_tid),
-      .push_preg_i    (push_preg),
-      .restore_valid_i(restore_i.valid),
-      .restore_tid_i  (restore_i.tid),
-      .restore_vec_i  (restore_i.int_free),
-      .restore_count_i(restore_i.int_count),
-      .head_o         (int_head_o),
-      .limit_o        (int_limit_o),
-      .free_o         (int_free_o),
-      .occ_o          (int_occ_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .active_i          (active_i),
+      .promise_i         (int_promise),
+      .pop_i             (int_pop),
+      .pop_tid_i         (rn1_tid_i),
+      .alloc_valid_i     (int_alloc_valid),
+      .alloc_tid_i       (alloc_tid),
+      .alloc_preg_i      (alloc_preg),
+      .push_valid_i      (int_push_valid),
+      .push_tid_i        (push_tid),
+      .push_preg_i       (push_preg),
+      .restore_valid_i   (restore_i.valid),
+      .restore_tid_i     (restore_i.tid),
+      .restore_vec_i     (restore_i.int_free),
+      .restore_count_i   (restore_i.int_count),
+      .head_o            (int_head_o),
+      .limit_o           (int_limit_o),
+      .limit_unpromised_o(int_limit_unpromised_o),
+      .free_o            (int_free_o),
+      .occ_o             (int_occ_o)
   );
 
   // FP list
@@ -131,32 +134,34 @@ module rks_free
         .NUM_FIXED(NUM_THREADS * NUM_AREG_FP),
         .NUM_PUSH (NUM_PUSH)
     ) u_fp_list (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .active_i       (active_i),
-        .promise_i      (fp_promise),
-        .pop_i          (fp_pop),
-        .pop_tid_i      (rn1_tid_i),
-        .alloc_valid_i  (fp_alloc_valid),
-        .alloc_tid_i    (alloc_tid),
-        .alloc_preg_i   (alloc_preg),
-        .push_valid_i   (fp_push_valid),
-        .push_tid_i     (push_tid),
-        .push_preg_i    (push_preg),
-        .restore_valid_i(restore_i.valid),
-        .restore_tid_i  (restore_i.tid),
-        .restore_vec_i  (restore_i.fp_free),
-        .restore_count_i(restore_i.fp_count),
-        .head_o         (fp_head_o),
-        .limit_o        (fp_limit_o),
-        .free_o         (fp_free_o),
-        .occ_o          (fp_occ_o)
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .active_i          (active_i),
+        .promise_i         (fp_promise),
+        .pop_i             (fp_pop),
+        .pop_tid_i         (rn1_tid_i),
+        .alloc_valid_i     (fp_alloc_valid),
+        .alloc_tid_i       (alloc_tid),
+        .alloc_preg_i      (alloc_preg),
+        .push_valid_i      (fp_push_valid),
+        .push_tid_i        (push_tid),
+        .push_preg_i       (push_preg),
+        .restore_valid_i   (restore_i.valid),
+        .restore_tid_i     (restore_i.tid),
+        .restore_vec_i     (restore_i.fp_free),
+        .restore_count_i   (restore_i.fp_count),
+        .head_o            (fp_head_o),
+        .limit_o           (fp_limit_o),
+        .limit_unpromised_o(fp_limit_unpromised_o),
+        .free_o            (fp_free_o),
+        .occ_o             (fp_occ_o)
     );
   end else begin : g_no_fp
-    assign fp_head_o  = '0;
+    assign fp_head_o = '0;
     assign fp_limit_o = '0;
-    assign fp_free_o  = '0;
-    assign fp_occ_o   = '0;
+    assign fp_limit_unpromised_o = '0;
+    assign fp_free_o = '0;
+    assign fp_occ_o = '0;
   end
 
   // ---------------------------------------------------------------------------

@@ -31,6 +31,7 @@ module rks_free_list
     input  logic   [  PREG_CNT_W-1:0]                 restore_count_i,
     output preg_t  [RENAME_WIDTH-1:0]                 head_o,
     output logic   [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] limit_o,
+    output logic   [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] limit_unpromised_o,
     output logic   [  PREG_CNT_W-1:0]                 free_o,
     output logic   [ NUM_THREADS-1:0][PREG_CNT_W-1:0] occ_o
 );
@@ -84,17 +85,20 @@ module rks_free_list
   cnt_t free_q, free_d;
   cnt_t [NUM_THREADS-1:0] occ_q, occ_d;
   grp_cnt_t [NUM_THREADS-1:0] limit_q, limit_d;
-  tmask_t                                       active_q;
-  grp_cnt_t                                     promise_q;
+  // Limits without the promise of the cycle's pick, for a cycle in which that
+  // pick is discarded at RN1
+  grp_cnt_t   [NUM_THREADS-1:0]                  limit_unpromised_q;
+  tmask_t                                        active_q;
+  grp_cnt_t                                      promise_q;
 
-  logic       [ NUM_BANKS-1:0]                  pick_valid;
-  preg_t      [ NUM_BANKS-1:0]                  pick_preg;
-  logic       [ NUM_BANKS-1:0]                  accept;
-  logic       [ NUM_BANKS-1:0][QUEUE_CNT_W-1:0] accept_slot;
-  queue_cnt_t                                   accept_count;
-  queue_cnt_t                                   base;
-  queue_cnt_t                                   room;
-  logic       [PUSH_CNT_W-1:0]                  push_count;
+  logic       [  NUM_BANKS-1:0]                  pick_valid;
+  preg_t      [  NUM_BANKS-1:0]                  pick_preg;
+  logic       [  NUM_BANKS-1:0]                  accept;
+  logic       [  NUM_BANKS-1:0][QUEUE_CNT_W-1:0] accept_slot;
+  queue_cnt_t                                    accept_count;
+  queue_cnt_t                                    base;
+  queue_cnt_t                                    room;
+  logic       [ PUSH_CNT_W-1:0]                  push_count;
 
   // Pick the lowest free register of each bank
   always_comb begin
@@ -282,7 +286,8 @@ module rks_free_list
   // were computed with the old set
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      limit_o[t] = (active_i == active_q) ? limit_q[t] : '0;
+      limit_o[t]            = (active_i == active_q) ? limit_q[t] : '0;
+      limit_unpromised_o[t] = (active_i == active_q) ? limit_unpromised_q[t] : '0;
     end
   end
 
@@ -295,21 +300,23 @@ module rks_free_list
       for (int i = 0; i < PREPICK_DEPTH; i++) begin
         queue_q[i] <= preg_t'(NUM_FIXED + i);
       end
-      count_q   <= queue_cnt_t'(QUEUE_RESET);
-      free_q    <= cnt_t'(POOL);
-      occ_q     <= '0;
-      limit_q   <= {NUM_THREADS{reset_limit()}};
-      active_q  <= '1;
-      promise_q <= '0;
+      count_q            <= queue_cnt_t'(QUEUE_RESET);
+      free_q             <= cnt_t'(POOL);
+      occ_q              <= '0;
+      limit_q            <= {NUM_THREADS{reset_limit()}};
+      limit_unpromised_q <= {NUM_THREADS{reset_limit()}};
+      active_q           <= '1;
+      promise_q          <= '0;
     end else begin
-      bitmap_q  <= bitmap_d;
-      queue_q   <= queue_d;
-      count_q   <= count_d;
-      free_q    <= free_d;
-      occ_q     <= occ_d;
-      limit_q   <= limit_d;
-      active_q  <= active_i;
-      promise_q <= promise_i;
+      bitmap_q           <= bitmap_d;
+      queue_q            <= queue_d;
+      count_q            <= count_d;
+      free_q             <= free_d;
+      occ_q              <= occ_d;
+      limit_q            <= limit_d;
+      limit_unpromised_q <= limit_by_promise[0];
+      active_q           <= active_i;
+      promise_q          <= promise_i;
     end
   end
 
@@ -420,6 +427,10 @@ module rks_free_list
   `RKS_ASSERT_INV(a_pop_present, int'(pop_i) <= int'(count_q))
   `RKS_ASSERT_INV(a_pop_promised, pop_i <= promise_q)
   `RKS_ASSERT_INV(a_promise_range, promise_i <= grp_cnt_t'(RENAME_WIDTH))
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_unpromised_chk
+    `RKS_ASSERT_INV(a_unpromised_limit, limit_unpromised_q[t] >= limit_q[t])
+    `RKS_ASSERT_INV(a_unpromised_room, int'(limit_unpromised_q[t]) <= int'(count_q))
+  end
   `RKS_ASSERT_INV(a_alloc_count, alloc_count == int'(pop_i))
   `RKS_ASSERT_INV(a_alloc_order, alloc_order_ok)
   `RKS_ASSERT_INV(a_no_double_free, !double_free)

@@ -77,6 +77,7 @@ module rks_top
   tmask_t                                                            elig;
   logic          [  NUM_THREADS-1:0][    ICOUNT_W-1:0]               icount;
   tid_t          [  NUM_THREADS-1:0]                                 prio;
+  tmask_t                                                            resolving;
   tmask_t                                                            susp;
 
   preg_t         [ RENAME_WIDTH-1:0]                                 fl_int_head;
@@ -85,6 +86,8 @@ module rks_top
   logic          [    GRP_CNT_W-1:0]                                 fl_fp_pop;
   logic          [  NUM_THREADS-1:0][   GRP_CNT_W-1:0]               int_limit;
   logic          [  NUM_THREADS-1:0][   GRP_CNT_W-1:0]               fp_limit;
+  logic          [  NUM_THREADS-1:0][   GRP_CNT_W-1:0]               int_limit_unpromised;
+  logic          [  NUM_THREADS-1:0][   GRP_CNT_W-1:0]               fp_limit_unpromised;
   preg_alloc_t   [ RENAME_WIDTH-1:0]                                 rn1_alloc;
   rn1_sum_t                                                          rn1_sum;
   rn_uop_t       [ RENAME_WIDTH-1:0]                                 ds_uop;
@@ -171,26 +174,28 @@ module rks_top
   );
 
   rks_free u_free (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .active_i   (active),
-      .pick_i     (pick),
-      .int_pop_i  (fl_int_pop),
-      .fp_pop_i   (fl_fp_pop),
-      .alloc_i    (rn1_alloc),
-      .rn1_tid_i  (rn1_sum.tid),
-      .squash_i   (squash),
-      .int_head_o (fl_int_head),
-      .fp_head_o  (fl_fp_head),
-      .int_limit_o(int_limit),
-      .fp_limit_o (fp_limit),
-      .commit_i   (commit),
-      .walk_i     (walk),
-      .restore_i  (restore),
-      .int_free_o (int_free_count),
-      .fp_free_o  (fp_free_count),
-      .int_occ_o  (int_occ),
-      .fp_occ_o   (fp_occ)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .active_i              (active),
+      .pick_i                (pick),
+      .int_pop_i             (fl_int_pop),
+      .fp_pop_i              (fl_fp_pop),
+      .alloc_i               (rn1_alloc),
+      .rn1_tid_i             (rn1_sum.tid),
+      .squash_i              (squash),
+      .int_head_o            (fl_int_head),
+      .fp_head_o             (fl_fp_head),
+      .int_limit_o           (int_limit),
+      .fp_limit_o            (fp_limit),
+      .int_limit_unpromised_o(int_limit_unpromised),
+      .fp_limit_unpromised_o (fp_limit_unpromised),
+      .commit_i              (commit),
+      .walk_i                (walk),
+      .restore_i             (restore),
+      .int_free_o            (int_free_count),
+      .fp_free_o             (fp_free_count),
+      .int_occ_o             (int_occ),
+      .fp_occ_o              (fp_occ)
   );
 
   rks_ckpt u_ckpt (
@@ -211,35 +216,38 @@ module rks_top
   // Admission, thread select and policy
   // ---------------------------------------------------------------------------
   rks_disp u_disp (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg),
-      .active_i     (active),
-      .drain_i      (drain),
-      .rb_need_i    (rb_need),
-      .int_limit_i  (int_limit),
-      .fp_limit_i   (fp_limit),
-      .int_free_i   (int_free_count),
-      .int_occ_i    (int_occ),
-      .prio_i       (prio),
-      .susp_i       (susp),
-      .iq_release_i (iq_release),
-      .rob_release_i(rob_release),
-      .walk_busy_i  (walk_busy),
-      .commit_i     (commit),
-      .st_release_i (st_release),
-      .st_drain_i   (st_drain_i),
-      .squash_i     (squash),
-      .restore_i    (restore),
-      .br_res_i     (br_res),
-      .rn1_sum_i    (rn1_sum),
-      .pick_o       (pick),
-      .elig_o       (elig),
-      .icount_o     (icount),
-      .lq_tail_o    (lq_tail),
-      .sq_tail_o    (sq_tail),
-      .sq_any_o     (sq_any),
-      .lsu_squash_o (lsu_squash_o)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg),
+      .active_i              (active),
+      .drain_i               (drain),
+      .rb_need_i             (rb_need),
+      .int_limit_i           (int_limit),
+      .fp_limit_i            (fp_limit),
+      .int_limit_unpromised_i(int_limit_unpromised),
+      .fp_limit_unpromised_i (fp_limit_unpromised),
+      .int_free_i            (int_free_count),
+      .int_occ_i             (int_occ),
+      .prio_i                (prio),
+      .resolving_i           (resolving),
+      .susp_i                (susp),
+      .iq_release_i          (iq_release),
+      .rob_release_i         (rob_release),
+      .walk_busy_i           (walk_busy),
+      .commit_i              (commit),
+      .st_release_i          (st_release),
+      .st_drain_i            (st_drain_i),
+      .squash_i              (squash),
+      .restore_i             (restore),
+      .br_res_i              (br_res),
+      .rn1_sum_i             (rn1_sum),
+      .pick_o                (pick),
+      .elig_o                (elig),
+      .icount_o              (icount),
+      .lq_tail_o             (lq_tail),
+      .sq_tail_o             (sq_tail),
+      .sq_any_o              (sq_any),
+      .lsu_squash_o          (lsu_squash_o)
   );
 
   rks_alloc u_alloc (
@@ -254,6 +262,7 @@ module rks_top
       .alu0_rr_i   (iss[PORT_ALU0]),
       .br_res_i    (br_res),
       .prio_o      (prio),
+      .resolving_o (resolving),
       .susp_o      (susp),
       .acc_last_o  (acc_last),
       .susp_count_o(susp_count),

@@ -28,7 +28,8 @@ RTL_COVER = ["c_walk_short", "c_walk_medium", "c_walk_long",
              "c_shadow_miss_int0", "c_shadow_miss_int1", "c_shadow_miss_mem", "c_shadow_miss_fp",
              "c_corner_suspend_mispredict", "c_corner_miss_squashed", "c_corner_reserve_four",
              "c_corner_exception_no_ckpt", "c_corner_park_repartition",
-             "c_starved_mispredict", "c_queue_reserve_full", "c_squash_rn1_regs"]
+             "c_starved_mispredict", "c_queue_reserve_full", "c_squash_rn1_regs",
+             "c_squash_rn1_reuse"]
 # Split the generated functions, because the one that registers every point
 # otherwise holds tens of thousands of statements and takes gcc most of an hour.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]

@@ -27,6 +27,7 @@ module tb_rks_alloc;
   issue_t                                   alu0_rr;
   br_res_t                                  br_res;
   tid_t   [NUM_THREADS-1:0]                 prio;
+  tmask_t                                   resolving;
   tmask_t                                   susp;
   logic   [NUM_THREADS-1:0][     ACC_W-1:0] acc_last;
   logic   [NUM_THREADS-1:0][          31:0] susp_count;
@@ -45,6 +46,7 @@ module tb_rks_alloc;
       .alu0_rr_i   (alu0_rr),
       .br_res_i    (br_res),
       .prio_o      (prio),
+      .resolving_o (resolving),
       .susp_o      (susp),
       .acc_last_o  (acc_last),
       .susp_count_o(susp_count),
@@ -189,6 +191,12 @@ module tb_rks_alloc;
     for (int i = 0; i < NUM_THREADS; i++) begin
       if (prio[i] != tid_t'(model.prio[i])) begin
         fail($sformatf("prio[%0d] is %0d, model %0d", i, prio[i], model.prio[i]));
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (resolving[t] != model.resolving[t]) begin
+        fail($sformatf("resolving_o[%0d] is %0b, model %0b", t, resolving[t],
+                       model.resolving[t]));
       end
     end
     order_checks++;

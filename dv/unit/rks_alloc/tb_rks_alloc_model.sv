@@ -43,6 +43,7 @@ package tb_rks_alloc_model;
     int unsigned demote           [NUM_THREADS];
     int unsigned rr;
     int unsigned prio             [NUM_THREADS];
+    bit          resolving        [NUM_THREADS];
 
     function new();
       reset();
@@ -68,6 +69,7 @@ package tb_rks_alloc_model;
         starve[t]     = 0;
         demote[t]     = 0;
         prio[t]       = t;
+        resolving[t]  = 0;
       end
     endfunction
 
@@ -176,6 +178,7 @@ package tb_rks_alloc_model;
           starve[t]++;
         end
         starved[t] = cfg.icount_en && active[t] && (starve[t] >= STARVE_LIMIT);
+        resolving[t] = demoted[t] && active[t];
       end
       if (pick_valid) begin
         rr = (pick_tid + 1) % NUM_THREADS;

@@ -30,9 +30,12 @@ module tb_rks_disp;
       .rb_need_i    (in.need),
       .int_limit_i  (in.int_limit),
       .fp_limit_i   (in.fp_limit),
+      .int_limit_unpromised_i(in.int_limit_unpromised),
+      .fp_limit_unpromised_i(in.fp_limit_unpromised),
       .int_free_i   ('0),
       .int_occ_i    ('0),
       .prio_i       (in.prio),
+      .resolving_i  (in.resolving),
       .susp_i       (in.susp),
       .iq_release_i (in.iq_release),
       .rob_release_i(in.rob_release),
@@ -78,6 +81,7 @@ module tb_rks_disp;
   int unsigned squash_rate;
   int unsigned limit_low_rate;
   bit          fixed_prio;
+  int unsigned resolve_rate;
   bit          no_susp;
   bit          quiet_release;
   bit          hold_lsq;
@@ -189,6 +193,12 @@ module tb_rks_disp;
       if (!HAS_FP) begin
         in.fp_limit[t] = '0;
       end
+
+      // Limits without the last pick's promise are never lower
+      in.int_limit_unpromised[t] = GRP_CNT_W'(disp_model::min2(
+          int'(in.int_limit[t]) + int'($urandom_range(2)), RENAME_WIDTH));
+      in.fp_limit_unpromised[t] = HAS_FP ? GRP_CNT_W'(disp_model::min2(
+          int'(in.fp_limit[t]) + int'($urandom_range(2)), RENAME_WIDTH)) : '0;
     end
 
     // Priority order
@@ -197,6 +207,21 @@ module tb_rks_disp;
     end
     if (!fixed_prio) begin
       order.shuffle();
+    end
+
+    // Put a thread with a branch in ALU0's register read last, as rks_alloc does
+    in.resolving = '0;
+    if (!fixed_prio && ($urandom_range(99) < resolve_rate)) begin
+      int last;
+      last = $urandom_range(NT - 1);
+      in.resolving[last] = 1'b1;
+      foreach (order[i]) begin
+        if (order[i] == tid_t'(last)) begin
+          order.delete(i);
+          break;
+        end
+      end
+      order.push_back(tid_t'(last));
     end
     for (int i = 0; i < NT; i++) begin
       in.prio[i] = order[i];
@@ -591,6 +616,67 @@ module tb_rks_disp;
     limit_low_rate = 20;
   endtask
 
+  // A restored thread whose older branch resolves in its first admissible
+  // cycle stays last in that cycle and wins the next admissible one
+  task automatic restore_resolving_case();
+    int t;
+    int held;
+    int wins;
+    $display("INFO: restored thread resolving an older branch");
+    fixed_prio     = 1;
+    no_susp        = 1;
+    squash_rate    = 0;
+    limit_low_rate = 0;
+    t              = NT - 1;
+    held           = 0;
+    wins           = 0;
+    for (int round = 0; round < 20; round++) begin
+      run_cycles(10);
+      in.cfg.queue_cap = '1;
+      draw_inputs();
+      if ((model.sq_in_use(t) == SQ_PER_THREAD) && (model.sq_tail[t] == model.sq_rel[t])) begin
+        finish_cycle();
+        round--;
+        continue;
+      end
+      force_restore(t, (model.lq_in_use(t) == LQ_PER_THREAD) ? 1 : 0, (model.sq_in_use(t
+                    ) == SQ_PER_THREAD) ? 1 : 0);
+      finish_cycle();
+
+      // Resolve until the thread is eligible, then stop resolving
+      do begin
+        draw_inputs();
+        in.resolving[t] = 1'b1;
+        finish_cycle();
+      end while (!model.elig[t]);
+      for (int u = 0; u < NT; u++) begin
+        if ((u != t) && model.elig[u] && (model.pick_tid == t)) begin
+          fail("restored thread won the pick while resolving");
+        end
+      end
+      if (model.pick_tid == t) begin
+        continue;
+      end
+      held++;
+      do begin
+        run_cycle();
+      end while (!model.elig[t]);
+      if (model.pick_tid == t) begin
+        wins++;
+      end else begin
+        fail("restored thread did not win after its resolving cycle");
+      end
+    end
+    $display("INFO: restored thread held back %0d times, then won %0d times", held, wins);
+    if (held == 0) begin
+      fail("no restored thread was held back for resolving");
+    end
+    fixed_prio     = 0;
+    no_susp        = 0;
+    squash_rate    = 25;
+    limit_low_rate = 20;
+  endtask
+
   // Two threads hold six INT0 entries each without release while the other
   // two, cut by their INT0 room, ask for the larger reserve. The four free
   // entries cover only the reserves of two, so no raise may be granted, and
@@ -684,6 +770,7 @@ module tb_rks_disp;
     squash_rate    = 25;
     limit_low_rate = 20;
     fixed_prio     = 0;
+    resolve_rate   = 20;
     no_susp        = 0;
     quiet_release  = 0;
     hold_lsq       = 0;
@@ -736,6 +823,7 @@ module tb_rks_disp;
     repartition('1);
 
     restore_priority_case();
+    restore_resolving_case();
     if (NT >= 4) begin
       raise_contention_case();
     end
@@ -769,6 +857,10 @@ module tb_rks_disp;
     $display("INFO: %0d cycles, %0d picks, %0d partial groups, %0d RN1 returns", cycles,
              model.picks, model.partial_groups, model.squash_returns);
     $display("INFO: %0d picks by restore priority ahead of the order", model.restore_overrides);
+    $display("INFO: %0d eligible restored threads passed over while resolving",
+             model.restore_resolving);
+    $display("INFO: %0d squash cycles with a pick beyond the limits the discarded group lowered",
+             u_dut.squash_rn1_reuse_q);
     for (int i = 1; i <= NT; i++) begin
       $display("INFO: %0d cycles with %0d active threads", active_cycles[i], i);
       if (active_cycles[i] == 0) begin
@@ -783,7 +875,9 @@ module tb_rks_disp;
              model.short_cycles, model.raise_grants);
     $display("INFO: %0d raise requests not met in full for want of free entries",
              model.raise_waits);
-    if ((model.restore_overrides == 0) || (model.squash_returns == 0) ||
+    if ((model.restore_overrides == 0) || (model.restore_resolving == 0) ||
+        (u_dut.squash_rn1_reuse_q == 0) ||
+        (model.squash_returns == 0) ||
         (model.partial_groups == 0) || (model.reserve_cuts == 0) || (model.short_cycles == 0) ||
         (model.raise_grants == 0) || (model.raise_waits == 0) ||
         (model.lq_full_cycles == 0) || (model.branch_held == 0) || (model.full_drops == 0)) begin

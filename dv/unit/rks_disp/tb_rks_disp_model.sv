@@ -18,7 +18,10 @@ package tb_rks_disp_model;
     rb_need_t [NT-1:0][GW-1:0]           need;
     logic [NT-1:0][GRP_CNT_W-1:0]        int_limit;
     logic [NT-1:0][GRP_CNT_W-1:0]        fp_limit;
+    logic [NT-1:0][GRP_CNT_W-1:0]        int_limit_unpromised;
+    logic [NT-1:0][GRP_CNT_W-1:0]        fp_limit_unpromised;
     tid_t [NT-1:0]                       prio;
+    tmask_t                              resolving;
     tmask_t                              susp;
     logic [NQ-1:0][NT-1:0][IQ_CNT_W-1:0] iq_release;
     logic [NT-1:0][ROB_CNT_W-1:0]        rob_release;
@@ -44,7 +47,8 @@ package tb_rks_disp_model;
     bit ser_block[NT];
     bit restore_wait[NT];
 
-    // Group at RN1
+    // Group at RN1, and whether this cycle's squash discards it
+    bit rn1_discard;
     bit rn1_valid;
     int rn1_tid;
     int rn1_count;
@@ -89,6 +93,7 @@ package tb_rks_disp_model;
 
     // Coverage
     int unsigned restore_overrides;
+    int unsigned restore_resolving;
     int unsigned picks;
     int unsigned partial_groups;
     int unsigned squash_returns;
@@ -177,6 +182,24 @@ package tb_rks_disp_model;
       return sum;
     endfunction
 
+    // Entries held for admission, without a group that this cycle's squash
+    // discards at RN1
+    function int iq_held(int q, int t);
+      if (rn1_discard && (rn1_tid == t)) begin
+        return iq_thread[q][t] - rn1_iq[q];
+      end
+      return iq_thread[q][t];
+    endfunction
+
+    function int iq_held_total(int q);
+      int sum;
+      sum = 0;
+      for (int t = 0; t < NT; t++) begin
+        sum += iq_held(q, t);
+      end
+      return sum;
+    endfunction
+
     static function int min2(int a, int b);
       return (a < b) ? a : b;
     endfunction
@@ -204,19 +227,19 @@ package tb_rks_disp_model;
       end
       owed = 0;
       for (int u = 0; u < NT; u++) begin
-        if ((u != t) && prev_active[u] && (iq_thread[q][u] < prev_reserve[u][q])) begin
-          owed += prev_reserve[u][q] - iq_thread[q][u];
+        if ((u != t) && prev_active[u] && (iq_held(q, u) < prev_reserve[u][q])) begin
+          owed += prev_reserve[u][q] - iq_held(q, u);
         end
       end
-      room = IQ_SIZE - iq_total(q) - owed;
+      room = IQ_SIZE - iq_held_total(q) - owed;
       if (raise_owner[q] != t) begin
         room -= raise_lower[q];
       end
-      if ((room < min2(GW, IQ_SIZE - iq_total(q))) && (room < GW)) begin
+      if ((room < min2(GW, IQ_SIZE - iq_held_total(q))) && (room < GW)) begin
         reserve_cuts++;
       end
       if ($countones(prev_active) >= 2) begin
-        room = min2(room, prev_cap[q] - iq_thread[q][t]);
+        room = min2(room, prev_cap[q] - iq_held(q, t));
       end
       return (room < 0) ? 0 : room;
     endfunction
@@ -240,8 +263,11 @@ package tb_rks_disp_model;
       int first_order;
       int first_restore;
       part = prev_valid ? partition(prev_active) : ROB_SIZE / NT;
+      rn1_discard = rn1_valid && in.squash.valid && (int'(in.squash.tid) == rn1_tid);
       for (int t = 0; t < NT; t++) begin
         int any_count;
+        int int_limit;
+        int fp_limit;
         int room0;
         int room1;
         bit ckpt_seen;
@@ -346,8 +372,10 @@ package tb_rks_disp_model;
           if (q >= 0) begin
             need_q[q] += 1;
           end
-          fits = n.valid && (need_rob <= rob_room(t, part)) && (need_int <= in.int_limit[t]) &&
-              (need_fp <= in.fp_limit[t]) && (need_ld <= lq_room(t)) && (need_st <= sq_room(t));
+          int_limit = rn1_discard ? in.int_limit_unpromised[t] : in.int_limit[t];
+          fp_limit = rn1_discard ? in.fp_limit_unpromised[t] : in.fp_limit[t];
+          fits = n.valid && (need_rob <= rob_room(t, part)) && (need_int <= int_limit) &&
+              (need_fp <= fp_limit) && (need_ld <= lq_room(t)) && (need_st <= sq_room(t));
           // A branch or jump needs a free LQ and SQ entry behind the older slots
           if (n.steer == STEER_ALU0) begin
             if (n.valid && ((need_ld >= lq_room(t)) || (need_st >= sq_room(t)))) begin
@@ -385,7 +413,8 @@ package tb_rks_disp_model;
                   !(in.squash.valid && (int'(in.squash.tid) == t));
       end
 
-      // First eligible in priority order, restored threads ahead
+      // First eligible in priority order, restored threads ahead unless an
+      // older branch of theirs resolves in this cycle
       first_order   = -1;
       first_restore = -1;
       for (int i = 0; i < NT; i++) begin
@@ -394,7 +423,7 @@ package tb_rks_disp_model;
         if (elig[t] && (first_order < 0)) begin
           first_order = t;
         end
-        if (elig[t] && restore_wait[t] && (first_restore < 0)) begin
+        if (elig[t] && restore_wait[t] && !in.resolving[t] && (first_restore < 0)) begin
           first_restore = t;
         end
       end
@@ -421,6 +450,11 @@ package tb_rks_disp_model;
         picks++;
         if (pick_by_restore && (pick_tid != first_eligible_in_order(in))) begin
           restore_overrides++;
+        end
+        for (int t = 0; t < NT; t++) begin
+          if (elig[t] && restore_wait[t] && in.resolving[t] && (pick_tid != t)) begin
+            restore_resolving++;
+          end
         end
         if ((count[pick_tid] < GW) && in.need[pick_tid][count[pick_tid]].valid) begin
           partial_groups++;
@@ -601,7 +635,8 @@ package tb_rks_disp_model;
           for (int i = 0; i < NT; i++) begin
             int t;
             t = in.prio[i];
-            if ((owner < 0) && (restore_wait_start[t] == (pass == 0)) && asking[t] &&
+            if ((owner < 0) && ((restore_wait_start[t] && !in.resolving[t]) == (pass == 0)) &&
+                asking[t] &&
                 (need[t] > 0)) begin
               owner = t;
             end

@@ -33,6 +33,8 @@ module tb_rks_free;
   preg_t       [RENAME_WIDTH-1:0]                 fp_head;
   logic        [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] int_limit;
   logic        [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] fp_limit;
+  logic        [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] int_limit_unpromised;
+  logic        [ NUM_THREADS-1:0][ GRP_CNT_W-1:0] fp_limit_unpromised;
   commit_t     [COMMIT_WIDTH-1:0]                 commit;
   walk_t       [  WALK_WIDTH-1:0]                 walk;
   restore_t                                       restore;
@@ -55,6 +57,8 @@ module tb_rks_free;
       .fp_head_o  (fp_head),
       .int_limit_o(int_limit),
       .fp_limit_o (fp_limit),
+      .int_limit_unpromised_o(int_limit_unpromised),
+      .fp_limit_unpromised_o(fp_limit_unpromised),
       .commit_i   (commit),
       .walk_i     (walk),
       .restore_i  (restore),
@@ -122,6 +126,7 @@ module tb_rks_free;
   int n_restore_with_pop_and_commit;
   int n_limit_short;
   int n_discard;
+  int n_unpromised;
   int n_rn1_dropped;
 
   function automatic void fail(string msg);
@@ -135,6 +140,10 @@ module tb_rks_free;
 
   function automatic int dut_limit(int cls, int t);
     return (cls == INT) ? int'(int_limit[t]) : int'(fp_limit[t]);
+  endfunction
+
+  function automatic int dut_limit_unpromised(int cls, int t);
+    return (cls == INT) ? int'(int_limit_unpromised[t]) : int'(fp_limit_unpromised[t]);
   endfunction
 
   function automatic int dut_head(int cls, int j);
@@ -190,11 +199,16 @@ module tb_rks_free;
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
         int exp_limit = same_active ? model[c].limit(t, act) : 0;
+        int exp_unpromised = same_active ? model[c].limit_unpromised(t, act) : 0;
         int exp_occ = model[c].occ[t];
         int got_occ = (c == INT) ? int'(int_occ[t]) : int'(fp_occ[t]);
         if (dut_limit(c, t) != exp_limit) begin
           fail($sformatf(
                "class %0d thread %0d limit %0d, expected %0d", c, t, dut_limit(c, t), exp_limit));
+        end
+        if (dut_limit_unpromised(c, t) != exp_unpromised) begin
+          fail($sformatf("class %0d thread %0d limit without the promise %0d, expected %0d", c, t,
+                         dut_limit_unpromised(c, t), exp_unpromised));
         end
         if (got_occ != exp_occ) begin
           fail($sformatf("class %0d thread %0d occupancy %0d, expected %0d", c, t, got_occ, exp_occ
@@ -258,6 +272,7 @@ module tb_rks_free;
     int promise[2];
     int commit_slot;
     int pick_tid;
+    bit unpromised_now;
     int pick_cls[$];
     int pick_areg[$];
     bit act[NUM_THREADS];
@@ -524,16 +539,23 @@ module tb_rks_free;
         end
       end
     end
+    // While the RN1 group is squashed, a pick of another thread may take the
+    // limits formed without that group's promise, as rks_disp does
+    unpromised_now = rn1_valid && !rn1_discard && (rn1_tid == squash_tid) &&
+                     (pick_tid != squash_tid);
     rn1_valid = 1'b0;
     rn1_cls.delete();
     rn1_areg.delete();
     if (pick_tid >= 0) begin
       int need[2] = '{0, 0};
+      bit beyond = 1'b0;
       foreach (pick_cls[k]) begin
         int c = pick_cls[k];
         if (c >= 0) begin
-          if (need[c] + 1 > dut_limit(c, pick_tid)) break;
+          int lim = unpromised_now ? dut_limit_unpromised(c, pick_tid) : dut_limit(c, pick_tid);
+          if (need[c] + 1 > lim) break;
           need[c]++;
+          beyond = beyond || (need[c] > dut_limit(c, pick_tid));
         end
         rn1_cls.push_back(c);
         rn1_areg.push_back(pick_areg[k]);
@@ -551,6 +573,7 @@ module tb_rks_free;
         rn1_tid       = pick_tid;
         rn1_discard   = (pick_tid == squash_tid);
         if (rn1_discard) n_discard++;
+        if (beyond) n_unpromised++;
         n_pick++;
       end
     end
@@ -655,7 +678,8 @@ module tb_rks_free;
     $display(
         "INFO %s: traps %0d walks %0d walks cancelled by a restore %0d discarded picks %0d groups cut by a limit %0d",
         name, n_trap, n_walk_start, n_restore_walk_cancel, n_discard, n_limit_short - short_before);
-    $display("INFO %s: squashed RN1 groups ignored %0d", name, n_rn1_dropped);
+    $display("INFO %s: squashed RN1 groups ignored %0d, picks beyond the limit they lowered %0d",
+             name, n_rn1_dropped, n_unpromised);
     if (n_restore == 0 || n_walk_start == 0 || n_trap == 0 || n_limit_short == short_before ||
         n_discard == 0 || n_restore_walk_cancel == 0 || n_rn1_dropped == 0) begin
       fail($sformatf("%s: an event class was never exercised", name));
@@ -752,6 +776,38 @@ module tb_rks_free;
     drain();
   endtask
 
+  // A squash of the RN1 group's thread with the pool at the reserves: another
+  // thread then takes the registers that the dropped group was promised
+  task automatic test_squash_unpromised();
+    int picks_before;
+    $display("INFO squashed RN1 group with the pool at the reserves");
+    set_active('1);
+    for (int guard = 0; guard < 200; guard++) begin
+      int n = dut_limit(INT, 0);
+      if (n == 0 && guard > 4) break;
+      if (n > 0) begin
+        int aregs[$];
+        for (int k = 0; k < n; k++) aregs.push_back(k + 1);
+        pick_int(0, aregs);
+      end
+      run(1);
+    end
+    run(2);
+    for (int k = 0; k < 8 && dut_limit(INT, 1) != RENAME_WIDTH; k++) run(1);
+    picks_before = n_unpromised;
+    pick_int(2, '{1, 2});
+    run(1);
+    force_restore_tid  = 2;
+    force_restore_keep = 0;
+    pick_int(1, '{1, 2, 3, 4});
+    run(1);
+    run(1);
+    if (n_unpromised == picks_before) fail("thread 1 did not pick beyond the limit the squash lowered");
+    if (int'(int_occ[1]) != RENAME_WIDTH) fail("thread 1 did not get four after the squash");
+    $display("INFO squashed RN1 group: thread 1 holds %0d registers", int'(int_occ[1]));
+    drain();
+  endtask
+
   // Restore of one thread in the cycle of another thread's pop and a commit free
   task automatic test_restore_meets_pop();
     $display("INFO restore with pop and commit free in one cycle");
@@ -808,10 +864,12 @@ module tb_rks_free;
     test_random("random pool pressure", 3, 4000, 20, 12);
     test_bank_exhaustion();
     test_reserve();
+    test_squash_unpromised();
     test_restore_meets_pop();
     test_reset();
     test_random("random FP heavy", 2, 4000, 50, 30);
 
+    if (n_unpromised == 0) fail("no pick took a limit lowered by a squashed RN1 group");
     for (int c = 0; c < NUM_CLASSES; c++) errors += model[c].errors;
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);

@@ -82,6 +82,17 @@ package tb_rks_free_model;
       return k;
     endfunction
 
+    // The same without the promise of the last pick, for a cycle in which its
+    // group is squashed at RN1
+    function int limit_unpromised(int t, bit active[NUM_THREADS]);
+      int saved = promise;
+      int k;
+      promise = 0;
+      k = limit(t, active);
+      promise = saved;
+      return k;
+    endfunction
+
     // Sum of the reserves still owed to active threads
     function int reserve_owed(bit active[NUM_THREADS]);
       int n = 0;

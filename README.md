@@ -246,17 +246,22 @@ in `doc/verification.rst`.
 - rks_alloc's share of the full build's area is measured only against the
   sum of the unit runs (0.44% of 145,592 um2 without rks_iq and rks_regs),
   not in a linked `make synth` run.
-- Review findings R6-2, R6-3, R6-4 and R6-7 are open (steering that admits
-  less than the rooms allow, the starvation exemption and the restore mark
-  taking the pick ahead of the demotion, and a progress assertion that covers
-  only admissible threads and the largest window). R6-5 is reduced: a raised
+- Review findings R6-2, R6-3 and R6-7 are open (steering that admits less
+  than the rooms allow, the starvation exemption, and a progress assertion
+  that covers only admissible threads and the largest window). R6-5 is reduced: a raised
   queue reserve outlives a squash, walk or serializing block by at most 16
   cycles. R6-6 is checked by the rks_disp unit bench, not by formal. R6-1 is
   fixed in rks_disp. `review_queue_reserve` aims at its case and passes
   before and after the fix, with no ALU thread held off rename for more than
   27 cycles, but the ports do not show whether the raised reserves ever met a
-  full queue, so it is not shown to reach the state. R6-4 would need a loss
-  check for a thread with two pending mispredicts, which does not exist.
+  full queue, so it is not shown to reach the state.
+- Review finding R6-4 is fixed at a cost. A restored thread whose older
+  branch or jump resolves in a cycle is not lifted over the other threads in
+  that cycle, so when that branch resolves correctly in *R* + 3 and another
+  thread can rename, the younger mispredict's first correct-path group is
+  renamed in *R* + 5, one cycle past the four-cycle target. Holding ALU0's
+  select of the restored thread's branches and jumps in its restore cycle,
+  in rks_iq, would remove this.
 - `review_starved_recovery` fails, showing review finding R6-3: a recovering
   thread at its starvation limit is exempt from the demotion, so its
   wrong-path group can win the pick of the resolution cycle, and another
@@ -264,9 +269,6 @@ in `doc/verification.rst`.
   *R* + 1, in 277 judged recoveries on seed 1). It passed on the RTL of the
   previous landing, and which change of this one exposed the coincidence was
   not isolated.
-- Review finding R3-4 is reduced, not removed: the squashed thread's RN1
-  group can still hold registers in the squash cycle when no other thread
-  was admissible in the resolution cycle.
 - `susp_gain_chase`, `susp_gain_three` and `susp_gain_mixed` passed before the
   issue-queue reserve was added and still fail. These mixes are not
   register-bound (the free list is at the reserve limit in about 1% of
