@@ -459,9 +459,10 @@ sections of the microarchitecture document.
        lost or undecided in 2,545 judged recoveries, 151 of them with the
        restore mark pending when the older branch resolved, every recovery
        in four cycles; management build: none lost or undecided in 3,633,
-       450 with the mark pending, but one recovery of a younger branch
-       renames in *R* + 5 for a cause not yet isolated, so the test still
-       fails there), rks_disp unit test (a
+       450 with the mark pending, but the test still fails on one recovery
+       of a younger branch in *R* + 5, because the thread is above its
+       reserve and both integer limits are zero in *R* + 3, so its first
+       correct-path uop waits a cycle for a register), rks_disp unit test (a
        restored thread resolving in its first admissible cycle is held back
        and wins the next one), rks_alloc unit test (``resolving_o`` against
        its model), assertion ``a_pick_resolving_last``. The test injects

@@ -163,8 +163,10 @@ most one thread is redirected a cycle.
 
 A mispredicted branch resolves in cycle *R* and the redirect is valid in
 *R* + 1. A front end that presents correct-path uops in *R* + 2 gets them renamed
-in *R* + 4 if the thread has a free checkpoint and no older branch or jump of
-the thread resolves in *R* + 3. If one does, the group is renamed in *R* + 4
+in *R* + 4 if the thread has a free checkpoint, the first uop's registers and
+entries can be admitted in *R* + 3, and no older branch or jump of the thread
+resolves in *R* + 3. A thread that holds more than its reserve of registers
+waits for a release when the pool is empty, as in Rename progress. If one does, the group is renamed in *R* + 4
 only when no other thread can rename in *R* + 3, because a group picked in the
 resolution cycle of a branch of its own thread is discarded if that branch
 mispredicts. Each later cycle in which an older branch or jump of the thread

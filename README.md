@@ -262,6 +262,12 @@ in `doc/verification.rst`.
   renamed in *R* + 5, one cycle past the four-cycle target. Holding ALU0's
   select of the restored thread's branches and jumps in its restore cycle,
   in rks_iq, would remove this.
+- `recovery_rename_loss_two_pending` fails in the management build on one
+  recovery of seed 1 that renames in *R* + 5. The recovering thread holds
+  more than its reserve, and both threads' integer limits are zero in
+  *R* + 2 and *R* + 3 because the 34 shared registers are held or promised,
+  so its first correct-path uop, which has a destination, waits a cycle for
+  a register. The four-cycle target is missed there.
 - `review_starved_recovery` fails, showing review finding R6-3: a recovering
   thread at its starvation limit is exempt from the demotion, so its
   wrong-path group can win the pick of the resolution cycle, and another
