@@ -604,8 +604,8 @@ cases.
        the select to the issue register, part state, pipes and release count
        is one age-matrix select plus a few levels. A part is passed over at
        most ``RR_REFUSE_MAX`` cycles in a row and an ALU uop at most two.
-     - Unit synthesis of rks_iq, flop to flop: +295 ps in the management
-       build, −358 ps at full size (R8-7), assertions
+     - Unit synthesis of rks_iq, flop to flop: +241 ps at full size and
+       +289 ps in the management build (R8-7), assertions
        ``a_read_port_wait_bounded`` and ``a_alu_lend_wait_bounded``, rks_iq
        and rks_prf unit tests
    * - R8-2
@@ -669,7 +669,11 @@ cases.
        the case is passed over at most twice before it is selected.
      - rks_iq unit test (hold flops compared with the loan model in every
        cycle, assertions ``a_alu_lend_wait_bounded`` and
-       ``a_read_port_wait_bounded``). No directed test of the case.
+       ``a_read_port_wait_bounded``). Its directed case of an ALU2 uop gated
+       by two multiply chains beside loads and stores checks at most two
+       pass-overs for a lent port. In that case the uop is never the oldest
+       requester of ALU2 while a chain runs, so the pass-over count stays at
+       0 and the case does not reach the read-port starvation itself.
    * - R8-5
      - Threads 1, 2 and 3 each run a dependent multiply chain and select on
        ALU2 in cycles ≡ 0, 1 and 2 (mod 3). Each multiply claims the WB slot
@@ -681,7 +685,10 @@ cases.
      - None in this change. A fix would select no multiply on ALU2 in the
        cycle in which the oldest ready single-cycle ALU2 uop is refused its
        write slot, or in the next one.
-     - None yet, listed in the README's known issues
+     - None yet, listed in the README's known issues. The rks_iq unit
+       test's directed case with two multiply chains reports the wait of a
+       single-cycle ALU2 uop (11 cycles from DS to RR), because its free
+       write-slot cycles are those in which an older multiply is selected.
    * - R8-6
      - The pipeline model of the replay rules still allows one RR refusal per
        load, which no longer happens, and does not delay a load's select by
@@ -706,7 +713,13 @@ cases.
      - Every borrowing port's loan is formed at once. The first port with a
        demand from ``first_q`` ranks first, and each port gets the slice of
        the free ports that starts at the demand ranked ahead of it, whole or
-       not at all. The demand no longer passes through the write-slot, fill
-       and divider gates.
-     - Unit synthesis of rks_iq (figures in the README's known issues if the
-       path still misses)
+       not at all. The demand sums for every port that can rank first are
+       formed beside the search for the first port. The demand no longer
+       passes through the write-slot, fill and divider gates.
+     - Unit synthesis of rks_iq. Flop to flop +241 ps at full size (FP
+       divider count to the memory queue's load-dependency vectors) and
+       +289 ps in the management build. The loan flops meet by 475 ps from
+       flops and miss by 747 ps from ``ld_cancel_i`` against the SDC's input
+       budget. The worst paths overall run from ``ld_cancel_i`` (management
+       build ``ld_clear_i``) to ``wakeup_o``, −1,358 ps (management build
+       −1,354 ps), against the port budgets.

@@ -904,6 +904,62 @@ module tb_rks_iq;
     drain();
   endtask
 
+  // An ALU2 uop refused its write slot by two multiply chains in two of every
+  // three cycles, while loads and stores keep asking for read ports. It may be
+  // passed over for a lent port at most twice before it is selected. Its wait
+  // behind the older multiplies is reported only.
+  task automatic case_alu2_gated_wait();
+    localparam int ChainLength = 4;
+    localparam int PassMax = 2;
+    pr_t     chain [2][ChainLength];
+    pr_t     load  [8];
+    pr_t     a;
+    tb_uop_c ua;
+    longint  waited;
+    int      passed;
+    $display("INFO: directed: ALU2 uop gated by multiply chains beside borrowing ports");
+    for (int c = 0; c < 2; c++) begin
+      for (int k = 0; k < ChainLength; k++) begin
+        chain[c][k] = alloc_reg(RC_INT);
+        plan_uops.push_back(plain(UC_MUL, PORT_ALU2, (k == 0) ? ready_reg() : chain[c][k-1], '0,
+                                  chain[c][k]));
+      end
+      dispatch(tid_t'(c + 1));
+    end
+    foreach (load[i]) load[i] = alloc_reg(RC_INT);
+    for (int g = 0; g < 2; g++) begin
+      for (int k = 0; k < 4; k++) begin
+        plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, load[4*g+k]));
+      end
+      dispatch(tid_t'(NUM_THREADS - 1));
+    end
+    a = alloc_reg(RC_INT);
+    for (int k = 0; k < 3; k++) begin
+      plan_uops.push_back(plain(UC_STORE, PORT_STORE, ready_reg(), ready_reg(), '0));
+    end
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU2, ready_reg(), ready_reg(), a));
+    dispatch(0);
+    ua = find(0, a);
+    passed = 0;
+    for (int c = 0; c < 6 * ChainLength; c++) begin
+      step();
+      foreach (model.entries[i]) begin
+        if (model.entries[i].uop.tid == 0 && model.entries[i].uop.pdst == a) begin
+          passed = model.entries[i].passed_total;
+        end
+      end
+    end
+    if (ua == null || ua.issues == 0) begin
+      fail("gated ALU2 uop was not selected");
+    end else begin
+      waited = ua.first_issue - ua.ds_cycle;
+      $display("INFO: gated ALU2 uop reached RR %0d cycles after DS, passed over %0d times for a lent port (bound %0d)",
+               waited, passed, PassMax);
+      if (passed > PassMax) fail("gated ALU2 uop passed over too often for a lent port");
+    end
+    drain();
+  endtask
+
   // Nine uops woken in one cycle by an FP result need more integer read ports
   // than the ALU uops leave, so the load, store and FP parts are passed over
   // together, and busy ALU ports are lent to them
@@ -970,6 +1026,7 @@ module tb_rks_iq;
     case_cancel_returns_entry();
     case_nonspec_waits();
     case_alu2_slots();
+    case_alu2_gated_wait();
     case_port_contention();
     hold_ds = 1'b0;
 

@@ -43,6 +43,7 @@ package tb_rks_iq_model;
     part_e   b;
     longint  early[3];  // cycle of the ALU, multiply, divide or load wakeup
     int      passed;    // cycles in a row passed over for its read ports
+    int      passed_total;
   endclass
 
   // Delayed wakeup of a multiply, divide or load
@@ -430,6 +431,7 @@ package tb_rks_iq_model;
         int     p = int'(e.uop.port);
         if (oldest[p] == e && sel[p] != e) begin
           e.passed++;
+          e.passed_total++;
           if (is_alu_port(e.uop.port)) begin
             n_alu_passed++;
             if (e.passed > max_alu_passed) max_alu_passed = e.passed;
