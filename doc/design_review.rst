@@ -671,9 +671,9 @@ cases.
        cycle, assertions ``a_alu_lend_wait_bounded`` and
        ``a_read_port_wait_bounded``). Its directed case of an ALU2 uop gated
        by two multiply chains beside loads and stores checks at most two
-       pass-overs for a lent port. In that case the uop is never the oldest
-       requester of ALU2 while a chain runs, so the pass-over count stays at
-       0 and the case does not reach the read-port starvation itself.
+       pass-overs for a lent port. The uop is passed over for a lent port 0
+       times there, so the case does not reach the read-port starvation
+       itself.
    * - R8-5
      - Threads 1, 2 and 3 each run a dependent multiply chain and select on
        ALU2 in cycles ≡ 0, 1 and 2 (mod 3). Each multiply claims the WB slot
