@@ -11,10 +11,21 @@ UNITS      := $(notdir $(wildcard dv/unit/*))
 
 # Verilator writes the C++ here and the recursive make below compiles it, so the
 # compile shares the job slots of make -j instead of starting jobs of its own.
+# A unit bench runs for seconds and takes minutes to compile, so it is compiled
+# without optimization.
 VL_TEST_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-initial unique --x-assign unique \
-                 -CFLAGS "-O1 -std=c++17" --Mdir
+                 -CFLAGS "-O0 -std=c++17"
 VL_MAKE_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+# COVERAGE=1 builds every testbench with line and user coverage under $(COV_DIR)
+# and keeps the data of each passing run there for make coverage. The flags are
+# those of the top-level runner's coverage build.
+COVERAGE      ?=
+COV_DIR       := $(BUILD)/cov
+VL_COV_FLAGS  := --coverage-line --coverage-user --output-split-cfuncs 500 dv/coverage/testbench.vlt
+UNIT_DIR       = $(if $(COVERAGE),$(COV_DIR)/unit,$(BUILD)/unit)/$*
+COV_SOURCES   := $(shell find rtl dv/top dv/unit dv/tests -type f 2>/dev/null)
 
 # Cache the C++ compile, so a rebuild or a mutant compiles only the files that changed
 export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
@@ -22,7 +33,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model coverage formal mutants spike synth top tools-check FORCE
+.PHONY: all lint elab test model coverage formal mutants spike synth sweep top tools-check FORCE
 
 all: lint elab test
 
@@ -52,16 +63,23 @@ elab: tools-check
 # Verilator skips a run whose inputs are unchanged, so a built bench is reused.
 # PLUSARGS selects a part of a bench, as the mutant rows do.
 unit-%: tools-check FORCE
-	@echo "unit: building $*"
-	@mkdir -p $(BUILD)/unit/$*
-	@$(VERILATOR) $(VL_TEST_FLAGS) $(BUILD)/unit/$* -o Vtb --top-module tb_$* \
-	  -f dv/unit/$*/sim.f $(wildcard dv/unit/$*/*.c dv/unit/$*/*.cpp) \
-	  > $(BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
-	@$(MAKE) -s $(VL_MAKE_JOBS) -C $(BUILD)/unit/$* -f Vtb_$*.mk Vtb \
-	  >> $(BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	@echo "unit: building $*$(if $(COVERAGE), with coverage)"
+	@mkdir -p $(UNIT_DIR)
+	@$(VERILATOR) $(VL_TEST_FLAGS) $(if $(COVERAGE),$(VL_COV_FLAGS)) --Mdir $(UNIT_DIR) -o Vtb \
+	  --top-module tb_$* -f dv/unit/$*/sim.f $(wildcard dv/unit/$*/*.c dv/unit/$*/*.cpp) \
+	  > $(UNIT_DIR)/build.log 2>&1 || { tail -40 $(UNIT_DIR)/build.log; echo "unit: $* failed"; exit 1; }
+	@$(MAKE) -s $(VL_MAKE_JOBS) -C $(UNIT_DIR) -f Vtb_$*.mk Vtb \
+	  >> $(UNIT_DIR)/build.log 2>&1 || { tail -40 $(UNIT_DIR)/build.log; echo "unit: $* failed"; exit 1; }
 	@echo "unit: running $* $(PLUSARGS)"
-	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) | tee run.log | grep -E '^(PASS|FAIL|ERROR|INFO)' ; \
-	  grep -q '^PASS' run.log && ! grep -qE '^(FAIL|ERROR)|Assertion failed|%Error' run.log
+	@cd $(UNIT_DIR) && rm -f coverage.dat coverage.failed && \
+	  ./Vtb +verilator+rand+reset+2 +verilator+seed+1 $(if $(COVERAGE),+verilator+coverage+file+coverage.dat) \
+	  $(PLUSARGS) | tee run.log | grep -E '^(PASS|FAIL|ERROR|INFO)' ; \
+	  if grep -q '^PASS' run.log && ! grep -qE '^(FAIL|ERROR)|Assertion failed|%Error' run.log; then \
+	    echo "unit: $* passed"; \
+	  else \
+	    if [ -f coverage.dat ]; then mv coverage.dat coverage.failed; fi; \
+	    echo "unit: $* failed"; exit 1; \
+	  fi
 
 FORCE:
 
@@ -85,12 +103,21 @@ MUTANT_WAIVED := M34
 mutants: tools-check
 	@command -v eqy >/dev/null || { echo "missing tool: eqy"; exit 1; }
 	@python3 scripts/mutants.py run -j $(JOBS) --build $(BUILD)/mutants --unit $(MUTANT_UNITS) \
-	  --waive $(MUTANT_WAIVED)
+	  --waive $(MUTANT_WAIVED) --baseline $(BUILD)/unit $(COV_DIR)/unit
 
-# Line, branch and cover-point coverage of every testbench (outside CI for now).
-# COVERAGE_ARGS narrows the run, for example to --part top --build full.
-coverage: tools-check
-	@python3 scripts/coverage.py --jobs $(JOBS) --out $(BUILD)/cov $(COVERAGE_ARGS)
+# Line, branch and cover-point coverage: merge and report the data of the last
+# make test COVERAGE=1, and run that first when a source is newer than its data.
+# With COVERAGE=1 on the command line, the tests of this make run are taken.
+ifneq ($(COVERAGE),)
+coverage: test
+else
+coverage: $(COV_DIR)/tests.done
+endif
+coverage:
+	@python3 scripts/coverage.py --out $(COV_DIR)
+
+$(COV_DIR)/tests.done: $(COV_SOURCES)
+	@$(MAKE) --no-print-directory test COVERAGE=1
 
 # SymbiYosys checks of the formal build
 formal:
@@ -102,8 +129,16 @@ spike:
 
 # Spike check, then the top-level tests of both builds
 top:
-	@python3 dv/top/run.py --jobs $(JOBS)
+	@python3 dv/top/run.py --jobs $(JOBS) $(if $(COVERAGE),--coverage --out $(COV_DIR)/top)
 
-# The top level comes first, because its testbench takes longest to build
-test: top $(addprefix unit-,$(UNITS))
+# Seed sweeps, outside CI: every seed of the suspension mixes that make test
+# measures on its first seed
+sweep:
+	@python3 dv/top/run.py --jobs $(JOBS) --sweep --out $(BUILD)/sweep
+
+# The top level comes first, because its testbench takes longest to build, and
+# the unit benches with the longest builds follow it
+UNITS_FIRST := rks_rob rks_prf rks_iq
+test: top $(addprefix unit-,$(filter $(UNITS),$(UNITS_FIRST)) $(filter-out $(UNITS_FIRST),$(UNITS)))
 	@echo "test: $(words $(UNITS)) unit benches and the top-level tests passed"
+	@$(if $(COVERAGE),mkdir -p $(COV_DIR) && touch $(COV_DIR)/tests.done,true)

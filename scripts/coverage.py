@@ -2,7 +2,6 @@
 # RTL line, branch and cover-point coverage
 
 import argparse
-import concurrent.futures
 import glob
 import os
 import re
@@ -18,7 +17,7 @@ import run as top  # noqa: E402  dv/top/run.py, the top-level test list and runn
 TARGET = 90.0
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.txt")
 # Cover groups of the test plan, bound to rks_top in the coverage build only
-COVER_SOURCE = os.path.join(ROOT, "dv", "top", "rks_tb_cov.sv")
+COVER_SOURCE = top.COVER_SOURCE
 # Cover points of the test plan that the ports cannot show, by the label of their RTL cover
 # property, as listed in the verification document
 RTL_COVER = ["c_walk_short", "c_walk_medium", "c_walk_long",
@@ -28,19 +27,10 @@ RTL_COVER = ["c_walk_short", "c_walk_medium", "c_walk_long",
              "c_shadow_miss_int0", "c_shadow_miss_int1", "c_shadow_miss_mem", "c_shadow_miss_fp",
              "c_corner_suspend_mispredict", "c_corner_miss_squashed", "c_corner_reserve_four",
              "c_corner_exception_no_ckpt", "c_corner_park_repartition"]
-# Split the generated functions, because the one that registers every point
-# otherwise holds tens of thousands of statements and takes gcc most of an hour.
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
-
 # Verilator files if/else arms, ?: arms, else-if chains and case items under
 # its line points too, so they are taken apart here by their comment field.
 BRANCH_ARMS = ("if", "else", "cond_then", "cond_else")
 LINE_ARMS = ("if", "else", "elsif", "case")
-
-# Same flags as the unit rule of the Makefile, plus coverage
-UNIT_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-              "--x-initial", "unique", "--x-assign", "unique",
-              "-CFLAGS", "-O1 -std=c++17"] + COVERAGE_FLAGS
 
 
 def say(text):
@@ -74,99 +64,62 @@ def unit_of(path, units):
     return "rks_top"
 
 
-def keep_if_passed(data, ok):
-    """Set the data of a failed run aside, so that no report counts it."""
-    if ok and os.path.exists(data):
-        return data
-    if os.path.exists(data):
-        os.replace(data, data[:-4] + ".failed")
-    return None
+def collect(out, partial):
+    """Return the data files of the last coverage run of make test, and whether all are there."""
+    data = []
+    ok = True
 
+    def missing(text):
+        nonlocal ok
+        if partial:
+            say(f"INFO: {text}, left out of this partial report")
+        else:
+            say(f"FAIL: {text}")
+            ok = False
 
-def run_unit(unit, out, jobs):
-    mdir = os.path.join(out, "unit", unit)
-    os.makedirs(mdir, exist_ok=True)
-    extra = sorted(glob.glob(os.path.join(ROOT, "dv", "unit", unit, "*.c")) +
-                   glob.glob(os.path.join(ROOT, "dv", "unit", unit, "*.cpp")))
-    cmd = ["verilator"] + UNIT_FLAGS + ["-j", str(jobs), "--Mdir", mdir, "-o", "Vtb",
-                                        "--top-module", f"tb_{unit}",
-                                        "-f", f"dv/unit/{unit}/sim.f"] + extra
-    say(f"INFO: building {unit}")
-    result = top.run(cmd, log=os.path.join(mdir, "build.log"), cwd=ROOT)
-    if result.returncode != 0:
-        say(f"FAIL: {unit} does not build")
-        return None
-    say(f"INFO: running {unit}")
-    data = os.path.join(mdir, "coverage.dat")
-    if os.path.exists(data):
-        os.remove(data)
-    try:
-        result = top.run(["./Vtb", "+verilator+rand+reset+2", "+verilator+seed+1",
-                          f"+verilator+coverage+file+{data}"],
-                         log=os.path.join(mdir, "run.log"), cwd=mdir, timeout=900)
-    except subprocess.TimeoutExpired:
-        say(f"FAIL: {unit}: wall-clock time-out")
-        return None
-    lines = result.stdout.splitlines()
-    bad = [line for line in lines if line.startswith(("FAIL", "ERROR"))
-           or "Assertion failed" in line or "%Error" in line]
-    ok = any(line.startswith("PASS") for line in lines) and not bad
-    say(f"{'PASS' if ok else 'FAIL'}: unit {unit}")
-    return keep_if_passed(data, ok)
+    # Unit benches: one data file each
+    units = sorted(os.path.basename(path) for path in glob.glob(os.path.join(ROOT, "dv", "unit", "*")))
+    for unit in units:
+        path = os.path.join(out, "unit", unit, "coverage.dat")
+        if os.path.exists(path):
+            data.append(path)
+        elif os.path.exists(path[:-4] + ".failed"):
+            say(f"FAIL: unit bench {unit} failed, so its data is left out")
+            ok = False
+        else:
+            missing(f"no coverage data of unit bench {unit}")
 
-
-def run_top(out, builds, jobs, only, reuse):
-    top.SLOTS = top.Slots(jobs)
-    images = top.build_programs(os.path.join(out, "prog"))
-    models = top.build_model(os.path.join(out, "lib"))
-    if images is None or models is None:
-        return None
-    library = models[0]
-
-    # Build the testbench with run.py's own command plus the coverage flags and cover groups
-    plain_run = top.run
-
-    def run_with_coverage(cmd, **kwargs):
-        if cmd and cmd[0] == "verilator":
-            cmd = cmd[:1] + COVERAGE_FLAGS + cmd[1:] + [COVER_SOURCE]
-        return plain_run(cmd, **kwargs)
-
-    # Build both testbenches side by side, as run.py does, in the same job slots
-    top.run = run_with_coverage
-    jobs_list = []
-    try:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds)) as pool:
-            binaries = list(pool.map(lambda build: top.build_tb(build, library, out, None, [],
-                                                                reuse), builds))
-    finally:
-        top.run = plain_run
-    if None in binaries:
-        return None
-    for build, binary in zip(builds, binaries):
-        threads = 4 if build == "full" else 2
-        for name, test_builds, programs, plusargs in top.TESTS:
-            if build in test_builds and (not only or any(part in name
-                                                         for part in only.split(","))):
-                data = os.path.join(out, f"{name}_{build}.dat")
-                jobs_list.append((binary, build, name, programs[:threads],
-                                  plusargs + [f"+verilator+coverage+file+{data}"], data))
-
-    # Run the tests on the fixed seed, as run.py does. A known failure of run.py's list
-    # leaves its data out without failing the run.
-    def one(job):
-        binary, build, name, programs, plusargs, data = job
-        if os.path.exists(data):
-            os.remove(data)
-        say(f"INFO: running {name}_{build}")
-        ok = top.run_test(binary, build, name, programs, plusargs, images, 1, out)
-        kept = keep_if_passed(data, ok)
-        if not ok and f"{name}_{build}" in top.KNOWN_FAILING:
-            say(f"KNOWN: {name}_{build} fails, listed as a known issue, so its data is left out")
-            return ""
-        return kept
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        return list(pool.map(one, jobs_list))
+    # Top-level runs, as the runner listed them with their verdicts
+    listing = os.path.join(out, "top", top.COVERAGE_LIST)
+    if not os.path.exists(listing):
+        missing(f"no list of top-level runs in {os.path.relpath(listing, out)}")
+        return data, ok
+    with open(listing) as handle:
+        lines = handle.read().splitlines()
+    for line in lines:
+        if line.startswith("# narrowed:"):
+            missing(f"the top-level run was narrowed ({line.split(':', 1)[1].strip()})")
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split()
+        if len(fields) != 3 or fields[2] not in ("passed", "failed"):
+            say(f"FAIL: unparsed line in the list of top-level runs: {line}")
+            ok = False
+            continue
+        name, test, verdict = fields
+        path = os.path.join(out, "top", f"{name}.dat")
+        if verdict == "passed":
+            if os.path.exists(path):
+                data.append(path)
+            else:
+                say(f"FAIL: {name} passed but wrote no coverage data")
+                ok = False
+        elif test in top.KNOWN_FAILING:
+            say(f"KNOWN: {name} of {test} fails, listed as a known issue, so its data is left out")
+        else:
+            say(f"FAIL: {name} failed, so its data is left out")
+            ok = False
+    return data, ok
 
 
 def load_exclusions():
@@ -367,59 +320,23 @@ def report_cover_properties(user):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "cov"))
-    parser.add_argument("--build", choices=["full", "mgmt", "both"], default="both")
-    parser.add_argument("--part", choices=["units", "top", "all"], default="all",
-                        help="run only the unit or the top-level testbenches, then report all")
-    parser.add_argument("--only", help="run only the top-level tests whose name contains one of these "
-                        "comma-separated words")
-    parser.add_argument("--reuse", action="store_true",
-                        help="run the top-level tests on the coverage testbench already built")
-    parser.add_argument("--report", action="store_true",
-                        help="only merge and report the data files already in the output folder")
+    parser.add_argument("--partial", action="store_true",
+                        help="report the data there is, without failing on a missing bench or run")
     args = parser.parse_args()
     out = os.path.abspath(args.out)
-    os.makedirs(out, exist_ok=True)
     start = time.time()
 
-    # Check tools and the exclusion list before any build
-    tools = ["verilator", "verilator_coverage", top.CC, "gcc", "ar"]
-    missing = [tool for tool in tools if subprocess.run(["which", tool],
-                                                        capture_output=True).returncode]
-    if missing:
-        say(f"FAIL: missing tools {' '.join(missing)}")
+    # Check tools, the exclusion list and the data before the merge
+    if subprocess.run(["which", "verilator_coverage"], capture_output=True).returncode:
+        say("FAIL: missing tool verilator_coverage")
         return 1
     try:
         rules = load_exclusions()
     except (OSError, ValueError) as error:
         say(f"FAIL: {error}")
         return 1
-
-    # Run every unit testbench and the top-level tests
-    data = []
-    failed = False
-    units = sorted(os.path.basename(path) for path in glob.glob(os.path.join(ROOT, "dv/unit/*")))
-    if args.report:
-        data = sorted(glob.glob(os.path.join(out, "unit", "*", "coverage.dat")) +
-                      glob.glob(os.path.join(out, "**", "top", "*_full.dat"), recursive=True) +
-                      glob.glob(os.path.join(out, "**", "top", "*_mgmt.dat"), recursive=True))
-        for path in sorted(glob.glob(os.path.join(out, "**", "*.failed"), recursive=True)):
-            if os.path.basename(path)[:-len(".failed")] in top.KNOWN_FAILING:
-                say(f"KNOWN: data of a known failure left out: {os.path.relpath(path, out)}")
-                continue
-            say(f"FAIL: data of a failed run left out: {os.path.relpath(path, out)}")
-            failed = True
-    else:
-        for unit in units if args.part != "top" else []:
-            result = run_unit(unit, out, args.jobs)
-            failed |= result is None
-            data += [result] if result else []
-        builds = ["full", "mgmt"] if args.build == "both" else [args.build]
-        if args.part != "units":
-            results = run_top(os.path.join(out, "top"), builds, args.jobs, args.only, args.reuse)
-            failed |= results is None or None in results
-            data += [path for path in results or [] if path]
+    data, complete = collect(out, args.partial)
 
     # Check every data file line by line, because the merge drops lines it cannot read
     for path in data:
@@ -434,18 +351,21 @@ def main():
     say(f"INFO: merging {len(data)} coverage files")
     result = top.run(["verilator_coverage", "--write", merged] + data)
     if result.returncode != 0 or not data:
-        say(f"FAIL: verilator_coverage merge: {result.stdout.strip()}")
+        say(f"FAIL: verilator_coverage merge: {result.stdout.strip() or 'no data files'}")
         return 1
     top.run(["verilator_coverage", "--annotate", os.path.join(out, "annotate"),
              "--annotate-min", "1", merged], cwd=ROOT)
     try:
-        ok = summarize(merged, out, rules) and not failed
+        ok = summarize(merged, out, rules) and complete
     except (OSError, ValueError, KeyError) as error:
         say(f"FAIL: {error}")
         ok = False
-    if failed:
-        say("FAIL: a testbench failed, so its coverage is missing")
-    say(f"INFO: coverage took {time.time() - start:.0f} s")
+    if not complete:
+        say("FAIL: data of a bench or run is missing, see above")
+    elif args.partial:
+        say("INFO: partial report, which is no pass of the coverage targets")
+        ok = False
+    say(f"INFO: coverage report took {time.time() - start:.0f} s")
     say("PASS: coverage" if ok else "FAIL: coverage")
     return 0 if ok else 1
 

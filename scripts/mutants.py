@@ -200,6 +200,24 @@ def run_test(tree, test, timeout, fresh=True):
     return "crash", f"exit code {code}"
 
 
+def earlier_pass(unit, folders):
+    """The log of a passing make test run of a whole unit bench newer than its sources, or None."""
+    sim = pathlib.Path("dv/unit") / unit / "sim.f"
+    sources = [sim] + [pathlib.Path(name) for name in sim.read_text().split()
+                       if not name.startswith("+")] + \
+        sorted(pathlib.Path("dv/unit", unit).glob("*")) + sorted(pathlib.Path("rtl").glob("*.svh")) + \
+        [pathlib.Path("Makefile")]
+    newest = max(path.stat().st_mtime for path in sources if path.exists())
+    for folder in folders or []:
+        log = pathlib.Path(folder) / unit / "run.log"
+        if not log.exists() or log.stat().st_mtime <= newest:
+            continue
+        text = log.read_text(errors="replace")
+        if re.search(r"^PASS", text, re.M) and not FAILURE.search(text):
+            return str(log)
+    return None
+
+
 def prove(source, copy, row, timeout):
     """Prove a surviving row equivalent with eqy on the module of its file."""
     sim = (source / "dv" / "unit" / bench(row["test"]) / "sim.f").read_text().split()
@@ -260,11 +278,18 @@ def run(args):
         return lines, index
 
     def baseline(unit):
-        # Build the unit's bench once and run every test that its rows name
+        # Build the unit's bench once and run every test that its rows name, unless make test
+        # has passed the whole bench since its last source change
         verdicts = {}
-        for number, test in enumerate(t for t in tests if bench(t) == unit):
+        built = False
+        for test in (t for t in tests if bench(t) == unit):
             start = time.time()
-            verdict, detail = run_test(source, test, args.timeout, fresh=number == 0)
+            passed_run = None if " " in test else earlier_pass(unit, args.baseline)
+            if passed_run:
+                verdict, detail = "passed", f"by make test, {passed_run}"
+            else:
+                verdict, detail = run_test(source, test, args.timeout, fresh=not built)
+                built = True
             report(f"baseline {test}", verdict, detail, start)
             verdicts[test] = verdict
         return verdicts
@@ -337,10 +362,13 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--build", default="build/mutants")
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--timeout", type=int, default=2700)
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--unit", nargs="*")
     run_parser.add_argument("--waive", nargs="*")
+    run_parser.add_argument("--baseline", nargs="*",
+                            help="folders of make test's unit benches whose passing runs stand for"
+                                 " the baseline")
     args = parser.parse_args()
     {"draw": draw, "run": run}[args.command](args)
 

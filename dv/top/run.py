@@ -3,7 +3,11 @@
 the top-level tests of each build."""
 
 import argparse
+import collections
 import concurrent.futures
+import functools
+import glob
+import heapq
 import os
 import re
 import shutil
@@ -166,7 +170,8 @@ SUSP_TESTS = [
 SUSP_SUM_GAIN = 0.10
 
 # Suspension target with both thresholds binding: TH_IH of 103 (40%, the lowest value the
-# reference's section 5.2 tried) and TH_O 184, each mix on three seeds. Beside it, the
+# reference's section 5.2 tried) and TH_O 184, each mix on the first seed in make test and
+# on three seeds in make sweep (--sweep). Beside it, the
 # reset thresholds (TH_IH 154) are reported with no target. The run with suspension off
 # serves both, because the thresholds act only with CTRL.SUSP_EN set. A mix counts as
 # register-bound when at least half the FREE samples with suspension off are at the
@@ -239,20 +244,50 @@ class Slots:
         # Under make, the slot of this script's own recipe is taken first
         self.own = threading.Semaphore(jobs if self.fifo is None else 1)
 
+    def acquire(self):
+        if self.own.acquire(blocking=self.fifo is None):
+            return None
+        return os.read(self.fifo, 1)
+
+    def release(self, token):
+        if token is None:
+            self.own.release()
+        else:
+            os.write(self.fifo, token)
+
     def call(self, function, *args, **kwargs):
-        token = None
-        if not self.own.acquire(blocking=self.fifo is None):
-            token = os.read(self.fifo, 1)
+        token = self.acquire()
         try:
             return function(*args, **kwargs)
         finally:
-            if token is None:
-                self.own.release()
-            else:
-                os.write(self.fifo, token)
+            self.release(token)
 
 
 SLOTS = Slots(os.cpu_count() or 1)
+
+# Verilator coverage build: line and user coverage of the RTL, and the cover groups bound to
+# rks_top. The generated function that registers every point is split, because gcc otherwise
+# takes most of an hour over its tens of thousands of statements.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500",
+                  os.path.join(ROOT, "dv", "coverage", "testbench.vlt")]
+COVER_SOURCE = os.path.join(TOP, "rks_tb_cov.sv")
+# Runs of a coverage run and their verdicts, read by scripts/coverage.py
+COVERAGE_LIST = "runs.txt"
+
+# Wall-clock limit of one simulation, a backstop behind the testbench's cycle watchdogs
+RUN_TIMEOUT = int(os.environ.get("RUN_TIMEOUT", "3600"))
+
+# Runs start longest first, so that the last ones to finish are short. A run's length is
+# taken from its measurement interval, or from this list of the longest other runs, in
+# thousands of cycles; any other run is taken to be short.
+RUN_KILOCYCLES = {
+    "fill_starve": 100,
+    "susp_corner": 100,
+    "recovery_rename_loss_wrong_path": 100,
+    "recovery_rename_loss_regs": 100,
+    "cov_susp_thread2": 100,
+}
+RUN_KILOCYCLES_DEFAULT = 20
 
 
 def run(cmd, log=None, cwd=None, timeout=None):
@@ -359,13 +394,15 @@ def spike_checks(images, ref, out, threads):
     return sum(results), len(results) - sum(results)
 
 
-def build_tb(build, library, out, top_source, link, reuse):
+def build_tb(build, library, out, top_source, link, reuse, coverage):
     flist = os.path.join(ROOT, "rtl", f"rks_{build}.f")
     mdir = os.path.join(out, f"obj_{build}" + ("_alt" if top_source else ""))
     cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
            "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
            "-CFLAGS", "-O1 -std=c++17", "--Mdir", mdir, "-o", "Vtb_top", "--top-module",
            "tb_top", f"-I{os.path.join(ROOT, 'rtl')}", f"-I{TOP}"]
+    if coverage:
+        cmd += COVERAGE_FLAGS
     if top_source:
         cmd += [os.path.join(ROOT, "rtl", "rks_pkg.sv"), top_source]
         if build == "mgmt":
@@ -373,6 +410,8 @@ def build_tb(build, library, out, top_source, link, reuse):
     else:
         cmd += ["-f", flist]
     cmd += [os.path.join(TOP, source) for source in TB_SOURCES]
+    if coverage:
+        cmd.append(COVER_SOURCE)
     cmd += [os.path.abspath(p) for p in link] + [library]
     # Remove the old binary, because Verilator's make does not relink on a changed library
     binary = os.path.join(mdir, "Vtb_top")
@@ -381,7 +420,7 @@ def build_tb(build, library, out, top_source, link, reuse):
         return binary
     if os.path.exists(binary):
         os.remove(binary)
-    say(f"INFO: building the {build} testbench")
+    say(f"INFO: building the {build} testbench" + (" with coverage" if coverage else ""))
     start = time.time()
     result = SLOTS.call(run, cmd, log=os.path.join(out, f"build_{build}.log"), cwd=ROOT)
 
@@ -399,28 +438,38 @@ def build_tb(build, library, out, top_source, link, reuse):
     return binary
 
 
-def run_test(binary, build, name, programs, args, images, seed, out):
-    cmd = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+seed={seed}",
-           f"+test={name}_{build}"]
-    for thread, program in enumerate(programs):
+# One simulation: build, name (the log is NAME_BUILD.log), programs per thread, plusargs, seed
+Run = collections.namedtuple("Run", "build name programs args seed")
+
+
+def run_test(binary, job, images, out, coverage):
+    """Run one simulation and print its lines; True when it passed."""
+    label = f"{job.name}_{job.build}"
+    cmd = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{job.seed}", f"+seed={job.seed}",
+           f"+test={label}"]
+    for thread, program in enumerate(job.programs):
         cmd.append(f"+prog{thread}={images[program][thread]}")
-    cmd += args
-    log = os.path.join(out, f"{name}_{build}.log")
+    cmd += job.args
+    log = os.path.join(out, f"{label}.log")
+    data = os.path.join(out, f"{label}.dat")
+    for stale in (log, data, data[:-4] + ".failed"):
+        if os.path.exists(stale):
+            os.remove(stale)
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{data}")
 
-    # Time the run from the moment it has a job slot
-    def timed_run():
-        start = time.time()
-        return run(cmd, log=log, timeout=600), time.time() - start
-
+    say(f"INFO: running {label}")
+    start = time.time()
     try:
-        result, seconds = SLOTS.call(timed_run)
+        result = run(cmd, log=log, timeout=RUN_TIMEOUT)
     except subprocess.TimeoutExpired:
-        say(f"FAIL: {name}_{build}: wall-clock time-out")
+        say(f"FAIL: {label}: wall-clock time-out after {RUN_TIMEOUT} s")
         return False
+    seconds = time.time() - start
 
     # Print the test's lines in one block, because tests run side by side
     lines = result.stdout.splitlines()
-    shown = [f"INFO: {name}_{build} ran {seconds:.0f} s"]
+    shown = [f"INFO: {label} ran {seconds:.0f} s"]
     for line in lines:
         if line.startswith(("INFO: target", "INFO: thread", "INFO: mispredict", "INFO: measure",
                             "INFO: suspension", "INFO: progress", "INFO: coincidence",
@@ -430,16 +479,29 @@ def run_test(binary, build, name, programs, args, images, seed, out):
     verdict = [line for line in lines if line.startswith(("PASS:", "FAIL:"))]
     ok = result.returncode == 0 and len(verdict) == 1 and verdict[0].startswith("PASS")
     if not verdict:
-        shown.append(f"FAIL: {name}_{build}: no verdict (exit code {result.returncode})")
+        shown.append(f"FAIL: {label}: no verdict (exit code {result.returncode})")
     else:
         shown.append(verdict[0])
     say("\n".join(shown))
+
+    # Set the data of a failed run aside, so that no report counts it
+    if not ok and os.path.exists(data):
+        os.replace(data, data[:-4] + ".failed")
     return ok
 
 
-def run_listed_test(binary, build, name, programs, args, images, seed, out):
-    """Run a test of the TESTS list, and judge the rename gaps where a limit is given."""
-    ok = run_test(binary, build, name, programs, args, images, seed, out)
+def log_of(out, name, build="full"):
+    """Path of a run's log, or None with a failure line when the run left none."""
+    log = os.path.join(out, f"{name}_{build}.log")
+    if os.path.exists(log):
+        return log
+    say(f"FAIL: {name}_{build}: no log")
+    return None
+
+
+def judge_listed(build, name, passed, out):
+    """Judge a test of the TESTS list, and its rename gaps where a limit is given."""
+    ok = passed[name]
     if name not in REVIEW_GAP_LIMITS:
         return ok
     threads, limit = REVIEW_GAP_LIMITS[name]
@@ -472,19 +534,24 @@ def measured_ipc(log, threads):
     return [ipc[t] for t in range(threads)] if len(ipc) == threads else None
 
 
-def run_susp_test(binary, name, programs, thresholds, images, seed, out):
-    """Run a mix with suspension off and on and judge the gains."""
+def susp_runs(name, programs, thresholds, seed):
+    th_o, th_ih = thresholds
+    return [Run("full", f"{name}_{mode}", programs,
+                SUSP_RUN + [f"+th_o={th_o}", f"+th_ih={th_ih}", f"+ctrl={ctrl}"], seed)
+            for mode, ctrl in (("off", 2), ("on", 3))]
+
+
+def judge_susp(name, programs, thresholds, passed, out):
+    """Judge the gains of a mix run with suspension off and on."""
     th_o, th_ih = thresholds
     figures = {}
     ok = True
-    for mode, ctrl in (("off", 2), ("on", 3)):
-        args = SUSP_RUN + [f"+th_o={th_o}", f"+th_ih={th_ih}", f"+ctrl={ctrl}"]
-        say(f"INFO: running {name}_full with suspension {mode}")
-        ok &= run_test(binary, "full", f"{name}_{mode}", programs, args, images, seed, out)
-        log = os.path.join(out, f"{name}_{mode}_full.log")
-        ipc = measured_ipc(log, len(programs))
+    for mode in ("off", "on"):
+        ok &= passed[f"{name}_{mode}"]
+        log = log_of(out, f"{name}_{mode}")
+        ipc = measured_ipc(log, len(programs)) if log else None
         if ipc is None:
-            say(f"FAIL: {name}_full: no measurement in {log}")
+            say(f"FAIL: {name}_full: no measurement in the {mode} run")
             return False
         if mode == "off":
             with open(log) as handle:
@@ -529,19 +596,21 @@ def measured_by_thread(log):
     return ipc, share
 
 
-def run_fair_test(binary, name, programs, images, seed, out):
+def fair_runs(name, programs, seed):
+    return [Run("full", f"{name}_alone", programs[:1], FAIR_RUN, seed),
+            Run("full", f"{name}_off", programs, FAIR_RUN, seed),
+            Run("full", f"{name}_on", programs,
+                FAIR_RUN + ["+ctrl=3", "+window=1024", "+th_o=184", "+th_ih=103"], seed)]
+
+
+def judge_fair(name, passed, out):
     """ALU stream beside missing chases against the same stream with the others idle."""
-    runs = [("alone", programs[:1], []),
-            ("off", programs, []),
-            ("on", programs, ["+ctrl=3", "+window=1024", "+th_o=184", "+th_ih=103"])]
     ipc = {}
     ok = True
-    for mode, progs, extra in runs:
-        say(f"INFO: running {name}_full, {mode}")
-        ok &= run_test(binary, "full", f"{name}_{mode}", progs, FAIR_RUN + extra, images,
-                       seed, out)
-        log = os.path.join(out, f"{name}_{mode}_full.log")
-        if not os.path.exists(log):
+    for mode in ("alone", "off", "on"):
+        ok &= passed[f"{name}_{mode}"]
+        log = log_of(out, f"{name}_{mode}")
+        if log is None:
             say(f"FAIL: {name}_full: no log of the {mode} run")
             return False
         figures, _ = measured_by_thread(log)
@@ -565,32 +634,26 @@ def ipc_pair(ipc):
     return sum(ipc), len(ipc) / sum(1.0 / x for x in ipc)
 
 
-def run_susp_bound_test(binary, name, programs, images, seed, out):
-    """Suspension off against on, thresholds binding, on three seeds."""
-    modes = (("off", 2, SUSP_BOUND_THRESHOLDS), ("bound", 3, SUSP_BOUND_THRESHOLDS),
-             ("reset", 3, SUSP_RESET_THRESHOLDS))
-    runs = [(run_seed, mode, ctrl, thresholds) for run_seed in range(seed, seed + SUSP_SEEDS)
-            for mode, ctrl, thresholds in modes]
+SUSP_BOUND_MODES = (("off", 2, SUSP_BOUND_THRESHOLDS), ("bound", 3, SUSP_BOUND_THRESHOLDS),
+                    ("reset", 3, SUSP_RESET_THRESHOLDS))
 
-    def one_run(run_seed, mode, ctrl, thresholds):
-        args = SUSP_RUN + [f"+th_o={thresholds[0]}", f"+th_ih={thresholds[1]}",
-                           f"+ctrl={ctrl}", "+free_sample=64"]
-        test = f"{name}_{mode}_s{run_seed}"
-        say(f"INFO: running {test}_full")
-        return run_test(binary, "full", test, programs, args, images, run_seed, out)
 
-    # Run every simulation as its own job, so the seeds share the job slots
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(runs)) as pool:
-        passed = dict(zip([run[:2] for run in runs], pool.map(lambda run: one_run(*run), runs)))
+def susp_bound_runs(name, programs, seeds):
+    return [Run("full", f"{name}_{mode}_s{seed}", programs,
+                SUSP_RUN + [f"+th_o={thresholds[0]}", f"+th_ih={thresholds[1]}", f"+ctrl={ctrl}",
+                            "+free_sample=64"], seed)
+            for seed in seeds for mode, ctrl, thresholds in SUSP_BOUND_MODES]
 
-    # Judge the runs in seed order
+
+def judge_susp_bound(name, programs, seeds, passed, out):
+    """Judge suspension off against on, thresholds binding, over the seeds in seed order."""
     ok = True
     gains = {"bound": [], "reset": []}
-    for run_seed in range(seed, seed + SUSP_SEEDS):
+    for run_seed in seeds:
         figures = {}
-        for mode, _, _ in modes:
+        for mode, _, _ in SUSP_BOUND_MODES:
             test = f"{name}_{mode}_s{run_seed}"
-            run_ok = passed[(run_seed, mode)]
+            run_ok = passed[test]
             log = os.path.join(out, f"{test}_full.log")
             if not os.path.exists(log):
                 say(f"FAIL: {test}_full: no log")
@@ -630,7 +693,7 @@ def run_susp_bound_test(binary, name, programs, images, seed, out):
         low_harm = min(g[1] for g in gains[mode])
         label = "target +10% and no lower" if mode == "bound" else "reported only"
         say(f"INFO: target: {name} with {'TH_IH 103' if mode == 'bound' else 'reset thresholds'}"
-            f": smallest gain over {SUSP_SEEDS} seeds summed {100 * low_sum:+.1f}%, harmonic "
+            f": smallest gain over {len(seeds)} seeds summed {100 * low_sum:+.1f}%, harmonic "
             f"{100 * low_harm:+.1f}% ({label})")
         if mode == "bound" and (low_sum < SUSP_SUM_GAIN or low_harm < 0.0):
             say(f"ERROR: {name}_full: suspension target missed with both thresholds binding")
@@ -639,12 +702,15 @@ def run_susp_bound_test(binary, name, programs, images, seed, out):
     return ok
 
 
-def run_fp_reserve_test(binary, name, programs, images, seed, out):
+def judge_fp_reserve(name, passed, out):
     """A mix that must bring the FP free list down to the reserve limit."""
-    ok = run_test(binary, "full", name, programs, FP_RESERVE_RUN, images, seed, out)
+    ok = passed[name]
+    log = log_of(out, name)
+    if log is None:
+        return False
     samples = []
     ends = []
-    with open(os.path.join(out, f"{name}_full.log")) as handle:
+    with open(log) as handle:
         for line in handle:
             match = re.match(r"INFO: cycle (\d+): APB read 0x01c = 0x([0-9a-f]{8})$", line)
             if match:
@@ -674,6 +740,104 @@ def run_fp_reserve_test(binary, name, programs, images, seed, out):
     return ok
 
 
+# A test: the name it is counted under, its runs, and its judge, which takes the verdicts of
+# its runs by run name
+Test = collections.namedtuple("Test", "label runs judge")
+
+
+def tests_of(build, only, seed, sweep):
+    """Every test of the lists on one build. A sweep has only the seed sweeps, on every seed."""
+    threads = 4 if build == "full" else 2
+    seeds = list(range(seed, seed + (SUSP_SEEDS if sweep else 1)))
+    picked = []
+
+    def wanted(name):
+        return not only or only in name
+
+    for name, test_builds, programs, plusargs in [] if sweep else TESTS:
+        if build in test_builds and wanted(name):
+            picked.append(Test(f"{name}_{build}",
+                               [Run(build, name, programs[:threads], plusargs, seed)],
+                               functools.partial(judge_listed, build, name)))
+    if build != "full":
+        return picked
+    for name, programs, thresholds in [] if sweep else SUSP_TESTS:
+        if wanted(name):
+            picked.append(Test(f"{name}_full", susp_runs(name, programs, thresholds, seed),
+                               functools.partial(judge_susp, name, programs, thresholds)))
+    for name, programs in [] if sweep else FAIR_TESTS:
+        if wanted(name):
+            picked.append(Test(f"{name}_full", fair_runs(name, programs, seed),
+                               functools.partial(judge_fair, name)))
+    for name, programs in SUSP_BOUND_TESTS:
+        if wanted(name):
+            picked.append(Test(f"{name}_full", susp_bound_runs(name, programs, seeds),
+                               functools.partial(judge_susp_bound, name, programs, seeds)))
+    for name, programs in [] if sweep else FP_RESERVE_TESTS:
+        if wanted(name):
+            picked.append(Test(f"{name}_full", [Run("full", name, programs, FP_RESERVE_RUN, seed)],
+                               functools.partial(judge_fp_reserve, name)))
+    return picked
+
+
+class Queue:
+    """Runs waiting for a job slot, the longest first."""
+
+    def __init__(self):
+        self.heap = []
+        self.cond = threading.Condition()
+        self.closed = False
+        self.order = 0
+
+    def put(self, seconds, item):
+        with self.cond:
+            heapq.heappush(self.heap, (-seconds, self.order, item))
+            self.order += 1
+            self.cond.notify()
+
+    def close(self):
+        with self.cond:
+            self.closed = True
+            self.cond.notify_all()
+
+    def get(self):
+        """The longest waiting run, or None when the queue is closed and empty."""
+        with self.cond:
+            while not self.heap and not self.closed:
+                self.cond.wait()
+            return heapq.heappop(self.heap) if self.heap else None
+
+    def swap(self, entry):
+        """Return the entry, or a longer one that arrived while it waited for its slot."""
+        with self.cond:
+            return heapq.heappushpop(self.heap, entry)
+
+
+def expected_length(job):
+    """Rough length of a run in thousands of cycles, with the management build's at half."""
+    plusargs = dict(arg[1:].split("=", 1) for arg in job.args if "=" in arg)
+    length = RUN_KILOCYCLES.get(job.name, RUN_KILOCYCLES_DEFAULT)
+    if "measure_cycles" in plusargs:
+        length = max(length, (int(plusargs.get("measure_from", 0)) +
+                              int(plusargs["measure_cycles"])) / 1000)
+    return length / 2 if job.build == "mgmt" else length
+
+
+def run_queue(queue, images, out, coverage, passed):
+    """Take runs from the queue, longest first, each in a job slot of its own."""
+    while True:
+        entry = queue.get()
+        if entry is None:
+            return
+        token = SLOTS.acquire()
+        try:
+            entry = queue.swap(entry)
+            binary, job = entry[2]
+            passed[(job.build, job.name)] = run_test(binary, job, images, out, coverage)
+        finally:
+            SLOTS.release(token)
+
+
 def tally(counts, test, ok):
     """Count one top-level test, setting a listed known failure aside."""
     reason = KNOWN_FAILING.get(test)
@@ -687,6 +851,17 @@ def tally(counts, test, ok):
     counts["failed"] += not ok
 
 
+def write_coverage_list(out, tests, passed, narrowed):
+    """List every run with its test and verdict for scripts/coverage.py."""
+    with open(os.path.join(out, COVERAGE_LIST), "w") as handle:
+        handle.write("# Written by dv/top/run.py --coverage: run, test, verdict\n")
+        handle.write(f"# narrowed: {narrowed}\n" if narrowed else "# whole list\n")
+        for test in tests:
+            for job in test.runs:
+                verdict = "passed" if passed.get((job.build, job.name)) else "failed"
+                handle.write(f"{job.name}_{job.build} {test.label} {verdict}\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--stage", choices=["spike", "all"], default="all")
@@ -696,6 +871,10 @@ def main():
     parser.add_argument("--link", action="append", default=[],
                         help="extra object or library for the testbench, linked first")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sweep", action="store_true",
+                        help="run only the seed sweeps, on every seed of each")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with coverage and keep the data file of every passing run")
     parser.add_argument("--reuse", action="store_true",
                         help="run with the testbench already built, if there is one")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "top"))
@@ -717,72 +896,76 @@ def main():
         say("0 passed, 1 failed")
         return 1
     library, ref, decode_test = models
+    if args.coverage:
+        for stale in glob.glob(os.path.join(args.out, "*.dat")) + \
+                glob.glob(os.path.join(args.out, "*.failed")) + \
+                glob.glob(os.path.join(args.out, COVERAGE_LIST)):
+            os.remove(stale)
 
     builds = []
     if args.stage == "all":
-        builds = ["full", "mgmt"] if args.build == "both" else [args.build]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=SLOTS.jobs + len(builds)) as pool:
+        builds = ["full", "mgmt"] if args.build == "both" and not args.sweep else \
+            ["full"] if args.sweep else [args.build]
+    queue = Queue()
+    passed = {}
+    tests = []
+    unbuilt = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=SLOTS.jobs + len(builds) + 1) as pool:
         # Build the testbenches while the model is checked against Spike
         building = {pool.submit(build_tb, build, library, args.out, args.top, args.link,
-                                args.reuse): build for build in builds}
+                                args.reuse, args.coverage): build for build in builds}
+        runners = [pool.submit(run_queue, queue, images, args.out, args.coverage, passed)
+                   for _ in range(SLOTS.jobs)]
 
-        result = run([decode_test])
-        say(result.stdout.strip() or "FAIL: decoder check printed nothing")
-        tally(counts, "decoder", result.returncode == 0)
+        if not args.sweep:
+            result = run([decode_test])
+            say(result.stdout.strip() or "FAIL: decoder check printed nothing")
+            tally(counts, "decoder", result.returncode == 0)
 
-        say("INFO: FP arithmetic against Spike")
-        result = SLOTS.call(run, [sys.executable, os.path.join(TOP, "fpu_check.py"), "--out",
-                                  os.path.join(args.out, "fpu")])
-        lines = result.stdout.strip().splitlines()
-        say("\n".join(line for line in lines if not line.startswith("INFO")) or
-            "FAIL: FP arithmetic check printed nothing")
-        tally(counts, "fpu", result.returncode == 0 and bool(lines) and
-              lines[-1].startswith("PASS"))
+            say("INFO: FP arithmetic against Spike")
+            result = SLOTS.call(run, [sys.executable, os.path.join(TOP, "fpu_check.py"), "--out",
+                                      os.path.join(args.out, "fpu")])
+            lines = result.stdout.strip().splitlines()
+            say("\n".join(line for line in lines if not line.startswith("INFO")) or
+                "FAIL: FP arithmetic check printed nothing")
+            tally(counts, "fpu", result.returncode == 0 and bool(lines) and
+                  lines[-1].startswith("PASS"))
 
-        say("INFO: reference model against Spike")
-        p, f = spike_checks(images, ref, os.path.join(args.out, "prog"), range(4))
-        counts["passed"] += p
-        counts["failed"] += f
+            say("INFO: reference model against Spike")
+            p, f = spike_checks(images, ref, os.path.join(args.out, "prog"), range(4))
+            counts["passed"] += p
+            counts["failed"] += f
 
-        # Queue every test of a build as soon as its testbench is built
-        tests = {}
+        # Queue the runs of a build, longest first, as soon as its testbench is built
         for future in concurrent.futures.as_completed(building):
             build = building[future]
             binary = future.result()
             if binary is None:
                 counts["failed"] += 1
+                unbuilt.append(build)
                 continue
-            threads = 4 if build == "full" else 2
-            for name, test_builds, programs, plusargs in TESTS:
-                if build not in test_builds or (args.only and args.only not in name):
-                    continue
-                tests[pool.submit(run_listed_test, binary, build, name, programs[:threads],
-                                  plusargs, images, args.seed, args.out)] = f"{name}_{build}"
-            if build != "full":
-                continue
-            for name, programs, thresholds in SUSP_TESTS:
-                if args.only and args.only not in name:
-                    continue
-                tests[pool.submit(run_susp_test, binary, name, programs, thresholds, images,
-                                  args.seed, args.out)] = f"{name}_full"
-            for name, programs in FAIR_TESTS:
-                if args.only and args.only not in name:
-                    continue
-                tests[pool.submit(run_fair_test, binary, name, programs, images, args.seed,
-                                  args.out)] = f"{name}_full"
-            for name, programs in SUSP_BOUND_TESTS:
-                if args.only and args.only not in name:
-                    continue
-                tests[pool.submit(run_susp_bound_test, binary, name, programs, images,
-                                  args.seed, args.out)] = f"{name}_full"
-            for name, programs in FP_RESERVE_TESTS:
-                if args.only and args.only not in name:
-                    continue
-                tests[pool.submit(run_fp_reserve_test, binary, name, programs, images,
-                                  args.seed, args.out)] = f"{name}_full"
-        for future in concurrent.futures.as_completed(tests):
-            tally(counts, tests[future], future.result())
+            for test in tests_of(build, args.only, args.seed, args.sweep):
+                tests.append(test)
+                for job in test.runs:
+                    queue.put(expected_length(job), (binary, job))
+        queue.close()
+        for runner in runners:
+            runner.result()
 
+    # Judge every test in list order
+    for test in tests:
+        verdicts = {job.name: passed.get((job.build, job.name), False) for job in test.runs}
+        tally(counts, test.label, test.judge(verdicts, args.out))
+
+    if args.coverage:
+        narrowed = " ".join(f"--{name} {value}" for name, value in
+                            (("build", args.build if args.build != "both" else None),
+                             ("only", args.only), ("top", args.top)) if value)
+        if args.sweep or args.link:
+            narrowed += " --sweep" if args.sweep else " --link"
+        if unbuilt:
+            narrowed += f" (the {' and '.join(unbuilt)} testbench did not build)"
+        write_coverage_list(args.out, tests, passed, narrowed.strip())
     if counts["known"]:
         say(f"INFO: {counts['known']} known failures, not counted below")
     say(f"{counts['passed']} passed, {counts['failed']} failed")
