@@ -200,6 +200,13 @@ def run_test(tree, test, timeout, fresh=True):
     return "crash", f"exit code {code}"
 
 
+def bench_size(unit):
+    """Bytes of a unit bench's sources, which order the units longest build first."""
+    sim = pathlib.Path("dv/unit") / unit / "sim.f"
+    return sum(pathlib.Path(name).stat().st_size for name in sim.read_text().split()
+               if not name.startswith("+") and pathlib.Path(name).exists())
+
+
 def earlier_pass(unit, folders):
     """The log of a passing make test run of a whole unit bench newer than its sources, or None."""
     sim = pathlib.Path("dv/unit") / unit / "sim.f"
@@ -279,7 +286,8 @@ def run(args):
 
     def baseline(unit):
         # Build the unit's bench once and run every test that its rows name, unless make test
-        # has passed the whole bench since its last source change
+        # has passed the whole bench since its last source change. Then the unit's first row
+        # runs alone, so that it fills the compiler cache for the others.
         verdicts = {}
         built = False
         for test in (t for t in tests if bench(t) == unit):
@@ -292,7 +300,14 @@ def run(args):
                 built = True
             report(f"baseline {test}", verdict, detail, start)
             verdicts[test] = verdict
-        return verdicts
+        first = {}
+        if not built:
+            for row in rows:
+                if bench(row["test"]) == unit and verdicts.get(row["test"]) == "passed" \
+                        and row["id"] not in results:
+                    first = dict([mutant(row)])
+                    break
+        return verdicts, first
 
     def mutant(row):
         start = time.time()
@@ -322,11 +337,13 @@ def run(args):
     # Start a unit's rows as soon as its baseline passes on the real RTL
     bases = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = [pool.submit(baseline, unit) for unit in sorted({bench(t) for t in tests})]
+        pending = [pool.submit(baseline, unit) for unit in sorted({bench(t) for t in tests},
+                                                                   key=bench_size, reverse=True)]
         futures = []
         for future in concurrent.futures.as_completed(pending):
-            verdicts = future.result()
+            verdicts, first = future.result()
             bases.update(verdicts)
+            results.update(first)
             futures += [pool.submit(mutant, row) for row in rows
                         if verdicts.get(row["test"]) == "passed" and row["id"] not in results]
         results.update(future.result() for future in futures)
