@@ -119,9 +119,12 @@ coverage:
 $(COV_DIR)/tests.done: $(COV_SOURCES)
 	@$(MAKE) --no-print-directory test COVERAGE=1
 
-# SymbiYosys checks of the formal build
+# SymbiYosys checks of the formal build. The wall-clock limit of a task is only a
+# backstop, so it is set twice the script's default to leave room for a loaded
+# two-core machine.
+FORMAL_TIMEOUT ?= 3600
 formal:
-	@FORMAL_JOBS=$(JOBS) formal/run.sh $(BUILD)/formal
+	@FORMAL_JOBS=$(JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) formal/run.sh $(BUILD)/formal
 
 # Decoder table and reference model against Spike
 spike:

@@ -10,6 +10,7 @@ import glob
 import heapq
 import os
 import re
+import select
 import shutil
 import subprocess
 import sys
@@ -240,14 +241,25 @@ class Slots:
     def __init__(self, jobs):
         self.jobs = jobs
         match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
-        self.fifo = os.open(match.group(1), os.O_RDWR) if match else None
+        self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK) if match else None
         # Under make, the slot of this script's own recipe is taken first
         self.own = threading.Semaphore(jobs if self.fifo is None else 1)
 
     def acquire(self):
-        if self.own.acquire(blocking=self.fifo is None):
+        if self.fifo is None:
+            self.own.acquire()
             return None
-        return os.read(self.fifo, 1)
+
+        # Wait for the own slot or a token, whichever is free first. A waiting read of the fifo
+        # alone would leave the own slot idle while other recipes hold every token.
+        while True:
+            if self.own.acquire(blocking=False):
+                return None
+            select.select([self.fifo], [], [], 0.2)
+            try:
+                return os.read(self.fifo, 1)
+            except BlockingIOError:
+                continue
 
     def release(self, token):
         if token is None:
