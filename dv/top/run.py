@@ -293,11 +293,23 @@ RUN_TIMEOUT = int(os.environ.get("RUN_TIMEOUT", "3600"))
 # taken from its measurement interval, or from this list of the longest other runs, in
 # thousands of cycles; any other run is taken to be short.
 RUN_KILOCYCLES = {
-    "fill_starve": 100,
-    "susp_corner": 100,
-    "recovery_rename_loss_wrong_path": 100,
-    "recovery_rename_loss_regs": 100,
-    "cov_susp_thread2": 100,
+    "fill_starve": 150,
+    "susp_corner": 150,
+    "recovery_rename_loss_wrong_path": 150,
+    "recovery_rename_loss_regs": 150,
+    "cov_susp_thread2": 150,
+    "reserve_four": 122,
+    "fe_starve": 113,
+    "reset_mid_traffic": 107,
+    "mix_four": 95,
+    "mix_two": 95,
+    "ptrchase_alone": 93,
+    "mix_two_x0": 64,
+    "mix_three": 58,
+    "release_backpressure": 56,
+    "walk_mispredicts": 50,
+    "ilp_alone": 41,
+    "random1_alone": 42,
 }
 RUN_KILOCYCLES_DEFAULT = 20
 
