@@ -291,7 +291,7 @@ RUN_TIMEOUT = int(os.environ.get("RUN_TIMEOUT", "3600"))
 
 # Runs start longest first, so that the last ones to finish are short. A run's length is
 # taken from its measurement interval, or from this list of the longest other runs, in
-# thousands of cycles; any other run is taken to be short.
+# thousands of cycles. Any other run is taken to be short.
 RUN_KILOCYCLES = {
     "fill_starve": 150,
     "susp_corner": 150,
