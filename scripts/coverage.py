@@ -93,6 +93,9 @@ def collect(out, partial):
     listing = os.path.join(out, "top", top.COVERAGE_LIST)
     if not os.path.exists(listing):
         missing(f"no list of top-level runs in {os.path.relpath(listing, out)}")
+        # Take the data there is, for a look at a run that is still going
+        if partial:
+            data += sorted(glob.glob(os.path.join(out, "top", "*.dat")))
         return data, ok
     with open(listing) as handle:
         lines = handle.read().splitlines()
