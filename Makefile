@@ -11,11 +11,14 @@ UNITS      := $(notdir $(wildcard dv/unit/*))
 
 # Verilator writes the C++ here and the recursive make below compiles it, so the
 # compile shares the job slots of make -j instead of starting jobs of its own.
-# A unit bench runs for seconds and takes minutes to compile, so it is compiled
-# without optimization.
 VL_TEST_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                 --x-initial unique --x-assign unique \
-                 -CFLAGS "-O0 -std=c++17"
+                 --x-initial unique --x-assign unique
+
+# Compile a unit bench without optimization, because most benches run for
+# seconds and take minutes to compile. The rks_exu and rks_iq benches simulate
+# for minutes at -O0, so they are optimized.
+UNITS_OPTIMIZED := rks_exu rks_iq
+UNIT_CFLAGS      = $(if $(filter $*,$(UNITS_OPTIMIZED)),-O1,-O0) -std=c++17
 VL_MAKE_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 # COVERAGE=1 builds every testbench with line and user coverage under $(COV_DIR)
@@ -65,7 +68,8 @@ elab: tools-check
 unit-%: tools-check FORCE
 	@echo "unit: building $*$(if $(COVERAGE), with coverage)"
 	@mkdir -p $(UNIT_DIR)
-	@$(VERILATOR) $(VL_TEST_FLAGS) $(if $(COVERAGE),$(VL_COV_FLAGS)) --Mdir $(UNIT_DIR) -o Vtb \
+	@$(VERILATOR) $(VL_TEST_FLAGS) -CFLAGS "$(UNIT_CFLAGS)" $(if $(COVERAGE),$(VL_COV_FLAGS)) \
+	  --Mdir $(UNIT_DIR) -o Vtb \
 	  --top-module tb_$* -f dv/unit/$*/sim.f $(wildcard dv/unit/$*/*.c dv/unit/$*/*.cpp) \
 	  > $(UNIT_DIR)/build.log 2>&1 || { tail -40 $(UNIT_DIR)/build.log; echo "unit: $* failed"; exit 1; }
 	@$(MAKE) -s $(VL_MAKE_JOBS) -C $(UNIT_DIR) -f Vtb_$*.mk Vtb \
