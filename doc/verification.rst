@@ -135,6 +135,8 @@ compiler. Run everything from the repository root:
    python3 dv/top/run.py --stage spike    # programs and the Spike check only
    python3 dv/top/run.py --build full --only mix
    python3 dv/top/run.py --build full --reuse   # skip the Verilator build
+   python3 dv/top/run.py --coverage --out build/cov/top   # coverage build
+   python3 dv/top/run.py --sweep          # seed sweeps only (make sweep)
 
 The script builds every program once per thread base, checks the decoder's
 uop fields against a table of 97 hand-written encodings (47 integer, 50 FP),
@@ -145,6 +147,20 @@ build's file list and runs the test list with fixed seeds. It prints a
 exits non-zero on any failure, and a missing tool is a failure. Output goes to
 ``build/top``: the programs and Spike logs under ``prog``, a log per test and
 the Verilator build directories.
+
+A test of several runs, such as a suspension test with its runs off and on,
+is split into its simulations, and every simulation of both builds waits in
+one queue. A simulation starts when it gets a job slot, longest first, by its
+measurement interval or by the list of long runs at the top of the script.
+The tests are judged in list order once every simulation has ended. A
+simulation that runs longer than ``RUN_TIMEOUT`` seconds of wall-clock time
+(3,600 by default, set in the environment) is stopped and fails. The limit is
+only a backstop, because every test has a watchdog in cycles.
+
+``--coverage`` builds both testbenches with coverage, as ``make test
+COVERAGE=1`` does, and keeps the data file of every simulation beside its log
+(see Coverage). ``--sweep`` runs only the seed sweeps, which CI leaves out
+(see `Continuous integration`_).
 
 A single test can be rerun from its log directory with the same plusargs, for
 example:
@@ -158,6 +174,147 @@ example:
 The testbench is built with ``--x-initial unique --x-assign unique`` and
 assertions on, and every test runs with ``+verilator+rand+reset+2``, so the
 block starts from random state.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` on a clean machine. It installs its packages and then runs
+four stages, each as ``make -jN`` with N from ``nproc``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Command
+     - What it runs
+   * - Lint, elab and test
+     - ``make -jN COVERAGE=1 lint elab test``
+     - Lint and elaboration of both builds, then the Spike checks, every
+       top-level test of both builds and every unit bench, all built with
+       coverage
+   * - Coverage
+     - ``make -jN coverage``
+     - Merge and report of the data that the test stage left (see Coverage)
+   * - Formal
+     - ``make -jN formal``
+     - The SymbiYosys jobs (see `Formal checks`_)
+   * - Mutants
+     - ``make -jN mutants``
+     - The mutant rows, each on its own copy
+
+The first stage is the test command of the README, with ``COVERAGE=1`` added,
+so every testbench is built once, with coverage, and every test runs once.
+``make test`` without ``COVERAGE=1`` builds and runs the same tests without
+coverage, and ``make coverage`` alone runs ``make test COVERAGE=1`` first when
+a source file is newer than the data of its last whole run.
+
+Each stage prints its wall time and the CPU seconds of its processes. The last
+line of a run reads ``N passed, N failed`` and counts the checks of the
+top-level runner (from its closing line) and the unit benches (from their
+``unit: NAME passed`` and ``unit: NAME failed`` lines). Known failures are
+printed above it and not counted in it. When the runner printed no count, the
+line is left out. The run exits non-zero when any stage fails.
+
+Where the checks run
+~~~~~~~~~~~~~~~~~~~~
+
+CI measures every target once. The only runs that are left to ``make sweep``
+repeat a measurement on further seeds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - CI
+     - ``make sweep``
+   * - Decoder, FP arithmetic and reference model against Spike
+     - every program
+     - none
+   * - Tests of the test list, suspension, fairness and FP reserve tests
+     - every test, seed 1
+     - none
+   * - ``susp_bound_two``, ``susp_bound_mixed``, ``susp_bound_one``
+     - seed 1, suspension off, at TH_IH = 103 and at the reset thresholds
+     - seeds 1, 2 and 3, judged by the smallest gain
+   * - Unit benches
+     - every bench, seed 1
+     - none
+
+``make sweep`` builds the full testbench without coverage in
+``build/sweep`` and runs only the seed sweeps.
+
+Build and job slots
+~~~~~~~~~~~~~~~~~~~
+
+Builds and simulations share make's job slots, so a stage never runs more
+jobs than there are cores. The top-level runner is started first, because its
+two testbenches take longest to build, and the unit benches follow, those with
+the longest builds (``rks_rob``, ``rks_prf`` and ``rks_iq``) first. The
+runner's simulations start longest first, so the stage ends on short ones.
+
+Most unit benches run for seconds and take minutes to compile, so their C++ is
+compiled with ``-O0``. The ``rks_exu`` and ``rks_iq`` benches are compiled with
+``-O1``, because at ``-O0`` they simulate for about 700 and 100 CPU seconds.
+The top-level testbenches are compiled with ``-O1``, because their
+simulations take most of their time. When ccache is installed,
+the C++ compile goes through it (``build/ccache``). The coverage build adds
+``--coverage-line --coverage-user`` and ``dv/coverage/testbench.vlt``, which
+turns counters off in the testbench classes, unit benches and checkers, whose
+lines the report does not read.
+
+The mutant rows need their bench to pass on the real RTL first. When the
+bench passed in ``make test`` after its last source change, that run stands
+for the baseline, and the unit's first row runs alone before its others, so
+that it fills the compiler cache for them. Otherwise the bench is built and run
+once more as the baseline.
+
+Run times
+~~~~~~~~~
+
+The requirements aim at half an hour for the whole run with coverage. A CI run
+must also end within 120 minutes on a machine that may have only two cores.
+
+The figures below come from one run of ``CI=true bash .ci/run`` on a clean
+clone, limited to two cores with ``taskset -c 0,1`` (``nproc`` reads 2), on an
+eight-core machine shared with other builds and a synthesis run (load average
+23 to 42). The formal and mutants stages were timed at the same time on a
+second clone and two other cores, where the mutant baselines were built,
+because no test stage had run there. The wall times are those of that load,
+not of two idle cores. The CPU seconds are those of the stage's own
+processes, so half of them is what two idle cores would need at least.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - CPU time
+     - Result
+   * - Package install
+     - 8 s
+     - 5 s
+     - passed
+   * - Lint, elab and test
+     - not ended after 73 minutes
+     - not yet known
+     - by then seven unit benches, the full testbench (built in 24
+       minutes) and 15 of the 83 top-level simulations had passed
+   * - Coverage
+     - not reached
+     - not reached
+     - not run
+   * - Formal, timed apart
+     - 539 s
+     - 444 s
+     - passed
+   * - Mutants, timed apart
+     - not ended after 45 minutes
+     - not yet known
+     - 38 of the 41 rows and baselines done, every row so far killed
+
+The run was made before the ``rks_exu`` and ``rks_iq`` benches were compiled
+with ``-O1``. At ``-O0`` the ``rks_exu`` bench simulated for 591 CPU seconds
+in the test stage, with coverage, and for 708 in its mutant baseline.
 
 Test programs
 -------------
@@ -1185,7 +1342,7 @@ Run ``make formal`` from the repository root. You need SymbiYosys, Yosys with
 time, longest first, and prints one line per property or cover point with its
 depth and run time. It exits non-zero on a failed or undecided check, an
 unreached cover point, a missing tool, or a task that runs longer than
-``FORMAL_TIMEOUT`` seconds (1,800 by default).
+``FORMAL_TIMEOUT`` seconds (1,800 by default, and 3,600 in ``make formal``).
 
 A bounded result of depth *d* means that no assertion fails in the first *d*
 cycles after reset, the reset cycle included. Because an assertion is sampled
@@ -1515,28 +1672,32 @@ Suspension tests
    * - ``susp_bound_two``
      - full
      - ``chase_hold`` twice, ``alu_regs`` twice
-     - Suspension target with both thresholds binding, three seeds
+     - Suspension target with both thresholds binding, on seed 1 in CI and
+       on three seeds in ``make sweep``
    * - ``susp_bound_mixed``
      - full
      - ``chase_hold`` twice, ``ilp_regs``, ``alu_regs``
-     - Suspension target with both thresholds binding, three seeds
+     - Suspension target with both thresholds binding, on seed 1 in CI and
+       on three seeds in ``make sweep``
    * - ``susp_bound_one``
      - full
      - ``chase_hold``, ``alu_regs``, ``ilp_regs``, ``alu_regs``
-     - Suspension target with both thresholds binding, three seeds
+     - Suspension target with both thresholds binding, on seed 1 in CI and
+       on three seeds in ``make sweep``
 
 Both thresholds binding
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The ``susp_bound`` tests measure the suspension target with TH_IH = 103 (40%,
 the lowest value tried in section 5.2 of the reference document) and
-TH_O = 184. Each mix runs on seeds 1, 2 and 3, and for each seed
+TH_O = 184. Each mix runs on seed 1 in ``make test`` and on seeds 1, 2
+and 3 in ``make sweep``, and for each seed
 three times from reset with the measurement of the ``susp_gain`` tests:
 suspension off, suspension on at these thresholds, and suspension on at the
 reset thresholds (TH_O = 184, TH_IH = 154). The thresholds act only while
 CTRL.SUSP_EN is set, so the run with suspension off is the baseline of both. A
 test passes when every run passes the reference-model check and the smallest
-gains over the three seeds at TH_IH = 103 meet the target. The gains at the
+gains over its seeds at TH_IH = 103 meet the target. The gains at the
 reset thresholds are printed with no target, but their runs must pass the
 reference-model check as well.
 
@@ -1560,4 +1721,5 @@ Row for the Targets table:
      - ``susp_gain_chase``, ``susp_gain_three`` and ``susp_gain_mixed``: each
        thread's commits in cycles 16,384 to 139,264, TH_O = 184, TH_IH = 0.
        ``susp_bound_two``, ``susp_bound_mixed`` and ``susp_bound_one``: the
-       same with TH_IH = 103, smallest gain over seeds 1 to 3
+       same with TH_IH = 103, on seed 1 in CI and the smallest gain over
+       seeds 1 to 3 in ``make sweep``

@@ -86,12 +86,19 @@ it to show that it passes on the real RTL, and then gives every row its own copy
 the run to the rows of the units listed, `--only` to the rows listed, and `--waive` names the
 waived rows.
 
+A test without plusargs needs no baseline run when `make test` passed the whole bench after the
+last change of its sources (its `sim.f` files, the files of its `dv/unit` folder, `rtl/*.svh` and
+the Makefile). `--baseline` names the folders of those runs, and `make mutants` passes
+`build/unit` and `build/cov/unit`. The unit's first row then runs alone before its others, so
+that its build fills the compiler cache for them. The units start with the largest benches.
+
 Rows run side by side, `-j` at a time (the core count by default), and each compiles in one job.
 When ccache is installed, the Makefile passes it to Verilator's build as `OBJCACHE`, and every
-row shares one cache (`build/ccache` for `make mutants`, which `make test` has filled). A row then
-takes the objects of the files that its fault leaves unchanged from the cache and compiles only
-the rest, which is usually one file of the flattened design. Without ccache, every row compiles
-its whole bench.
+row shares one cache (`build/ccache` for `make mutants`). A row then takes the objects of the files
+that its fault leaves unchanged from the cache, which the baseline or the unit's first row has
+filled, and compiles only the rest (3 of the 20 files of the `rks_alloc` bench for M01). Without
+ccache, every row compiles its whole bench. The unit benches other than `rks_exu` and `rks_iq`
+are compiled with `-O0`, because their compile, not their run, takes most of a row's time.
 
 | Verdict | Meaning | Fails the run |
 | --- | --- | --- |
@@ -100,7 +107,7 @@ its whole bench.
 | survived | The testbench passed, and eqy did not prove equivalence | yes, unless waived |
 | no build | The copy did not build | yes, and the row leaves the table |
 | line gone | The line is at neither its number nor a unique place in its file | yes, and the row leaves the table |
-| time-out | The wall-clock limit (`--timeout`, 900 s) expired | yes |
+| time-out | The wall-clock limit (`--timeout`, 2,700 s) expired | yes |
 | crash | The simulation ended without a verdict | yes |
 | not run | The testbench fails on the real RTL, so its rows prove nothing | yes |
 
