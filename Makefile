@@ -36,7 +36,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model coverage formal mutants spike synth sweep top tools-check FORCE
+.PHONY: all lint elab test model coverage formal formal-deep mutants spike synth sweep top tools-check FORCE
 
 all: lint elab test
 
@@ -130,6 +130,10 @@ FORMAL_TIMEOUT ?= 3600
 formal:
 	@FORMAL_JOBS=$(JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) formal/run.sh $(BUILD)/formal
 
+# Deeper bounded checks of the formal build, outside CI
+formal-deep:
+	@FORMAL_JOBS=$(JOBS) FORMAL_SET=deep formal/run.sh $(BUILD)/formal-deep
+
 # Decoder table and reference model against Spike
 spike:
 	@python3 dv/top/run.py --stage spike --jobs $(JOBS)
@@ -149,3 +153,11 @@ UNITS_FIRST := rks_rob rks_prf rks_iq
 test: top $(addprefix unit-,$(filter $(UNITS),$(UNITS_FIRST)) $(filter-out $(UNITS_FIRST),$(UNITS)))
 	@echo "test: $(words $(UNITS)) unit benches and the top-level tests passed"
 	@$(if $(COVERAGE),mkdir -p $(COV_DIR) && touch $(COV_DIR)/tests.done,true)
+
+# Layout of the layout build, then gate-level checks of its netlist, outside CI
+.PHONY: pnr gate
+pnr:
+	@syn/pnr.sh
+
+gate:
+	@python3 dv/gate/run_gate.py --jobs $(JOBS)

@@ -10,7 +10,7 @@ the block's ports and registers is specified in :doc:`interface`.
 Builds
 ------
 
-One source gives three builds. The build is selected by a define in its file
+One source gives four builds. The build is selected by a define in its file
 list, and every size comes from ``rks_pkg``.
 
 .. list-table::
@@ -20,42 +20,52 @@ list, and every size comes from ``rks_pkg``.
      - Full (``rks_full.f``)
      - Management (``rks_mgmt.f``)
      - Formal (``rks_formal.f``)
+     - Layout (``rks_layout.f``)
    * - Threads
      - 4
+     - 2
      - 2
      - 2
    * - Integer physical registers
      - 192
      - 96
      - 48
+     - 72
    * - FP physical registers
      - 160
      - none
      - none
+     - 72
    * - Renamed integer registers per thread
      - 31
      - 31
      - 19
+     - 31
    * - ROB entries
      - 128
      - 64
+     - 16
      - 16
    * - Checkpoints (per thread)
      - 16 (6)
      - 16 (6)
      - 4 (3)
+     - 4 (3)
    * - Issue queues
      - INT0, INT1, MEM, FP, 16 entries each
      - INT0, INT1, MEM, 16 entries each
      - INT0, INT1, MEM, 4 entries each
+     - INT0, INT1, MEM, FP, 4 entries each
    * - Rename buffer per thread
      - 8
      - 8
+     - 4
      - 4
    * - Suspension window
      - 256 to 65,536
      - 256 to 65,536
      - 8 to 64
+     - 256 to 65,536
 
 The management build has no FP maps, free list, queue or ports. Its top level
 has no FP ports at all.
@@ -410,9 +420,9 @@ no other thread loses that rename cycle. The pick of the resolution cycle
 cannot leave the mispredicting thread out, because ALU0 decides the
 mispredict in that cycle. rks_alloc therefore orders a thread with a branch or
 jump in ALU0's register read behind the others one cycle ahead, from rks_iq's
-issue register. Its wrong-path group is then picked in the resolution cycle
-only when no other thread can rename, and its loss at RN1 in the squash cycle
-costs nobody a rename cycle.
+issue register, even when the thread is starved. Its wrong-path group is then
+picked in the resolution cycle only when no other thread can rename, and its
+loss at RN1 in the squash cycle costs nobody a rename cycle.
 
 Every path between units starts or ends at a flop. Besides the RN0 pick, the
 five paths below pass through a unit with no flop on them. Each starts and
@@ -631,10 +641,9 @@ enabled it orders eligible threads by uops renamed but not issued
 (``icount_i``), ties round-robin, and a thread that was eligible but not
 picked for 16 cycles goes first. With ICOUNT disabled the order is
 round-robin. A thread whose branch or jump resolves in the cycle of the order
-goes behind the others. rks_disp picks the first admissible thread in that
-order, except that a thread restored
-from a checkpoint wins the first cycle in which its correct-path group is
-admissible. A suspended thread (``susp_o``) never wins.
+goes behind the others, starved or not. rks_disp picks the first admissible
+thread in that order, except that a thread restored from a checkpoint wins the
+first cycle in which its correct-path group is admissible. A suspended thread (``susp_o``) never wins.
 
 The suspension policy follows the reference document on thread suspension for
 physical register file allocation (Wang and Lin, "Efficient Physical Register
@@ -783,28 +792,47 @@ thread is admitted, squashed again or made inactive. ICOUNT is the thread's
 queue reservations. ``lsu_squash_o`` carries ``lq_none`` or ``sq_none`` when
 the new tail, wrap bit included, equals the tail before the squash.
 
-Every thread that stays active, outside a drain and a walk, not behind a
-serializing uop and with an admissible head group, is picked within
-``WINDOW_MAX + 4 x STARVE_LIMIT`` cycles (65,600 in the full build, 128 in the
-formal build). The assertion ``a_progress`` checks it.
+The progress bound of the interface specification (section Rename progress)
+rests on two rules. A thread that is eligible and not picked becomes starved
+within ``STARVE_LIMIT`` cycles and then leads the order, and a starved thread
+is put last for resolving at most ``IQ_SIZE`` times between its picks. The
+wait of every active thread whose own needs for its head uop can be met is
+checked in simulation by ``a_progress``, which leaves out suspended cycles and
+compares the rest with ``PROGRESS_BOUND``. Each suspension is checked against
+its window by ``a_susp_length`` in rks_alloc. The own needs are room in the
+thread's ROB partition, LQ and SQ and under its queue cap, and for the integer
+registers and the queue of the head uop either room or fewer held than the
+reserve. FP registers count only with room, because rks_disp does not see the
+FP occupancy. Cycles of a drain, a walk of the thread, a block behind a
+serializing uop and the thread's squash cycle restart the count. The narrower
+``a_progress_admissible`` counts only cycles with an admissible head group and
+compares them with ``WINDOW_MAX + PROGRESS_BOUND`` (65,616 in the full build,
+132 in the formal build). It is the property of the formal progress job.
 
 Thread select and suspension (rks_alloc)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The priority order puts active threads first. With ICOUNT enabled it then
-puts starved threads first. Next, with ICOUNT enabled or not, it puts last a
-thread that is resolving, then orders by fewer renamed-but-unissued uops (with
-ICOUNT enabled) and then by the round-robin distance from the pointer, which
-moves to the picked thread plus one on every pick.
+The priority order puts active threads first. Next, with ICOUNT enabled or
+not, it puts last a thread that is resolving. With ICOUNT enabled it then puts
+starved threads first, then orders by fewer renamed-but-unissued uops, and
+then by the round-robin distance from the pointer, which moves to the picked
+thread plus one on every pick.
 
 A thread's starvation count rises in every cycle in which it is eligible and
 not picked, stops at 16 and clears on a pick or when the thread goes
 inactive. The order registered at the end of a cycle treats a thread as
 starved when its count is 16, or is 15 and the thread is eligible in that
 cycle. This one rule is used in two places. With ICOUNT enabled a starved
-thread leads the order, unless it is the thread picked in that cycle. With
-ICOUNT enabled or not, a starved thread is never put last for resolving, so
-the progress bound of rks_disp still holds.
+thread leads the order, unless it is the thread picked in that cycle or it is
+resolving. A starved thread that is resolving is put last like any other,
+because its group picked in the resolution cycle is discarded if the branch
+mispredicts, and another thread would lose that rename cycle. Such demotions
+are counted between two picks of the thread, and after ``IQ_SIZE`` of them a
+starved thread keeps its place. A thread that is not picked adds no INT0
+entries, so it has at most ``IQ_SIZE`` branches left to resolve, and the limit
+is never reached in operation. It keeps the progress bound whatever
+``alu0_rr_i`` carries. The count clears on a pick of the thread and when it
+goes inactive.
 
 A thread is resolving when ``alu0_rr_i``, rks_iq's issue register of ALU0,
 holds its branch, JAL or JALR. That uop is in EX, and resolves, in the next
@@ -1192,3 +1220,114 @@ runs list, times the linked build and writes ``build/syn/<build>/summary.txt``.
 ``RKS_SYN_JOBS`` caps the unit runs at a time and ``RKS_SYN_LAUNCH`` is put in
 front of each run, for example a lock wrapper. ``RKS_SYN_JOB_GB`` is the memory
 a unit run may take (4 GB unless you set it).
+
+Layout
+~~~~~~
+
+Neither shipped build fits one layout run on the flow, so ``make pnr`` lays
+out the layout build (``rks_layout.f``). It is ``rks_top`` from the same
+source with every unit, the whole pipeline and FP, at reduced sizes:
+
+- Two threads, so that the thread pick, the ROB partition and the reserve rule
+  still have two threads to act on.
+- 31 renamed integer registers per thread, so that the testbench can run
+  ordinary compiled programs on the netlist.
+- 72 integer and 72 FP registers. A shared pool of 10 and 8 registers is the
+  smallest that is a multiple of the four picker banks and at least the depth
+  of the pre-pick queue.
+- A 16-entry ROB (8 entries a thread with both threads active), four
+  checkpoints (three a thread), four entries in every issue queue and rename
+  buffer, and four LQ and SQ entries a thread.
+
+The window range and every latency are those of the full build, because they
+change only counter widths.
+
+The layout build is still far above 40,000 cells, the size past which a
+block is laid out at reduced sizes or unit by unit. Most of its cells are read
+and write ports at 64 bits (the register file read muxes and bypass network,
+the rename maps, the ROB payload and the issue-queue payload), which shrink
+little with the entry counts. The README gives the count.
+
+Running the layout
+^^^^^^^^^^^^^^^^^^
+
+``make pnr`` runs ``syn/pnr.sh``:
+
+#. ``syn/build.sh layout`` synthesizes the units, their parts and the top of
+   the layout build as ``make synth`` does, and ``syn/link.sh`` times them
+   linked (``build/syn/layout/summary.txt``). A flat Yosys run of the whole
+   top needs more memory than the units synthesized alone. The step is
+   skipped when the netlists are newer than every file in ``rtl/``.
+#. The stock flow takes the unit netlists (``SYNTH_NETLIST_FILES``) and runs
+   floorplan, placement, clock tree synthesis, global and detailed route and
+   the final report in ``build/pnr``, with ``syn/config.mk`` and
+   ``syn/rks.sdc`` at 400 MHz. ``NUM_CORES`` sets its threads (3 unless you
+   set it). Run ``make pnr`` again to resume after the last completed step.
+#. ``syn/pnr_figures.py`` reads the reports and prints the figures below. It
+   fails on a missing report, a missing figure or a line it cannot parse.
+
+The layout build sets three flow variables in ``syn/config.mk``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Value
+     - Reason
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr_corners.tcl``
+     - Writes the worst setup and hold slack of each corner and the number
+       of unrouted nets to ``6_corners.rpt``, from the final parasitics
+   * - ``SKIP_INCREMENTAL_REPAIR``
+     - 1
+     - Bounds the run time. Setup and hold are repaired after clock tree
+       synthesis.
+   * - ``SKIP_LAST_GASP``
+     - 1
+     - Bounds the run time of the repair
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Read from
+     - Pass when
+   * - Cells, cell area, utilization
+     - ``6_report.json`` (final metrics)
+     - Reported only
+   * - Worst setup and hold slack of corners WC and BC
+     - ``6_corners.rpt``
+     - Setup at WC (slow) and hold at BC (fast) are 0 or more
+   * - Setup and hold TNS over both corners
+     - ``6_report.json``
+     - Reported only
+   * - Router DRC violations
+     - ``5_route_drc.rpt``, checked against ``5_2_route.json``
+     - None
+   * - Routed and unrouted signal nets
+     - ``6_corners.rpt``
+     - No unrouted net, and at least one routed
+
+No timing exception is set. The SDC gives every data port a minimum and a
+maximum delay, and the reset input is timed as a data input.
+
+Gate-level checks
+^^^^^^^^^^^^^^^^^
+
+``make gate`` runs ``dv/gate/run_gate.py`` on the synthesized netlist of the
+layout build, once ``make pnr`` has synthesized it. The script joins the unit
+netlists into one file and simulates it with the ASAP7 cell models of the
+flow (``platforms/asap7/verilog/stdcell``, the RVT files and ``empty.v``).
+
+- The reset check (``dv/gate/tb_reset_x.sv``) runs in Icarus from unknown
+  state. It holds reset for eight cycles with every valid and request input
+  low, releases it after a clock edge and starts an APB read of ID in the
+  first cycle after reset. In reset and in each of the eight cycles after it,
+  every control output must be known: the decode credits, the redirect,
+  squash, issue and writeback-trace valids, the store releases, the commit
+  and rename valids, and the APB ready and error. The ID read must complete
+  with 0x524B0102.
+- The top-level test builds the top-level testbench around the netlist in
+  Verilator and runs ``ilp`` on thread 0 and ``fp_kernels`` on thread 1,
+  checked commit by commit against the reference model. Add ``--rtl`` to run
+  the same test on the RTL of the layout build.

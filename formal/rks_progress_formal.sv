@@ -82,12 +82,24 @@ module rks_progress_formal
       .elig_i      (elig),
       .pick_i      (pick),
       .alu0_rr_i   (alu0_rr_i),
+      .br_res_i    (br_res_i),
       .prio_o      (prio),
       .susp_o      (susp),
       .acc_last_o  (acc_last),
       .susp_count_o(susp_count),
       .susp_valid_o(susp_valid),
       .susp_tid_o  (susp_tid)
+  );
+
+  // Check that every ready thread is picked within one window plus the
+  // stated bound
+  rks_progress_check #(
+      .BOUND(WINDOW_MAX + PROGRESS_BOUND)
+  ) u_progress (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ready_i(u_disp.ready),
+      .pick_i (pick)
   );
 
   // Hold reset for the first cycle only
