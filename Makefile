@@ -16,9 +16,11 @@ VL_TEST_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-s
 
 # Compile a unit bench without optimization, because most benches run for
 # seconds and take minutes to compile. The rks_exu and rks_iq benches simulate
-# for minutes at -O0, so they are optimized.
+# for minutes at -O0, so the code that runs every cycle is optimized there.
+# Verilator's make leaves the code that runs once (OPT_SLOW) at -O0.
 UNITS_OPTIMIZED := rks_exu rks_iq
-UNIT_CFLAGS      = $(if $(filter $*,$(UNITS_OPTIMIZED)),-O1,-O0) -std=c++17
+UNIT_CFLAGS     := -std=c++17
+UNIT_OPT         = OPT_FAST=$(if $(filter $*,$(UNITS_OPTIMIZED)),-O1,-O0)
 VL_MAKE_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 # COVERAGE=1 builds every testbench with line and user coverage under $(COV_DIR)
@@ -72,7 +74,7 @@ unit-%: tools-check FORCE
 	  --Mdir $(UNIT_DIR) -o Vtb \
 	  --top-module tb_$* -f dv/unit/$*/sim.f $(wildcard dv/unit/$*/*.c dv/unit/$*/*.cpp) \
 	  > $(UNIT_DIR)/build.log 2>&1 || { tail -40 $(UNIT_DIR)/build.log; echo "unit: $* failed"; exit 1; }
-	@$(MAKE) -s $(VL_MAKE_JOBS) -C $(UNIT_DIR) -f Vtb_$*.mk Vtb \
+	@$(MAKE) -s $(VL_MAKE_JOBS) -C $(UNIT_DIR) -f Vtb_$*.mk $(UNIT_OPT) Vtb \
 	  >> $(UNIT_DIR)/build.log 2>&1 || { tail -40 $(UNIT_DIR)/build.log; echo "unit: $* failed"; exit 1; }
 	@echo "unit: running $* $(PLUSARGS)"
 	@cd $(UNIT_DIR) && rm -f coverage.dat coverage.failed && \

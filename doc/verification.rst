@@ -267,17 +267,23 @@ Most unit benches run for seconds and take minutes to compile, so their C++ is
 compiled with ``-O0``. The ``rks_exu`` and ``rks_iq`` benches are compiled with
 ``-O1``, because at ``-O0`` they simulate for about 700 and 100 CPU seconds.
 The top-level testbenches are compiled with ``-O1``, because their
-simulations take most of their time. When ccache is installed,
+simulations take most of their time. In every bench only the code that
+Verilator runs each cycle is optimized (``OPT_FAST``). The code that runs
+once, such as the registration of the coverage points, stays at ``-O0``,
+because gcc spends three times as long on it at ``-O1``. When ccache is installed,
 the C++ compile goes through it (``build/ccache``). The coverage build adds
 ``--coverage-line --coverage-user`` and ``dv/coverage/testbench.vlt``, which
 turns counters off in the testbench classes, unit benches and checkers, whose
 lines the report does not read.
 
 The mutant rows need their bench to pass on the real RTL first. When the
-bench passed in ``make test`` after its last source change, that run stands
-for the baseline, and the unit's first row runs alone before its others, so
-that it fills the compiler cache for them. Otherwise the bench is built and run
-once more as the baseline.
+bench passed in ``make test COVERAGE=1`` after its last source change, that
+run stands for the baseline. Otherwise the bench is built and run once more as
+the baseline, and the unit's first row runs alone before its others. The rows
+are built with the coverage flags of the test stage, so the compiler cache
+already holds every file that a fault leaves unchanged, and a row compiles
+only the files that its fault changes (19 of the 20 files of ``rks_regs``
+came from the cache in a trial).
 
 Run times
 ~~~~~~~~~

@@ -16,6 +16,8 @@ import run as top  # noqa: E402  dv/top/run.py, the top-level test list and runn
 # Target of the requirements, in percent of lines and of branches
 TARGET = 90.0
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.txt")
+# File lists of the shipped builds, which name the RTL sources that the report counts
+FILE_LISTS = [os.path.join(ROOT, "rtl", f"rks_{build}.f") for build in ("full", "mgmt")]
 # Cover groups of the test plan, bound to rks_top in the coverage build only
 COVER_SOURCE = top.COVER_SOURCE
 # Cover points of the test plan that the ports cannot show, by the label of their RTL cover
@@ -55,6 +57,28 @@ def read_points(path):
                     keys[name] = value
             points.append((keys, int(count)))
     return points
+
+
+def rtl_files():
+    """Return the RTL sources of the shipped builds, relative to the root, from their file lists."""
+    files = []
+    for listing in FILE_LISTS:
+        with open(listing) as handle:
+            for line in handle:
+                entry = line.split("//", 1)[0].strip()
+                if entry and not entry.startswith(("+", "-")) and entry not in files:
+                    files.append(entry)
+    return files
+
+
+def declared_covers(files):
+    """Return {label: file} of every RKS_COVER property in the RTL sources."""
+    covers = {}
+    for path in files:
+        with open(os.path.join(ROOT, path)) as handle:
+            for label in re.findall(r"`RKS_COVER\(\s*(\w+)", handle.read()):
+                covers[label] = path
+    return covers
 
 
 def unit_of(path, units):
@@ -140,9 +164,10 @@ def load_exclusions():
     return rules
 
 
-def summarize(merged, out, rules):
+def summarize(merged, out, rules, partial):
     """Print line, branch and cover-point figures; return True when every target is met."""
     units = [os.path.basename(path) for path in glob.glob(os.path.join(ROOT, "dv", "unit", "*"))]
+    files = rtl_files()
     sources = {}
     points = {}
     user = {}
@@ -165,8 +190,10 @@ def summarize(merged, out, rules):
                 name = name.replace(code, text)
             user[(path, name)] = user.get((path, name), 0) + count
             continue
-        if not (path.startswith("rtl/") and path.endswith(".sv")):
+        if not path.startswith("rtl/"):
             continue
+        if path not in files and not path.endswith(".svh"):
+            raise ValueError(f"{path} has coverage points but is in no file list of a shipped build")
 
         # Count a statement block as a line and every decision arm as a branch
         arm = keys.get("o", "")
@@ -204,6 +231,21 @@ def summarize(merged, out, rules):
                 path, line = key[0], key[1]
                 handle.write(f"{path}:{line}: {key[3]} {key[4]}: {sources[path][line - 1].strip()}\n")
 
+    # Every module of the file lists must have been measured
+    for path in files:
+        if path in sources:
+            continue
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.read()
+        if re.search(r"^\s*module\b", text, re.M):
+            if partial:
+                say(f"INFO: {path} has no coverage points in the data of this partial report")
+            else:
+                say(f"FAIL: {path} is in a file list but has no coverage points")
+                ok = False
+        else:
+            say(f"INFO: {path} has no coverage points, because it declares no module")
+
     # Count per file and per unit
     table = {}
     for key, count in points.items():
@@ -237,7 +279,7 @@ def summarize(merged, out, rules):
     say(f"INFO: {len(excluded)} points excluded, missed points listed in {missed_log}")
 
     ok &= report_cover_groups(bins)
-    ok &= report_cover_properties(user)
+    ok &= report_cover_properties(user, declared_covers(files))
     return ok
 
 
@@ -293,7 +335,7 @@ def report_cover_groups(bins):
     return ok
 
 
-def report_cover_properties(user):
+def report_cover_properties(user, declared):
     """Print the RTL cover properties and the testbench's own; True when every RTL one is hit."""
     ok = True
 
@@ -305,8 +347,12 @@ def report_cover_properties(user):
             rtl[key] = rtl.get(key, 0) + count
     labels = {label for _, label in rtl}
     for label in RTL_COVER:
+        if label not in declared:
+            say(f"FAIL: cover {label} of the test plan is declared in no RTL file of the file lists")
+            ok = False
+    for label, path in sorted(declared.items()):
         if label not in labels:
-            say(f"FAIL: cover {label} is not an RTL cover property yet")
+            say(f"FAIL: cover {path} {label} is not in the coverage data")
             ok = False
     for (path, label), count in sorted(rtl.items()):
         # Verilator sums a cover property over its generate indices, so one index can't be told apart
@@ -360,7 +406,7 @@ def main():
     top.run(["verilator_coverage", "--annotate", os.path.join(out, "annotate"),
              "--annotate-min", "1", merged], cwd=ROOT)
     try:
-        ok = summarize(merged, out, rules) and complete
+        ok = summarize(merged, out, rules, args.partial) and complete
     except (OSError, ValueError, KeyError) as error:
         say(f"FAIL: {error}")
         ok = False

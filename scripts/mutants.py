@@ -181,12 +181,14 @@ def bench(test):
 def run_test(tree, test, timeout, fresh=True):
     """Run one unit bench in a tree: passed, failed, no build, crash or time-out, and why."""
     target, *plusargs = test.split()
-    build = tree / "build" / "unit" / bench(test)
+    build = tree / "build" / "cov" / "unit" / bench(test)
     if fresh:
         shutil.rmtree(build, ignore_errors=True)
-    # Compile each row in one job; the rows themselves run in parallel
-    code = call(["make", "-s", target, "BUILD=build", "JOBS=1", f"PLUSARGS={' '.join(plusargs)}"],
-                tree, tree / f"{target}.log", timeout)
+    # Compile each row in one job; the rows themselves run in parallel. Build with the
+    # coverage flags of CI's test stage, so that the compiler cache holds every file that
+    # the fault leaves unchanged.
+    code = call(["make", "-s", target, "BUILD=build", "COVERAGE=1", "JOBS=1",
+                 f"PLUSARGS={' '.join(plusargs)}"], tree, tree / f"{target}.log", timeout)
     if code is None:
         return "time-out", ""
     if not (build / "Vtb").exists():

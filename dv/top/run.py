@@ -450,7 +450,7 @@ def build_tb(build, library, out, top_source, link, reuse, coverage):
     mdir = os.path.join(out, f"obj_{build}" + ("_alt" if top_source else ""))
     cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
            "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
-           "-CFLAGS", "-O1 -std=c++17", "--Mdir", mdir, "-o", "Vtb_top", "--top-module",
+           "-CFLAGS", "-std=c++17", "--Mdir", mdir, "-o", "Vtb_top", "--top-module",
            "tb_top", f"-I{os.path.join(ROOT, 'rtl')}", f"-I{TOP}"]
     if coverage:
         cmd += COVERAGE_FLAGS
@@ -475,9 +475,12 @@ def build_tb(build, library, out, top_source, link, reuse, coverage):
     start = time.time()
     result = SLOTS.call(run, cmd, log=os.path.join(out, f"build_{build}.log"), cwd=ROOT)
 
-    # Compile in make's job slots when there are any, so the two builds share the cores
+    # Compile in make's job slots when there are any, so the two builds share the cores.
+    # Only the code that runs every cycle is optimized. The code that runs once, such as
+    # the registration of every coverage point, stays at -O0, where gcc spends a third of
+    # the time on it.
     if result.returncode == 0:
-        compile_cmd = ["make", "-s", "-C", mdir, "-f", "Vtb_top.mk", "Vtb_top"]
+        compile_cmd = ["make", "-s", "-C", mdir, "-f", "Vtb_top.mk", "OPT_FAST=-O1", "Vtb_top"]
         if SLOTS.fifo is None:
             compile_cmd.append(f"-j{max(1, SLOTS.jobs // 2)}")
         result = SLOTS.call(run, compile_cmd, log=os.path.join(out, f"compile_{build}.log"))
