@@ -278,8 +278,8 @@ lines the report does not read.
 
 The mutant rows need their bench to pass on the real RTL first. When the
 bench passed in ``make test COVERAGE=1`` after its last source change, that
-run stands for the baseline. Otherwise the bench is built and run once more as
-the baseline, and the unit's first row runs alone before its others. The rows
+run stands for the baseline, and the unit's first row runs alone before its
+others. Otherwise the bench is built and run once more as the baseline. The rows
 are built with the coverage flags of the test stage, so the compiler cache
 already holds every file that a fault leaves unchanged, and a row compiles
 only the files that its fault changes (19 of the 20 files of ``rks_regs``
