@@ -144,8 +144,9 @@ spike:
 top:
 	@python3 dv/top/run.py --jobs $(JOBS) $(if $(COVERAGE),--coverage --out $(COV_DIR)/top)
 
-# Seed sweeps, outside CI: every seed of the suspension mixes that make test
-# measures on its first seed
+# Runs that repeat a measurement of make test, outside CI: every seed of the
+# suspension mixes that make test measures on its first seed, the same mixes at
+# the reset thresholds, and the suspension mixes that are not register-bound
 sweep:
 	@python3 dv/top/run.py --jobs $(JOBS) --sweep --out $(BUILD)/sweep
 

@@ -147,7 +147,7 @@ compiler. Run everything from the repository root:
    python3 dv/top/run.py --build full --only mix
    python3 dv/top/run.py --build full --reuse   # skip the Verilator build
    python3 dv/top/run.py --coverage --out build/cov/top   # coverage build
-   python3 dv/top/run.py --sweep          # seed sweeps only (make sweep)
+   python3 dv/top/run.py --sweep          # runs of make sweep only
 
 The script builds every program once per thread base, checks the decoder's
 uop fields against a table of 97 hand-written encodings (47 integer, 50 FP),
@@ -170,8 +170,8 @@ only a backstop, because every test has a watchdog in cycles.
 
 ``--coverage`` builds both testbenches with coverage, as ``make test
 COVERAGE=1`` does, and keeps the data file of every simulation beside its log
-(see Coverage). ``--sweep`` runs only the seed sweeps, which CI leaves out
-(see `Continuous integration`_).
+(see Coverage). ``--sweep`` runs only the runs that CI leaves out (see
+`Continuous integration`_).
 
 A single test can be rerun from its log directory with the same plusargs, for
 example:
@@ -229,8 +229,12 @@ line is left out. The run exits non-zero when any stage fails.
 Where the checks run
 ~~~~~~~~~~~~~~~~~~~~
 
-CI measures every target once. The only runs that are left to ``make sweep``
-repeat a measurement on further seeds:
+CI measures every target once. ``make sweep`` holds the runs that repeat a
+measurement that CI already makes: the suspension target on further seeds,
+the same mixes at the reset thresholds, which are reported with no target,
+and the ``susp_gain`` mixes, which are not register-bound (see `Thread
+suspension`_). Every run of ``make sweep`` still passes the reference-model
+check and the testbench's assertions.
 
 .. list-table::
    :header-rows: 1
@@ -241,18 +245,26 @@ repeat a measurement on further seeds:
    * - Decoder, FP arithmetic and reference model against Spike
      - every program
      - none
-   * - Tests of the test list, suspension, fairness and FP reserve tests
+   * - Tests of the test list, fairness and FP reserve tests
      - every test, seed 1
      - none
    * - ``susp_bound_two``, ``susp_bound_mixed``, ``susp_bound_one``
-     - seed 1, suspension off, at TH_IH = 103 and at the reset thresholds
-     - seeds 1, 2 and 3, judged by the smallest gain
+     - seed 1, suspension off and at TH_IH = 103
+     - seeds 1, 2 and 3, suspension off, at TH_IH = 103 (judged by the
+       smallest gain) and at the reset thresholds (reported)
+   * - ``susp_gain_chase``, ``susp_gain_three``, ``susp_gain_mixed``
+     - none
+     - seed 1, suspension off and on
    * - Unit benches
      - every bench, seed 1
      - none
+   * - ``make formal-deep``, ``make model``, ``make synth``, ``make pnr``,
+       ``make gate``
+     - none
+     - none (each is its own target)
 
 ``make sweep`` builds the full testbench without coverage in
-``build/sweep`` and runs only the seed sweeps.
+``build/sweep``.
 
 Build and job slots
 ~~~~~~~~~~~~~~~~~~~
@@ -1869,7 +1881,9 @@ and ILP threads. The ILP and ALU programs loop until ``mcycle`` reaches
 ROB partition.
 
 Each ``susp_gain`` test runs its mix twice on the same build with the same
-seed. Both runs write WINDOW (1,024), TH_O and TH_IH in the first window and
+seed, in ``make sweep``, because these mixes are not register-bound (see the
+known issues of the README) and the ``susp_bound`` tests below measure the
+target in CI. Both runs write WINDOW (1,024), TH_O and TH_IH in the first window and
 differ only in CTRL.SUSP_EN. The IPC of a thread is its commits in cycles
 16,384 to 139,264 (120 windows) divided by 122,880. A run fails if a program
 ends before that interval does, so a program that ends early cannot distort
@@ -1993,15 +2007,15 @@ Suspension tests
    * - ``susp_gain_chase``
      - full
      - ``chase_regs`` twice, ``alu_regs`` twice
-     - Suspension target, two chases beside two ALU streams
+     - Suspension target, two chases beside two ALU streams, in ``make sweep``
    * - ``susp_gain_three``
      - full
      - ``chase_regs`` three times, ``alu_regs``
-     - Suspension target, three chases beside one ALU stream
+     - Suspension target, three chases beside one ALU stream, in ``make sweep``
    * - ``susp_gain_mixed``
      - full
      - ``chase_regs`` twice, ``ilp_regs``, ``alu_regs``
-     - Suspension target, all three classes
+     - Suspension target, all three classes, in ``make sweep``
    * - ``susp_corner``
      - full
      - ``ilp_regs`` three times, ``alu_regs``
@@ -2028,15 +2042,15 @@ Both thresholds binding
 
 The ``susp_bound`` tests measure the suspension target with TH_IH = 103 (40%,
 the lowest value tried in section 5.2 of the reference document) and
-TH_O = 184. Each mix runs on seed 1 in ``make test`` and on seeds 1, 2
-and 3 in ``make sweep``, and for each seed
-three times from reset with the measurement of the ``susp_gain`` tests:
-suspension off, suspension on at these thresholds, and suspension on at the
-reset thresholds (TH_O = 184, TH_IH = 154). The thresholds act only while
+TH_O = 184. Each mix runs from reset with the measurement of the
+``susp_gain`` tests, twice on seed 1 in ``make test`` (suspension off, and
+suspension on at these thresholds) and three times on each of seeds 1, 2 and
+3 in ``make sweep``, where a third run has suspension on at the reset
+thresholds (TH_O = 184, TH_IH = 154). The thresholds act only while
 CTRL.SUSP_EN is set, so the run with suspension off is the baseline of both. A
 test passes when every run passes the reference-model check and the smallest
-gains over its seeds at TH_IH = 103 meet the target. The gains at the
-reset thresholds are printed with no target, but their runs must pass the
+gains over its seeds at TH_IH = 103 meet the target. The gains at the reset
+thresholds are printed with no target, but their runs must pass the
 reference-model check as well.
 
 A mix is register-bound when the integer free list sits at the reserve limit
@@ -2056,8 +2070,9 @@ Row for the Targets table:
    * - Suspension on against off, same build, register-bound four-thread
        mixes, 1,024-cycle window: summed IPC at least 10% higher and harmonic
        IPC no lower
-     - ``susp_gain_chase``, ``susp_gain_three`` and ``susp_gain_mixed``: each
-       thread's commits in cycles 16,384 to 139,264, TH_O = 184, TH_IH = 0.
+     - ``susp_gain_chase``, ``susp_gain_three`` and ``susp_gain_mixed`` in
+       ``make sweep``: each thread's commits in cycles 16,384 to 139,264,
+       TH_O = 184, TH_IH = 0.
        ``susp_bound_two``, ``susp_bound_mixed`` and ``susp_bound_one``: the
        same with TH_IH = 103, on seed 1 in CI and the smallest gain over
        seeds 1 to 3 in ``make sweep``

@@ -184,6 +184,8 @@ REVIEW_GAP_LIMITS = {
 # value (72%, the best overall threshold of the reference's section 5.1). TH_IH is 0, which
 # section 5.2 reports as no worse than 40% at 160 and 192 registers; the reset value (60%)
 # never suspends in these mixes, because no thread holds 60% of the registers in flight.
+# These mixes turned out not to be register-bound, and the target is measured on the mixes
+# of SUSP_BOUND_TESTS below, so they run in make sweep only.
 SUSP_RUN = ["+class=policy", "+miss=0", "+window=1024", "+measure_from=16384",
             "+measure_cycles=122880",
             "+susp_watch=1", "+progress_check=1"]
@@ -196,11 +198,10 @@ SUSP_SUM_GAIN = 0.10
 
 # Suspension target with both thresholds binding: TH_IH of 103 (40%, the lowest value the
 # reference's section 5.2 tried) and TH_O 184, each mix on the first seed in make test and
-# on three seeds in make sweep (--sweep). Beside it, the
-# reset thresholds (TH_IH 154) are reported with no target. The run with suspension off
-# serves both, because the thresholds act only with CTRL.SUSP_EN set. A mix counts as
-# register-bound when at least half the FREE samples with suspension off are at the
-# reserve limit.
+# on three seeds in make sweep (--sweep). The sweep also reports the reset thresholds
+# (TH_IH 154) beside it, with no target. The run with suspension off serves both, because
+# the thresholds act only with CTRL.SUSP_EN set. A mix counts as register-bound when at
+# least half the FREE samples with suspension off are at the reserve limit.
 SUSP_BOUND_THRESHOLDS = (184, 103)
 SUSP_RESET_THRESHOLDS = (184, 154)
 SUSP_SEEDS = 3
@@ -690,22 +691,24 @@ def ipc_pair(ipc):
 
 SUSP_BOUND_MODES = (("off", 2, SUSP_BOUND_THRESHOLDS), ("bound", 3, SUSP_BOUND_THRESHOLDS),
                     ("reset", 3, SUSP_RESET_THRESHOLDS))
+# Modes that make test runs; the reset thresholds are reported in make sweep only
+SUSP_BOUND_MODES_TEST = ("off", "bound")
 
 
-def susp_bound_runs(name, programs, seeds):
+def susp_bound_runs(name, programs, seeds, modes):
     return [Run("full", f"{name}_{mode}_s{seed}", programs,
                 SUSP_RUN + [f"+th_o={thresholds[0]}", f"+th_ih={thresholds[1]}", f"+ctrl={ctrl}",
                             "+free_sample=64"], seed)
-            for seed in seeds for mode, ctrl, thresholds in SUSP_BOUND_MODES]
+            for seed in seeds for mode, ctrl, thresholds in SUSP_BOUND_MODES if mode in modes]
 
 
-def judge_susp_bound(name, programs, seeds, passed, out):
+def judge_susp_bound(name, programs, seeds, modes, passed, out):
     """Judge suspension off against on, thresholds binding, over the seeds in seed order."""
     ok = True
-    gains = {"bound": [], "reset": []}
+    gains = {mode: [] for mode in modes if mode != "off"}
     for run_seed in seeds:
         figures = {}
-        for mode, _, _ in SUSP_BOUND_MODES:
+        for mode, _, _ in (entry for entry in SUSP_BOUND_MODES if entry[0] in modes):
             test = f"{name}_{mode}_s{run_seed}"
             run_ok = passed[test]
             log = os.path.join(out, f"{test}_full.log")
@@ -733,7 +736,7 @@ def judge_susp_bound(name, programs, seeds, passed, out):
                         run_ok = False
             ok &= run_ok
             figures[mode] = ipc_pair([ipc[t] for t in range(len(programs))])
-        for mode in ("bound", "reset"):
+        for mode in gains:
             sum_gain = figures[mode][0] / figures["off"][0] - 1.0
             harm_gain = figures[mode][1] / figures["off"][1] - 1.0
             gains[mode].append((sum_gain, harm_gain))
@@ -742,7 +745,7 @@ def judge_susp_bound(name, programs, seeds, passed, out):
                 f"{thresholds[1]}: summed IPC {figures['off'][0]:.4f} off, "
                 f"{figures[mode][0]:.4f} on, {100 * sum_gain:+.1f}%; harmonic IPC "
                 f"{figures['off'][1]:.4f} off, {figures[mode][1]:.4f} on, {100 * harm_gain:+.1f}%")
-    for mode in ("bound", "reset"):
+    for mode in gains:
         low_sum = min(g[0] for g in gains[mode])
         low_harm = min(g[1] for g in gains[mode])
         label = "target +10% and no lower" if mode == "bound" else "reported only"
@@ -800,7 +803,8 @@ Test = collections.namedtuple("Test", "label runs judge")
 
 
 def tests_of(build, only, seed, sweep):
-    """Every test of the lists on one build. A sweep has only the seed sweeps, on every seed."""
+    """Every test of the lists on one build. A sweep has the seed sweeps, on every seed, and
+    the runs that repeat a measurement that make test makes."""
     threads = 4 if build == "full" else 2
     seeds = list(range(seed, seed + (SUSP_SEEDS if sweep else 1)))
     picked = []
@@ -815,7 +819,7 @@ def tests_of(build, only, seed, sweep):
                                functools.partial(judge_listed, build, name)))
     if build != "full":
         return picked
-    for name, programs, thresholds in [] if sweep else SUSP_TESTS:
+    for name, programs, thresholds in SUSP_TESTS if sweep else []:
         if wanted(name):
             picked.append(Test(f"{name}_full", susp_runs(name, programs, thresholds, seed),
                                functools.partial(judge_susp, name, programs, thresholds)))
@@ -823,10 +827,11 @@ def tests_of(build, only, seed, sweep):
         if wanted(name):
             picked.append(Test(f"{name}_full", fair_runs(name, programs, seed),
                                functools.partial(judge_fair, name)))
+    modes = [mode for mode, _, _ in SUSP_BOUND_MODES] if sweep else SUSP_BOUND_MODES_TEST
     for name, programs in SUSP_BOUND_TESTS:
         if wanted(name):
-            picked.append(Test(f"{name}_full", susp_bound_runs(name, programs, seeds),
-                               functools.partial(judge_susp_bound, name, programs, seeds)))
+            picked.append(Test(f"{name}_full", susp_bound_runs(name, programs, seeds, modes),
+                               functools.partial(judge_susp_bound, name, programs, seeds, modes)))
     for name, programs in [] if sweep else FP_RESERVE_TESTS:
         if wanted(name):
             picked.append(Test(f"{name}_full", [Run("full", name, programs, FP_RESERVE_RUN, seed)],
@@ -926,7 +931,8 @@ def main():
                         help="extra object or library for the testbench, linked first")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sweep", action="store_true",
-                        help="run only the seed sweeps, on every seed of each")
+                        help="run only the seed sweeps, on every seed of each, and the runs"
+                             " that repeat a measurement of the test list")
     parser.add_argument("--coverage", action="store_true",
                         help="build with coverage and keep the data file of every passing run")
     parser.add_argument("--reuse", action="store_true",
