@@ -303,14 +303,14 @@ Run times
 The requirements aim at half an hour for the whole run with coverage. A CI run
 must also end within 120 minutes on a machine that may have only two cores.
 
-The figures below come from one run of ``CI=true bash .ci/run`` on a clean
-clone, limited to two cores with ``taskset -c 0,1`` (``nproc`` reads 2), on an
-eight-core machine shared with other builds and a synthesis run (load average
-23 to 42). The formal and mutants stages were timed at the same time on a
-second clone and two other cores, where the mutant baselines were built,
-because no test stage had run there. The wall times are those of that load,
-not of two idle cores. The CPU seconds are those of the stage's own
-processes, so half of them is what two idle cores would need at least.
+The figures below come from ``.ci/run`` on a clean clone, limited to two cores
+with ``taskset -c 0,1`` (``nproc`` reads 2), on an eight-core machine shared
+with other builds and a synthesis run (load average 25 to 31). The run got
+about 0.6 of its two cores, so its wall times are about three times those of
+two idle cores. The CPU seconds are those of the stage's own processes, and
+half of them is what two idle cores need at least. The run was started on the
+revision before the last three changes below, and its test stage had not
+ended when this was written.
 
 .. list-table::
    :header-rows: 1
@@ -319,31 +319,92 @@ processes, so half of them is what two idle cores would need at least.
      - Wall time
      - CPU time
      - Result
-   * - Package install
-     - 8 s
-     - 5 s
+   * - Package install (packages present)
+     - 13 s
+     - 7 s
      - passed
    * - Lint, elab and test
-     - not ended after 73 minutes
-     - not yet known
-     - by then seven unit benches, the full testbench (built in 24
-       minutes) and 15 of the 83 top-level simulations had passed
-   * - Coverage
+     - not ended after 102 minutes
+     - 3,190 s by then
+     - the full testbench (built in 61 minutes of wall time) and six unit
+       benches had passed, the management testbench was compiling, and no
+       top-level simulation had started
+   * - Formal, timed apart with ``make formal JOBS=2``
+     - 1,830 s
+     - 1,052 s
+     - passed, the progress task alone took 1,822 s of wall time
+   * - Coverage and mutants
      - not reached
      - not reached
      - not run
-   * - Formal, timed apart
-     - 539 s
-     - 444 s
-     - passed
-   * - Mutants, timed apart
-     - not ended after 45 minutes
-     - not yet known
-     - 38 of the 41 rows and baselines done, every row so far killed
 
-The run was made before the ``rks_exu`` and ``rks_iq`` benches were compiled
-with ``-O1``. At ``-O0`` the ``rks_exu`` bench simulated for 591 CPU seconds
-in the test stage, with coverage, and for 708 in its mutant baseline.
+The parts that had not run were timed apart or estimated from their measured
+pieces. Sixteen top-level simulations of the full build, run apart on the
+run's coverage testbench, took 822 CPU seconds for 768,000 cycles (0.8 to
+1.5 ms a cycle, with one to four threads, in runs of 2,500 to 166,000
+cycles).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU seconds
+     - How the figure was found
+   * - Package install
+     - 7
+     - CI run, with the packages already present
+   * - Lint and elab of both builds
+     - 244
+     - ``make lint`` (93) and ``make elab`` (151), run apart
+   * - Programs, reference model, decoder, FP arithmetic and Spike checks
+     - 165
+     - ``dv/top/run.py --stage spike``, run apart (130 checks)
+   * - Full testbench with coverage
+     - 670
+     - CI run: Verilator 72, C++ about 600
+   * - Management testbench with coverage
+     - about 500
+     - CI run: Verilator 70, C++ 329 when this was written
+   * - Unit benches with coverage, built and run
+     - about 1,750
+     - CI run: 1,000 for ``rks_rob``, ``rks_prf``, ``rks_iq``,
+       ``rks_alloc``, ``rks_ckpt`` and ``rks_disp``. The other five
+       estimated from their size, ``rks_exu`` with 200 for its simulation
+   * - Top-level simulations (78)
+     - about 4,500
+     - the 16 runs above, and the others at 1.1 ms a cycle over the lengths
+       of the runner's table of long runs, or 20,000 cycles
+   * - Coverage report
+     - about 30
+     - a partial report of 23 data files took 6 s
+   * - Formal
+     - 1,052
+     - ``make formal JOBS=2``, run apart
+   * - Mutants (30 rows)
+     - about 1,700
+     - estimated: per row a Verilator run (about 15 s), the C++ files of its
+       fault and its bench's simulation
+   * - Total
+     - about 10,600
+     - 88 minutes on two idle cores at full use, and about 95 with the
+       package download and the ends of the stages, where one core waits
+       (the progress task of ``make formal`` alone takes about 9 minutes)
+
+On eight idle cores the same work would take about 32 minutes. The test
+stage would take about 17 of them and ``make formal`` about 9, because its
+progress task runs alone for most of that time.
+
+The last three changes cut the work of a run:
+
+- The top-level and unit benches compile only the code that runs every cycle
+  with optimization. The code that runs once stays at ``-O0``, which took
+  gcc 25 s instead of 80 s on the largest file of the full testbench.
+- The mutant rows are built with the coverage flags of the test stage, so
+  they find the unchanged files of their bench in the compiler cache. Before,
+  the first row of each unit compiled its whole bench once more.
+- Nine runs moved to ``make sweep`` (see `Where the checks run`_): the three
+  ``susp_gain`` tests (six runs) and the runs of the ``susp_bound`` mixes at
+  the reset thresholds (three runs), about 1,640 CPU seconds.
 
 Test programs
 -------------
