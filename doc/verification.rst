@@ -309,8 +309,8 @@ with other builds and a synthesis run (load average 25 to 31). The run got
 about 0.6 of its two cores, so its wall times are about three times those of
 two idle cores. The CPU seconds are those of the stage's own processes, and
 half of them is what two idle cores need at least. The run was started on the
-revision before the last three changes below, and its test stage had not
-ended when this was written.
+revision before the last three changes below and before the split of
+``rks_iq``, and its test stage had not ended when this was written.
 
 .. list-table::
    :header-rows: 1
