@@ -363,13 +363,13 @@ cycles).
      - 670
      - CI run: Verilator 72, C++ about 600
    * - Management testbench with coverage
-     - about 500
-     - CI run: Verilator 70, C++ 329 when this was written
+     - 400
+     - CI run: Verilator 70, C++ 329
    * - Unit benches with coverage, built and run
-     - about 1,750
-     - CI run: 1,000 for ``rks_rob``, ``rks_prf``, ``rks_iq``,
-       ``rks_alloc``, ``rks_ckpt`` and ``rks_disp``. The other five
-       estimated from their size, ``rks_exu`` with 200 for its simulation
+     - about 1,400
+     - CI run: about 1,150 for eight benches, of which ``rks_iq`` took 475
+       after its split (run apart), ``rks_prf`` 206 and ``rks_exu`` 97. The
+       other three estimated from their size
    * - Top-level simulations (78)
      - about 4,500
      - the 16 runs above, and the others at 1.1 ms a cycle over the lengths
@@ -381,17 +381,17 @@ cycles).
      - 1,052
      - ``make formal JOBS=2``, run apart
    * - Mutants (30 rows)
-     - about 1,700
+     - about 1,300
      - estimated: per row a Verilator run (about 15 s), the C++ files of its
-       fault and its bench's simulation
+       fault and its bench's simulation (up to 61 s)
    * - Total
-     - about 10,600
-     - 88 minutes on two idle cores at full use, and about 95 with the
+     - about 9,800
+     - 82 minutes on two idle cores at full use, and about 88 with the
        package download and the ends of the stages, where one core waits
        (the progress task of ``make formal`` alone takes about 9 minutes)
 
-On eight idle cores the same work would take about 32 minutes. The test
-stage would take about 17 of them and ``make formal`` about 9, because its
+On eight idle cores the same work would take about 30 minutes. The test
+stage would take about 16 of them and ``make formal`` about 9, because its
 progress task runs alone for most of that time.
 
 The last three changes cut the work of a run:
