@@ -381,12 +381,13 @@ cycles).
      - 1,052
      - ``make formal JOBS=2``, run apart
    * - Mutants (30 rows)
-     - about 1,300
-     - estimated: per row a Verilator run (about 15 s), the C++ files of its
-       fault and its bench's simulation (up to 61 s)
+     - about 1,450
+     - the three ``rks_exu`` rows took 314 with the cache of their bench, a
+       ``rks_regs`` row 9. The others estimated as a Verilator run, the C++
+       files of the fault and the bench's simulation
    * - Total
-     - about 9,800
-     - 82 minutes on two idle cores at full use, and about 88 with the
+     - about 9,950
+     - 83 minutes on two idle cores at full use, and about 89 with the
        package download and the ends of the stages, where one core waits
        (the progress task of ``make formal`` alone takes about 9 minutes)
 
