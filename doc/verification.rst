@@ -146,6 +146,8 @@ compiler. Run everything from the repository root:
    python3 dv/top/run.py --stage spike    # programs and the Spike check only
    python3 dv/top/run.py --build full --only mix
    python3 dv/top/run.py --build full --reuse   # skip the Verilator build
+   python3 dv/top/run.py --coverage --out build/cov/top   # coverage build
+   python3 dv/top/run.py --sweep          # runs of make sweep only
 
 The script builds every program once per thread base, checks the decoder's
 uop fields against a table of 97 hand-written encodings (47 integer, 50 FP),
@@ -156,6 +158,20 @@ build's file list and runs the test list with fixed seeds. It prints a
 exits non-zero on any failure, and a missing tool is a failure. Output goes to
 ``build/top``: the programs and Spike logs under ``prog``, a log per test and
 the Verilator build directories.
+
+A test of several runs, such as a suspension test with its runs off and on,
+is split into its simulations, and every simulation of both builds waits in
+one queue. A simulation starts when it gets a job slot, longest first, by its
+measurement interval or by the list of long runs at the top of the script.
+The tests are judged in list order once every simulation has ended. A
+simulation that runs longer than ``RUN_TIMEOUT`` seconds of wall-clock time
+(3,600 by default, set in the environment) is stopped and fails. The limit is
+only a backstop, because every test has a watchdog in cycles.
+
+``--coverage`` builds both testbenches with coverage, as ``make test
+COVERAGE=1`` does, and keeps the data file of every simulation beside its log
+(see Coverage). ``--sweep`` runs only the runs that CI leaves out (see
+`Continuous integration`_).
 
 A single test can be rerun from its log directory with the same plusargs, for
 example:
@@ -169,6 +185,227 @@ example:
 The testbench is built with ``--x-initial unique --x-assign unique`` and
 assertions on, and every test runs with ``+verilator+rand+reset+2``, so the
 block starts from random state.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` on a clean machine. It installs its packages and then runs
+four stages, each as ``make -jN`` with N from ``nproc``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Command
+     - What it runs
+   * - Lint, elab and test
+     - ``make -jN COVERAGE=1 lint elab test``
+     - Lint and elaboration of both builds, then the Spike checks, every
+       top-level test of both builds and every unit bench, all built with
+       coverage
+   * - Coverage
+     - ``make -jN coverage``
+     - Merge and report of the data that the test stage left (see Coverage)
+   * - Formal
+     - ``make -jN formal``
+     - The SymbiYosys jobs (see `Formal checks`_)
+   * - Mutants
+     - ``make -jN mutants``
+     - The mutant rows, each on its own copy
+
+The first stage is the test command of the README, with ``COVERAGE=1`` added,
+so every testbench is built once, with coverage, and every test runs once.
+``make test`` without ``COVERAGE=1`` builds and runs the same tests without
+coverage, and ``make coverage`` alone runs ``make test COVERAGE=1`` first when
+a source file is newer than the data of its last whole run.
+
+Each stage prints its wall time and the CPU seconds of its processes. The last
+line of a run reads ``N passed, N failed`` and counts the checks of the
+top-level runner (from its closing line) and the unit benches (from their
+``unit: NAME passed`` and ``unit: NAME failed`` lines). Known failures are
+printed above it and not counted in it. When the runner printed no count, the
+line is left out. The run exits non-zero when any stage fails.
+
+Where the checks run
+~~~~~~~~~~~~~~~~~~~~
+
+CI measures every target once. ``make sweep`` holds the runs that repeat a
+measurement that CI already makes: the suspension target on further seeds,
+the same mixes at the reset thresholds, which are reported with no target,
+and the ``susp_gain`` mixes, which are not register-bound (see `Thread
+suspension`_). Every run of ``make sweep`` still passes the reference-model
+check and the testbench's assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - CI
+     - ``make sweep``
+   * - Decoder, FP arithmetic and reference model against Spike
+     - every program
+     - none
+   * - Tests of the test list, fairness and FP reserve tests
+     - every test, seed 1
+     - none
+   * - ``susp_bound_two``, ``susp_bound_mixed``, ``susp_bound_one``
+     - seed 1, suspension off and at TH_IH = 103
+     - seeds 1, 2 and 3, suspension off, at TH_IH = 103 (judged by the
+       smallest gain) and at the reset thresholds (reported)
+   * - ``susp_gain_chase``, ``susp_gain_three``, ``susp_gain_mixed``
+     - none
+     - seed 1, suspension off and on
+   * - Unit benches
+     - every bench, seed 1
+     - none
+   * - ``make formal-deep``, ``make model``, ``make synth``, ``make pnr``,
+       ``make gate``
+     - none
+     - none (each is its own target)
+
+``make sweep`` builds the full testbench without coverage in
+``build/sweep``.
+
+Build and job slots
+~~~~~~~~~~~~~~~~~~~
+
+Builds and simulations share make's job slots, so a stage never runs more
+jobs than there are cores. The top-level runner is started first, because its
+two testbenches take longest to build, and the unit benches follow, those with
+the longest builds (``rks_rob``, ``rks_prf`` and ``rks_iq``) first. The
+runner's simulations start longest first, so the stage ends on short ones.
+
+Most unit benches run for seconds and take minutes to compile, so their C++ is
+compiled with ``-O0``. The ``rks_exu`` and ``rks_iq`` benches are compiled with
+``-O1``, because at ``-O0`` they simulate for about 700 and 100 CPU seconds.
+The top-level testbenches are compiled with ``-O1``, because their
+simulations take most of their time. In every bench only the code that
+Verilator runs each cycle is optimized (``OPT_FAST``). The code that runs
+once, such as the registration of the coverage points, stays at ``-O0``,
+because gcc spends three times as long on it at ``-O1``. When ccache is installed,
+the C++ compile goes through it (``build/ccache``). The coverage build adds
+``--coverage-line --coverage-user`` and ``dv/coverage/testbench.vlt``, which
+turns counters off in the testbench classes, unit benches and checkers, whose
+lines the report does not read.
+
+The mutant rows need their bench to pass on the real RTL first. When the
+bench passed in ``make test COVERAGE=1`` after its last source change, that
+run stands for the baseline, and the unit's first row runs alone before its
+others. Otherwise the bench is built and run once more as the baseline. The rows
+are built with the coverage flags of the test stage, so the compiler cache
+already holds every file that a fault leaves unchanged, and a row compiles
+only the files that its fault changes (19 of the 20 files of ``rks_regs``
+came from the cache in a trial).
+
+Run times
+~~~~~~~~~
+
+The requirements aim at half an hour for the whole run with coverage. A CI run
+must also end within 120 minutes on a machine that may have only two cores.
+
+The figures below come from ``.ci/run`` on a clean clone, limited to two cores
+with ``taskset -c 0,1`` (``nproc`` reads 2), on an eight-core machine shared
+with other builds and a synthesis run (load average 25 to 31). The run got
+about 0.6 of its two cores, so its wall times are about three times those of
+two idle cores. The CPU seconds are those of the stage's own processes, and
+half of them is what two idle cores need at least. The run was started on the
+revision before the last three changes below and before the split of
+``rks_iq``, and its test stage had not ended when this was written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - CPU time
+     - Result
+   * - Package install (packages present)
+     - 13 s
+     - 7 s
+     - passed
+   * - Lint, elab and test
+     - not ended after 102 minutes
+     - 3,190 s by then
+     - the full testbench (built in 61 minutes of wall time) and six unit
+       benches had passed, the management testbench was compiling, and no
+       top-level simulation had started
+   * - Formal, timed apart with ``make formal JOBS=2``
+     - 1,830 s
+     - 1,052 s
+     - passed, the progress task alone took 1,822 s of wall time
+   * - Coverage and mutants
+     - not reached
+     - not reached
+     - not run
+
+The parts that had not run were timed apart or estimated from their measured
+pieces. Sixteen top-level simulations of the full build, run apart on the
+run's coverage testbench, took 822 CPU seconds for 768,000 cycles (0.8 to
+1.5 ms a cycle, with one to four threads, in runs of 2,500 to 166,000
+cycles).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU seconds
+     - How the figure was found
+   * - Package install
+     - 7
+     - CI run, with the packages already present
+   * - Lint and elab of both builds
+     - 244
+     - ``make lint`` (93) and ``make elab`` (151), run apart
+   * - Programs, reference model, decoder, FP arithmetic and Spike checks
+     - 165
+     - ``dv/top/run.py --stage spike``, run apart (130 checks)
+   * - Full testbench with coverage
+     - 670
+     - CI run: Verilator 72, C++ about 600
+   * - Management testbench with coverage
+     - 400
+     - CI run: Verilator 70, C++ 329
+   * - Unit benches with coverage, built and run
+     - about 1,400
+     - CI run: about 1,150 for eight benches, of which ``rks_iq`` took 475
+       after its split (run apart), ``rks_prf`` 206 and ``rks_exu`` 97. The
+       other three estimated from their size
+   * - Top-level simulations (78)
+     - about 4,500
+     - the 16 runs above, and the others at 1.1 ms a cycle over the lengths
+       of the runner's table of long runs, or 20,000 cycles
+   * - Coverage report
+     - about 30
+     - a partial report of 23 data files took 6 s
+   * - Formal
+     - 1,052
+     - ``make formal JOBS=2``, run apart
+   * - Mutants (30 rows)
+     - about 1,450
+     - the three ``rks_exu`` rows took 314 with the cache of their bench, a
+       ``rks_regs`` row 9. The others estimated as a Verilator run, the C++
+       files of the fault and the bench's simulation
+   * - Total
+     - about 9,950
+     - 83 minutes on two idle cores at full use, and about 89 with the
+       package download and the ends of the stages, where one core waits
+       (the progress task of ``make formal`` alone takes about 9 minutes)
+
+On eight idle cores the same work would take about 30 minutes. The test
+stage would take about 16 of them and ``make formal`` about 9, because its
+progress task runs alone for most of that time.
+
+The last three changes cut the work of a run:
+
+- The top-level and unit benches compile only the code that runs every cycle
+  with optimization. The code that runs once stays at ``-O0``, which took
+  gcc 25 s instead of 80 s on the largest file of the full testbench.
+- The mutant rows are built with the coverage flags of the test stage, so
+  they find the unchanged files of their bench in the compiler cache. Before,
+  the first row of each unit compiled its whole bench once more.
+- Nine runs moved to ``make sweep`` (see `Where the checks run`_): the three
+  ``susp_gain`` tests (six runs) and the runs of the ``susp_bound`` mixes at
+  the reset thresholds (three runs), about 1,640 CPU seconds.
 
 Test programs
 -------------
@@ -1311,10 +1548,10 @@ Run ``make formal`` from the repository root. You need SymbiYosys, Yosys with
 ``read_slang``, ``yosys-abc``, Yices and Bitwuzla. The script runs ``JOBS``
 tasks at a time, longest first, and prints one line per property or cover
 point with its result and run time. Every task has a time limit in its
-``.sby`` file, and ``FORMAL_TIMEOUT`` (1,800 seconds by default) bounds each
-task again from outside. The script exits non-zero on a failed or undecided
-check, an unreached cover point, a missing tool or a task that runs out of
-time.
+``.sby`` file, and ``FORMAL_TIMEOUT`` (1,800 seconds by default, and 3,600 in
+``make formal``) bounds each task again from outside. The script exits
+non-zero on a failed or undecided check, an unreached cover point, a missing
+tool or a task that runs out of time.
 
 A task named ``prove`` proves its properties for every reachable state, by
 k-induction with Bitwuzla. Its properties are printed as ``proved``. A
@@ -1711,7 +1948,9 @@ and ILP threads. The ILP and ALU programs loop until ``mcycle`` reaches
 ROB partition.
 
 Each ``susp_gain`` test runs its mix twice on the same build with the same
-seed. Both runs write WINDOW (1,024), TH_O and TH_IH in the first window and
+seed, in ``make sweep``, because these mixes are not register-bound (see the
+known issues of the README) and the ``susp_bound`` tests below measure the
+target in CI. Both runs write WINDOW (1,024), TH_O and TH_IH in the first window and
 differ only in CTRL.SUSP_EN. The IPC of a thread is its commits in cycles
 16,384 to 139,264 (120 windows) divided by 122,880. A run fails if a program
 ends before that interval does, so a program that ends early cannot distort
@@ -1835,15 +2074,15 @@ Suspension tests
    * - ``susp_gain_chase``
      - full
      - ``chase_regs`` twice, ``alu_regs`` twice
-     - Suspension target, two chases beside two ALU streams
+     - Suspension target, two chases beside two ALU streams, in ``make sweep``
    * - ``susp_gain_three``
      - full
      - ``chase_regs`` three times, ``alu_regs``
-     - Suspension target, three chases beside one ALU stream
+     - Suspension target, three chases beside one ALU stream, in ``make sweep``
    * - ``susp_gain_mixed``
      - full
      - ``chase_regs`` twice, ``ilp_regs``, ``alu_regs``
-     - Suspension target, all three classes
+     - Suspension target, all three classes, in ``make sweep``
    * - ``susp_corner``
      - full
      - ``ilp_regs`` three times, ``alu_regs``
@@ -1852,29 +2091,33 @@ Suspension tests
    * - ``susp_bound_two``
      - full
      - ``chase_hold`` twice, ``alu_regs`` twice
-     - Suspension target with both thresholds binding, three seeds
+     - Suspension target with both thresholds binding, on seed 1 in CI and
+       on three seeds in ``make sweep``
    * - ``susp_bound_mixed``
      - full
      - ``chase_hold`` twice, ``ilp_regs``, ``alu_regs``
-     - Suspension target with both thresholds binding, three seeds
+     - Suspension target with both thresholds binding, on seed 1 in CI and
+       on three seeds in ``make sweep``
    * - ``susp_bound_one``
      - full
      - ``chase_hold``, ``alu_regs``, ``ilp_regs``, ``alu_regs``
-     - Suspension target with both thresholds binding, three seeds
+     - Suspension target with both thresholds binding, on seed 1 in CI and
+       on three seeds in ``make sweep``
 
 Both thresholds binding
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The ``susp_bound`` tests measure the suspension target with TH_IH = 103 (40%,
 the lowest value tried in section 5.2 of the reference document) and
-TH_O = 184. Each mix runs on seeds 1, 2 and 3, and for each seed
-three times from reset with the measurement of the ``susp_gain`` tests:
-suspension off, suspension on at these thresholds, and suspension on at the
-reset thresholds (TH_O = 184, TH_IH = 154). The thresholds act only while
+TH_O = 184. Each mix runs from reset with the measurement of the
+``susp_gain`` tests, twice on seed 1 in ``make test`` (suspension off, and
+suspension on at these thresholds) and three times on each of seeds 1, 2 and
+3 in ``make sweep``, where a third run has suspension on at the reset
+thresholds (TH_O = 184, TH_IH = 154). The thresholds act only while
 CTRL.SUSP_EN is set, so the run with suspension off is the baseline of both. A
 test passes when every run passes the reference-model check and the smallest
-gains over the three seeds at TH_IH = 103 meet the target. The gains at the
-reset thresholds are printed with no target, but their runs must pass the
+gains over its seeds at TH_IH = 103 meet the target. The gains at the reset
+thresholds are printed with no target, but their runs must pass the
 reference-model check as well.
 
 A mix is register-bound when the integer free list sits at the reserve limit
@@ -1894,7 +2137,9 @@ Row for the Targets table:
    * - Suspension on against off, same build, register-bound four-thread
        mixes, 1,024-cycle window: summed IPC at least 10% higher and harmonic
        IPC no lower
-     - ``susp_gain_chase``, ``susp_gain_three`` and ``susp_gain_mixed``: each
-       thread's commits in cycles 16,384 to 139,264, TH_O = 184, TH_IH = 0.
+     - ``susp_gain_chase``, ``susp_gain_three`` and ``susp_gain_mixed`` in
+       ``make sweep``: each thread's commits in cycles 16,384 to 139,264,
+       TH_O = 184, TH_IH = 0.
        ``susp_bound_two``, ``susp_bound_mixed`` and ``susp_bound_one``: the
-       same with TH_IH = 103, smallest gain over seeds 1 to 3
+       same with TH_IH = 103, on seed 1 in CI and the smallest gain over
+       seeds 1 to 3 in ``make sweep``

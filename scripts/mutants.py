@@ -181,12 +181,14 @@ def bench(test):
 def run_test(tree, test, timeout, fresh=True):
     """Run one unit bench in a tree: passed, failed, no build, crash or time-out, and why."""
     target, *plusargs = test.split()
-    build = tree / "build" / "unit" / bench(test)
+    build = tree / "build" / "cov" / "unit" / bench(test)
     if fresh:
         shutil.rmtree(build, ignore_errors=True)
-    # Compile each row in one job; the rows themselves run in parallel
-    code = call(["make", "-s", target, "BUILD=build", "JOBS=1", f"PLUSARGS={' '.join(plusargs)}"],
-                tree, tree / f"{target}.log", timeout)
+    # Compile each row in one job; the rows themselves run in parallel. Build with the
+    # coverage flags of CI's test stage, so that the compiler cache holds every file that
+    # the fault leaves unchanged.
+    code = call(["make", "-s", target, "BUILD=build", "COVERAGE=1", "JOBS=1",
+                 f"PLUSARGS={' '.join(plusargs)}"], tree, tree / f"{target}.log", timeout)
     if code is None:
         return "time-out", ""
     if not (build / "Vtb").exists():
@@ -198,6 +200,31 @@ def run_test(tree, test, timeout, fresh=True):
     if code == 0 and re.search(r"^PASS", log, re.M):
         return "passed", ""
     return "crash", f"exit code {code}"
+
+
+def bench_size(unit):
+    """Bytes of a unit bench's sources, which order the units longest build first."""
+    sim = pathlib.Path("dv/unit") / unit / "sim.f"
+    return sum(pathlib.Path(name).stat().st_size for name in sim.read_text().split()
+               if not name.startswith("+") and pathlib.Path(name).exists())
+
+
+def earlier_pass(unit, folders):
+    """The log of a passing make test run of a whole unit bench newer than its sources, or None."""
+    sim = pathlib.Path("dv/unit") / unit / "sim.f"
+    sources = [sim] + [pathlib.Path(name) for name in sim.read_text().split()
+                       if not name.startswith("+")] + \
+        sorted(pathlib.Path("dv/unit", unit).glob("*")) + sorted(pathlib.Path("rtl").glob("*.svh")) + \
+        [pathlib.Path("Makefile")]
+    newest = max(path.stat().st_mtime for path in sources if path.exists())
+    for folder in folders or []:
+        log = pathlib.Path(folder) / unit / "run.log"
+        if not log.exists() or log.stat().st_mtime <= newest:
+            continue
+        text = log.read_text(errors="replace")
+        if re.search(r"^PASS", text, re.M) and not FAILURE.search(text):
+            return str(log)
+    return None
 
 
 def prove(source, copy, row, timeout):
@@ -260,14 +287,29 @@ def run(args):
         return lines, index
 
     def baseline(unit):
-        # Build the unit's bench once and run every test that its rows name
+        # Build the unit's bench once and run every test that its rows name, unless make test
+        # has passed the whole bench since its last source change. Then the unit's first row
+        # runs alone, so that it fills the compiler cache for the others.
         verdicts = {}
-        for number, test in enumerate(t for t in tests if bench(t) == unit):
+        built = False
+        for test in (t for t in tests if bench(t) == unit):
             start = time.time()
-            verdict, detail = run_test(source, test, args.timeout, fresh=number == 0)
+            passed_run = None if " " in test else earlier_pass(unit, args.baseline)
+            if passed_run:
+                verdict, detail = "passed", f"by make test, {passed_run}"
+            else:
+                verdict, detail = run_test(source, test, args.timeout, fresh=not built)
+                built = True
             report(f"baseline {test}", verdict, detail, start)
             verdicts[test] = verdict
-        return verdicts
+        first = {}
+        if not built:
+            for row in rows:
+                if bench(row["test"]) == unit and verdicts.get(row["test"]) == "passed" \
+                        and row["id"] not in results:
+                    first = dict([mutant(row)])
+                    break
+        return verdicts, first
 
     def mutant(row):
         start = time.time()
@@ -297,11 +339,13 @@ def run(args):
     # Start a unit's rows as soon as its baseline passes on the real RTL
     bases = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = [pool.submit(baseline, unit) for unit in sorted({bench(t) for t in tests})]
+        pending = [pool.submit(baseline, unit) for unit in sorted({bench(t) for t in tests},
+                                                                   key=bench_size, reverse=True)]
         futures = []
         for future in concurrent.futures.as_completed(pending):
-            verdicts = future.result()
+            verdicts, first = future.result()
             bases.update(verdicts)
+            results.update(first)
             futures += [pool.submit(mutant, row) for row in rows
                         if verdicts.get(row["test"]) == "passed" and row["id"] not in results]
         results.update(future.result() for future in futures)
@@ -337,10 +381,13 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--build", default="build/mutants")
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--timeout", type=int, default=2700)
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--unit", nargs="*")
     run_parser.add_argument("--waive", nargs="*")
+    run_parser.add_argument("--baseline", nargs="*",
+                            help="folders of make test's unit benches whose passing runs stand for"
+                                 " the baseline")
     args = parser.parse_args()
     {"draw": draw, "run": run}[args.command](args)
 
