@@ -230,10 +230,9 @@ Where the checks run
 ~~~~~~~~~~~~~~~~~~~~
 
 CI measures every target once. ``make sweep`` holds the runs that repeat a
-measurement that CI already makes: the suspension target on further seeds,
-the same mixes at the reset thresholds, which are reported with no target,
-and the ``susp_gain`` mixes, which are not register-bound (see `Thread
-suspension`_). Every run of ``make sweep`` still passes the reference-model
+measurement that CI already makes: the suspension target on further seeds
+and the same mixes at the reset thresholds, which are reported with no
+target. Every run of ``make sweep`` still passes the reference-model
 check and the testbench's assertions.
 
 .. list-table::
@@ -253,8 +252,8 @@ check and the testbench's assertions.
      - seeds 1, 2 and 3, suspension off, at TH_IH = 103 (judged by the
        smallest gain) and at the reset thresholds (reported)
    * - ``susp_gain_chase``, ``susp_gain_three``, ``susp_gain_mixed``
+     - seed 1, suspension off and on (listed known failures)
      - none
-     - seed 1, suspension off and on
    * - Unit benches
      - every bench, seed 1
      - none
@@ -403,9 +402,8 @@ The last three changes cut the work of a run:
 - The mutant rows are built with the coverage flags of the test stage, so
   they find the unchanged files of their bench in the compiler cache. Before,
   the first row of each unit compiled its whole bench once more.
-- Nine runs moved to ``make sweep`` (see `Where the checks run`_): the three
-  ``susp_gain`` tests (six runs) and the runs of the ``susp_bound`` mixes at
-  the reset thresholds (three runs), about 1,640 CPU seconds.
+- Three runs moved to ``make sweep`` (see `Where the checks run`_): the runs
+  of the ``susp_bound`` mixes at the reset thresholds.
 
 Test programs
 -------------
@@ -1948,9 +1946,9 @@ and ILP threads. The ILP and ALU programs loop until ``mcycle`` reaches
 ROB partition.
 
 Each ``susp_gain`` test runs its mix twice on the same build with the same
-seed, in ``make sweep``, because these mixes are not register-bound (see the
-known issues of the README) and the ``susp_bound`` tests below measure the
-target in CI. Both runs write WINDOW (1,024), TH_O and TH_IH in the first window and
+seed. These mixes are not register-bound (see the known issues of the
+README), so they stay as listed known failures, and the ``susp_bound`` tests
+below measure the target. Both runs write WINDOW (1,024), TH_O and TH_IH in the first window and
 differ only in CTRL.SUSP_EN. The IPC of a thread is its commits in cycles
 16,384 to 139,264 (120 windows) divided by 122,880. A run fails if a program
 ends before that interval does, so a program that ends early cannot distort
@@ -2074,15 +2072,15 @@ Suspension tests
    * - ``susp_gain_chase``
      - full
      - ``chase_regs`` twice, ``alu_regs`` twice
-     - Suspension target, two chases beside two ALU streams, in ``make sweep``
+     - Suspension target, two chases beside two ALU streams
    * - ``susp_gain_three``
      - full
      - ``chase_regs`` three times, ``alu_regs``
-     - Suspension target, three chases beside one ALU stream, in ``make sweep``
+     - Suspension target, three chases beside one ALU stream
    * - ``susp_gain_mixed``
      - full
      - ``chase_regs`` twice, ``ilp_regs``, ``alu_regs``
-     - Suspension target, all three classes, in ``make sweep``
+     - Suspension target, all three classes
    * - ``susp_corner``
      - full
      - ``ilp_regs`` three times, ``alu_regs``

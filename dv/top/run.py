@@ -184,8 +184,8 @@ REVIEW_GAP_LIMITS = {
 # value (72%, the best overall threshold of the reference's section 5.1). TH_IH is 0, which
 # section 5.2 reports as no worse than 40% at 160 and 192 registers; the reset value (60%)
 # never suspends in these mixes, because no thread holds 60% of the registers in flight.
-# These mixes turned out not to be register-bound, and the target is measured on the mixes
-# of SUSP_BOUND_TESTS below, so they run in make sweep only.
+# These mixes turned out not to be register-bound. They stay in make test as listed known
+# failures, and the target is met on the mixes of SUSP_BOUND_TESTS below.
 SUSP_RUN = ["+class=policy", "+miss=0", "+window=1024", "+measure_from=16384",
             "+measure_cycles=122880",
             "+susp_watch=1", "+progress_check=1"]
@@ -819,7 +819,7 @@ def tests_of(build, only, seed, sweep):
                                functools.partial(judge_listed, build, name)))
     if build != "full":
         return picked
-    for name, programs, thresholds in SUSP_TESTS if sweep else []:
+    for name, programs, thresholds in [] if sweep else SUSP_TESTS:
         if wanted(name):
             picked.append(Test(f"{name}_full", susp_runs(name, programs, thresholds, seed),
                                functools.partial(judge_susp, name, programs, thresholds)))

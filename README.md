@@ -58,7 +58,9 @@ These are built and covered by the tests below.
   for every active thread (raised to four, as far as the free entries allow,
   for 16 cycles after a thread's group was cut by a queue's room), steering by the thread's own queue rooms when the queues
   are short, a thread with a branch in ALU0's register read ordered last in
-  the pick, all 16 LQ and SQ entries of a thread usable, ROB
+  the pick (its restore mark does not lift it over that order), admission
+  that sets aside the limits and rooms promised to an RN1 group squashed in
+  the same cycle, all 16 LQ and SQ entries of a thread usable, ROB
   partitions of 32, 64 or 128 entries by the number of active threads, and
   thread park and unpark by drain.
 - Four 16-entry issue queues with age-matrix select and back-to-back
@@ -69,10 +71,12 @@ These are built and covered by the tests below.
   frm), results to the FP or integer file, fflags accrued at commit,
   mstatus.FS with illegal-instruction traps while it is off, and reserved
   rounding modes trapped. Every FP instruction traps in the management build.
-- Read-port arbitration at select in rks_iq, which writes the read port of
-  every source into the issue register, so rks_prf only reads. A refused part
-  keeps a retry bit and books nothing, so a load, store or FP part is refused
-  at most four times in a row (twice in the management build).
+- Read-port loans in rks_iq: the load, store and FP ports read through
+  integer and FP read ports that are lent to them one cycle ahead from flops,
+  and rks_iq writes the read port of every source into the issue register, so
+  rks_prf only reads. A waiting load, store or FP part is passed over at most
+  four cycles in a row (twice in the management build), and an ALU uop that
+  needs a lent port at most twice.
 - Three ALUs, branch resolution in ALU0, a three-stage multiplier and a
   66-cycle divider.
 - Four-wide commit across threads, precise exceptions and interrupts, mret,
