@@ -2,11 +2,14 @@
 +define+RKS_BUILD_LAYOUT
 rtl/rks_pkg.sv
 rtl/rks_rob_pkg.sv
+rtl/rks_disp_pkg.sv
 rtl/rks_alloc.sv
 rtl/rks_ckpt.sv
 rtl/rks_ckpt_vec.sv
 rtl/rks_disp.sv
 rtl/rks_disp_admit.sv
+rtl/rks_disp_lsq.sv
+rtl/rks_disp_queue.sv
 rtl/rks_exu.sv
 rtl/rks_exu_alu.sv
 rtl/rks_exu_branch.sv

@@ -3,15 +3,15 @@
 set -euo pipefail
 
 # Usage: pnr.sh [FLOW_VARIABLE=VALUE ...]
-# NUM_CORES sets the threads of the layout steps (3 unless set). The units are
-# synthesized first, as make synth does, unless their netlists are newer than
-# every RTL file, with RKS_SYN_CORES designs of a unit at a time (1 unless set). A second run resumes the layout after its last completed
-# step; remove build/pnr to start it over.
+# NUM_CORES sets the cores of the whole run (2 unless set). The units are
+# synthesized first, as make synth does, NUM_CORES unit runs at a time, unless
+# their netlists are newer than every RTL file. A second run resumes the
+# layout after its last completed step; remove build/pnr to start it over.
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 out=$root/build/pnr
 syn=$root/build/syn
 design=layout_rks_top
-cores=${NUM_CORES:-3}
+cores=${NUM_CORES:-2}
 start=$(date +%s)
 
 fail() {
@@ -35,7 +35,7 @@ export TMPDIR=/tmp
 if [ ! -s "$syn/layout/summary.txt" ] ||
   [ -n "$(find "$root/rtl" -newer "$syn/layout/summary.txt" -print -quit)" ]; then
   echo "pnr: synthesizing the layout build unit by unit"
-  NUM_CORES=${RKS_SYN_CORES:-1} "$root/syn/build.sh" layout || fail "synthesis failed"
+  NUM_CORES=1 RKS_SYN_JOBS=$cores "$root/syn/build.sh" layout || fail "synthesis failed"
 else
   echo "pnr: reusing the unit netlists in $syn"
 fi
