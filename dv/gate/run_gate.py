@@ -78,7 +78,7 @@ def build_top(netlist, models, library, out, jobs):
            "tb_top", f"+define+{BUILD_DEFINE}", f"-I{os.path.join(ROOT, 'rtl')}",
            f"-I{top.TOP}"]
     if netlist:
-        cmd += [os.path.join(ROOT, "rtl", "rks_pkg.sv"), netlist]
+        cmd += ["+define+RKS_GATE", os.path.join(ROOT, "rtl", "rks_pkg.sv"), netlist]
         cmd += models
     else:
         cmd += ["-f", os.path.join(ROOT, "rtl", "rks_layout.f")]

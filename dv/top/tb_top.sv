@@ -135,12 +135,15 @@ module tb_top;
     test.run();
   end
 
-  // Copy the units' state counts for the test classes
+  // Copy the units' state counts for the test classes. A netlist has no such
+  // registers, so the gate-level run leaves the counts at zero.
+`ifndef RKS_GATE
   always @(posedge clk) begin
     unit_starved_mispredicts = u_dut.u_alloc.starved_mispredicts_q;
     unit_reserve_full_cycles = u_dut.u_disp.u_queue.reserve_full_cycles_q;
     unit_squash_rn1_regs = u_dut.u_disp.squash_rn1_regs_q;
   end
+`endif
 
   // Call the FP arithmetic once over DPI: 1.0 + 2.0 in double
   initial begin
