@@ -1254,14 +1254,15 @@ Running the layout
 ``make pnr`` runs ``syn/pnr.sh``:
 
 #. ``syn/build.sh layout`` synthesizes the units, their parts and the top of
-   the layout build as ``make synth`` does, and ``syn/link.sh`` times them
-   linked (``build/syn/layout/summary.txt``). A flat Yosys run of the whole
-   top needs more memory than the units synthesized alone. The step is
-   skipped when the netlists are newer than every file in ``rtl/``.
+   the layout build as ``make synth`` does, ``NUM_CORES`` unit runs at a time,
+   and ``syn/link.sh`` times them linked (``build/syn/layout/summary.txt``). A
+   flat Yosys run of the whole top needs more memory than the units
+   synthesized alone. The step is skipped when the netlists are newer than
+   every file in ``rtl/``.
 #. The stock flow takes the unit netlists (``SYNTH_NETLIST_FILES``) and runs
    floorplan, placement, clock tree synthesis, global and detailed route and
    the final report in ``build/pnr``, with ``syn/config.mk`` and
-   ``syn/rks.sdc`` at 400 MHz. ``NUM_CORES`` sets its threads (3 unless you
+   ``syn/rks.sdc`` at 400 MHz. ``NUM_CORES`` sets its threads (2 unless you
    set it). Run ``make pnr`` again to resume after the last completed step.
 #. ``syn/pnr_figures.py`` reads the reports and prints the figures below. It
    fails on a missing report, a missing figure or a line it cannot parse.

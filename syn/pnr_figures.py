@@ -51,7 +51,7 @@ def corner_slack(reports):
     path = os.path.join(reports, "6_corners.rpt")
     figures = {}
     for number, line in enumerate(read(path).splitlines(), 1):
-        match = (re.fullmatch(r"corner (\w+) (setup|hold)_ws_ps (-?\d+\.\d+|-?inf)", line) or
+        match = (re.fullmatch(r"corner (\w+) (setup|hold)_ws_ps (-?\d+\.\d+|-?[Ii]nf)", line) or
                  re.fullmatch(r"(routed|unrouted)_nets (\d+)", line))
         if not match:
             raise ReportError(f"cannot parse line {number} of {path}: {line!r}")
@@ -120,6 +120,9 @@ def main():
 
     # Judge the layout: setup at the slow corner, hold at the fast one
     faults = []
+    for corner, check in (("WC", "setup"), ("BC", "hold")):
+        if slack[(corner, check)] == float("inf"):
+            faults.append(f"no timed {check} path at corner {corner}")
     if slack[("WC", "setup")] < 0:
         faults.append("negative setup slack at the slow corner")
     if slack[("BC", "hold")] < 0:
