@@ -1331,4 +1331,7 @@ flow (``platforms/asap7/verilog/stdcell``, the RVT files and ``empty.v``).
 - The top-level test builds the top-level testbench around the netlist in
   Verilator and runs ``ilp`` on thread 0 and ``fp_kernels`` on thread 1,
   checked commit by commit against the reference model. Add ``--rtl`` to run
-  the same test on the RTL of the layout build.
+  the same test on the RTL of the layout build. The netlist has no unit
+  registers by name, so the testbench is built with ``RKS_GATE`` and leaves
+  the unit state counts that some test classes read at zero. ``gate_two``
+  does not read them.

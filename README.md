@@ -101,6 +101,8 @@ These are built and covered by the tests below.
 | `make coverage` | Line, branch and cover-point coverage (outside CI) |
 | `make model` | Murphi models of the replay rules (outside CI, needs rumur) |
 | `make synth` | OpenROAD synthesis and timing of both builds at full size (outside CI) |
+| `make pnr` | Layout of the layout build with the OpenROAD flow (outside CI) |
+| `make gate` | Gate-level checks of the layout build's netlist (outside CI) |
 
 CI runs `.ci/run`, which installs its packages (gcc-riscv64-unknown-elf,
 device-tree-compiler, ccache, and Spike from the PyPI package `spike`) and then
@@ -182,6 +184,48 @@ paths with their start and end units. The target fails on a failed run, a
 missing netlist or report, a unit left unlinked or a line it cannot read. A
 missed slack or area limit is marked in the summary and does not fail it.
 
+## Layout
+
+`make pnr` places and routes the layout build (`rtl/rks_layout.f`) with the
+stock OpenROAD flow on ASAP7 at 400 MHz, from the same `syn/config.mk` and
+`syn/rks.sdc` as `make synth`. The layout build is `rks_top` with every unit
+and FP, at the smallest sizes that keep two threads with 31 renamed integer
+registers each: 72 integer and 72 FP registers, a 16-entry ROB, four
+checkpoints, and four entries in every issue queue, rename buffer, LQ and SQ.
+Two threads keep the thread pick, the ROB partition and the reserve rule at
+work, and 31 registers let the netlist run compiled programs. Its synthesis
+still gives 534,689 cells (62,174 um2), far above 40,000, because most of them
+are in the four-wide 64-bit datapaths (register-file ports and bypass network,
+rename maps, issue-queue and ROB payload), which do not shrink with the entry
+counts. `rks_prf` alone is 247,689 cells. Smaller sizes would need one thread or
+fewer architectural registers and would leave the datapath width as it is, so
+the top is laid out whole at these sizes.
+
+The script first synthesizes the layout build unit by unit as `make synth`
+does, then runs the flow from floorplan to the final report in `build/pnr`
+and prints its figures to `build/pnr/figures.txt`. `NUM_CORES` sets the cores
+of the whole run (2 unless you set it). The run fails on a failed step, a
+missing report or a figure it cannot read, and on any miss of the figures
+below.
+
+| Figure | Pass when |
+| --- | --- |
+| Unrouted signal nets | none |
+| Router DRC violations | none |
+| Worst setup slack, slow corner (WC) | 0 or more |
+| Worst hold slack, fast corner (BC) | 0 or more |
+| Cells, area, utilization, TNS | reported only |
+
+`make gate` checks the synthesized netlist of the layout build, which
+`make pnr` writes in its first step, on the ASAP7 cell models of the flow. The
+top-level test `gate_two` runs `ilp` on thread 0 and `fp_kernels` on thread 1
+in Verilator, checked commit by commit against the reference model. The reset
+check starts the netlist from unknown state in Icarus and requires every
+control output (decode credits, redirect, squash, issue, commit, rename and
+writeback-trace valids, store releases, APB ready and error) to be known in
+reset and in each of the first eight cycles after it. `JOBS` sets the compile
+jobs. Both checks run outside CI.
+
 ## Results
 
 Figures from the full build on seed 1 unless a row says otherwise. Unit
@@ -210,6 +254,10 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | rks_free +145 ps, rks_ckpt +83 ps, rks_replay +739 ps, rks_alloc +86 ps, rks_disp -735 ps (inputs only, +817 ps flop to flop), rks_rename -719 ps and rks_exu -1,248 ps (pass-through paths only), rks_prf -907 ps (DS ready read, a pass-through path; +1,188 ps flop to flop), rks_rob -867 ps, rks_iq -4,852 ps (-3,681 ps flop to flop); management build: rks_prf -817 ps, rks_rob -688 ps (CSR pass-through), rks_iq -1,344 ps (-176 ps flop to flop) | `syn/synth.sh full rks_<unit>` |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | not measured: `make synth` did not finish (see known issues) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | not measured linked; 636 um2 alone, 0.44% of the sum of the unit runs without rks_iq and rks_regs | `syn/synth.sh full rks_<unit>` |
+| Layout build placed and routed, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | not measured: the first run had reached floorplan when these figures were taken | `make pnr` |
+| Layout build synthesized and linked, before layout | none of its own | 534,689 cells, 62,174 um2; setup -4,020 ps at the slow corner (all 176 failing endpoints in rks_iq), hold -14.7 ps at the fast corner (inputs into flops, left to the flow's hold repair) | `make pnr` (synthesis step) |
+| Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 190 checks passed, APB ID read completes in the third cycle after reset | `make gate` |
+| Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | GATE_TOP_RESULT | `make gate` |
 
 The suspension mixes, thresholds and the register-bound share are described
 in `doc/verification.rst`.
@@ -358,5 +406,12 @@ in `doc/verification.rst`.
   final main and no two-core run were timed. `make coverage` is not in CI: a
   whole run would take more than two and a half hours on a loaded
   eight-core machine.
-- `make pnr` does not exist yet. Hold at input ports and the reset recovery
-  checks are left to layout.
+- `make pnr` has not completed. The layout build is 534,689 cells, and its
+  whole-top run on two cores had reached floorplan after the 110-minute
+  synthesis step. It cannot pass setup: before layout the linked netlist
+  misses by 4,020 ps from the `ld_fill_pending_i` input and by 3,413 ps flop
+  to flop (from `res_miss_q` in rks_replay through the read-port arbitration
+  counts of rks_iq into the FP queue's `part_b_q`). Every one of the 176
+  failing endpoints is in rks_iq, which is the known R7-3 path above. Hold
+  at input ports (-14.7 ps before layout) and the reset recovery checks are
+  left to the flow's repair.
