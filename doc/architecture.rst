@@ -1327,7 +1327,9 @@ flow (``platforms/asap7/verilog/stdcell``, the RVT files and ``empty.v``).
   every control output must be known: the decode credits, the redirect,
   squash, issue and writeback-trace valids, the store releases, the commit
   and rename valids, and the APB ready and error. The ID read must complete
-  with 0x524B0102.
+  with 0x524B0102. At least one payload bit (load, store, commit and
+  writeback traces, APB read data) must still be unknown in reset, to show
+  that the run did start from unknown state.
 - The top-level test builds the top-level testbench around the netlist in
   Verilator and runs ``ilp`` on thread 0 and ``fp_kernels`` on thread 1,
   checked commit by commit against the reference model. Add ``--rtl`` to run

@@ -105,6 +105,28 @@ module tb_reset_x;
 
   int unsigned errors = 0;
   int unsigned checks = 0;
+  int unsigned unknown_bits;
+
+  localparam int unsigned PayloadBits = $bits(
+      ld_req
+  ) + $bits(
+      st_req
+  ) + $bits(
+      cmt
+  ) + $bits(
+      wb_trace
+  ) + $bits(
+      prdata
+  );
+
+  // Count the unknown bits of the payload outputs
+  function automatic int unsigned count_unknown(input logic [PayloadBits-1:0] value);
+    int unsigned count = 0;
+    for (int i = 0; i < PayloadBits; i++) begin
+      if ($isunknown(value[i])) count++;
+    end
+    return count;
+  endfunction
 
   // Report one control output that is not 0 or 1 in every bit
   task automatic check(input string name, input logic [255:0] value, input int unsigned width,
@@ -175,6 +197,15 @@ module tb_reset_x;
     repeat (ResetCycles) @(posedge clk);
     #0.2;
     check_controls("in reset");
+
+    // Show that the simulation did start from unknown state. Payload flops
+    // have no reset, so some payload bits must still be unknown here.
+    unknown_bits = count_unknown({ld_req, st_req, cmt, wb_trace, prdata});
+    $display("INFO: %0d payload bits unknown in reset", unknown_bits);
+    if (unknown_bits == 0) begin
+      errors++;
+      $display("FAIL: no payload bit is unknown in reset, so the state did not start unknown");
+    end
 
     // Release reset after an edge, as the integrator's synchronizer does
     rst_n = 1'b1;

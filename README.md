@@ -256,7 +256,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | rks_alloc share of cell area | at most 3% of the full build | not measured linked; 636 um2 alone, 0.44% of the sum of the unit runs without rks_iq and rks_regs | `syn/synth.sh full rks_<unit>` |
 | Layout build placed and routed, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | not measured: the first run had reached floorplan when these figures were taken | `make pnr` |
 | Layout build synthesized and linked, before layout | none of its own | 534,689 cells, 62,174 um2; setup -4,020 ps at the slow corner (all 176 failing endpoints in rks_iq), hold -14.7 ps at the fast corner (inputs into flops, left to the flow's hold repair) | `make pnr` (synthesis step) |
-| Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 190 checks passed, APB ID read completes in the third cycle after reset | `make gate` |
+| Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 190 checks passed, 80 payload bits still unknown in reset, APB ID read completes in the third cycle after reset | `make gate` |
 | Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | GATE_TOP_RESULT | `make gate` |
 
 The suspension mixes, thresholds and the register-bound share are described
