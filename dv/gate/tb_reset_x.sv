@@ -107,17 +107,10 @@ module tb_reset_x;
   int unsigned checks = 0;
   int unsigned unknown_bits;
 
-  localparam int unsigned PayloadBits = $bits(
-      ld_req
-  ) + $bits(
-      st_req
-  ) + $bits(
-      cmt
-  ) + $bits(
-      wb_trace
-  ) + $bits(
-      prdata
-  );
+  localparam int unsigned CommitBits = $bits(commit_trace_t);
+  localparam int unsigned WritebackBits = $bits(wb_t);
+  localparam int unsigned TraceBits = COMMIT_WIDTH * CommitBits + NUM_WB_TRACE * WritebackBits;
+  localparam int unsigned PayloadBits = $bits(load_req_t) + $bits(store_req_t) + TraceBits + 32;
 
   // Count the unknown bits of the payload outputs
   function automatic int unsigned count_unknown(input logic [PayloadBits-1:0] value);
