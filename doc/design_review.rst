@@ -232,23 +232,23 @@ below are the faults shown.
        squash cycle still count that reservation, so another thread with a
        destination cannot rename in that cycle.
      - low
-     - Reduced, not removed. The thread of a branch or jump in ALU0's
-       register read is ordered last for the pick of the resolution cycle,
-       now also when it is starved (R6-3), so the squashed thread has an RN1
-       group only when no other thread could rename in that cycle. Its
-       reservation still counts in the squash cycle, and another thread whose
-       block ends in that cycle can find the shared registers or queue
-       entries short. Computing each shared limit and room twice at the edge
-       before the squash cycle, with and without the discarded group, and
-       choosing with a flop would remove it. The choice cannot be made with
-       the squash register, whose compare would lengthen the input path of
-       the pick, so rks_disp would need the EX resolution as a new input, and
-       rks_free the same for the register limits. Listed in the README's
-       known issues.
-     - ``recovery_rename_loss`` (all other threads within their reserves,
-       no loss seen); ``recovery_rename_loss_regs`` (free list at the reserve
-       limit, no loss seen, with the squashed thread's RN1 group holding
-       registers in 18 squash cycles on seed 1); cover ``c_squash_rn1_regs``
+     - Fixed. rks_free registers each limit also without the promise of the
+       cycle's pick (``int_limit_unpromised_o``, ``fp_limit_unpromised_o``),
+       and rks_disp registers each queue room also without the pick. In a
+       cycle in which the group at RN1 is discarded, admission reads that
+       second set, so the squashed thread's reservation costs no other thread
+       a rename cycle or a register. The set is chosen by the squash register
+       against rks_disp's copy of the RN1 thread, two flops, which puts a
+       2:1 mux and a 2-bit compare at the start of admission.
+     - rks_free unit test (a directed pick beyond a limit lowered by a
+       squashed RN1 group, and every limit against its model), rks_disp unit
+       test (rooms and limits without the discarded group in its model),
+       free list proof (a pick up to the limit without the promise while the
+       RN1 group is squashed), ``recovery_rename_loss_regs`` (no cycle lost
+       or undecided on seed 1, with the squashed thread's RN1 group holding
+       registers in 17 squash cycles), covers ``c_squash_rn1_regs`` and
+       ``c_squash_rn1_reuse``. The top-level testbench does not yet print
+       how often ``c_squash_rn1_reuse`` is hit
    * - R3-5
      - A killed load's miss arrives in the squash cycle, its slot is cleared
        and reused by another thread's load in the next cycle, and a cancel
@@ -372,7 +372,9 @@ cases worked through cycle by cycle.
        its wakeup comes from the result at the write-back flop.
      - low
      - None. No FP throughput target is given. Listed in the README's known
-       issues.
+       issues. The microarchitecture document gives the cycles from an FP
+       uop's select to its dependent's earliest select (*L* + 5, or *L* + 6
+       when the dependent's port holds no FP loan, see R8-3).
      - ``fp_dependent_latency`` (request-to-request distance of dependent FP
        uops at both ports)
 
@@ -445,16 +447,28 @@ sections of the microarchitecture document.
        thread whose older branch is resolving can win the pick with a group
        that is then discarded.
      - low
-     - None. The fix of R6-3 leaves the restore mark ahead of the order,
-       so this case is unchanged. The mark could wait one cycle while its
-       thread resolves, but a restored thread whose older branch then
-       resolves correctly would miss the four-cycle recovery target when
-       another thread takes the cycle. Listed in the README's known issues.
-     - ``recovery_rename_loss_two_pending``, which fails on seed 1. In the
-       full build each of the 166 judged recoveries in which the older branch
-       resolved with the restore mark pending has a rename cycle lost (88) or
-       undecided (78) at *R* + 1. In the management build 18 of 436 have
-       one (6 lost, 12 undecided)
+     - Fixed, with a cost. rks_alloc registers the threads that it puts
+       last for resolving (``resolving_o``) with the order, and a restore
+       mark lifts a thread over the order only in a cycle in which it is not
+       among them. If the older branch then resolves correctly, the younger
+       mispredict's first correct-path rename comes a cycle late whenever
+       another thread can take that cycle, which misses the four-cycle target
+       when the older branch resolves in *R* + 3. Holding ALU0's select of
+       the restored thread's branches and jumps in its restore cycle, in
+       rks_iq, would keep such a branch out of *R* + 3. Listed in the
+       README's known issues.
+     - ``recovery_rename_loss_two_pending`` (full build on seed 1: no cycle
+       lost or undecided in 2,545 judged recoveries, 151 of them with the
+       restore mark pending when the older branch resolved, every recovery
+       in four cycles; management build: none lost or undecided in 3,633,
+       450 with the mark pending, but the test still fails on one recovery
+       of a younger branch in *R* + 5, because the thread is above its
+       reserve and both integer limits are zero in *R* + 3, so its first
+       correct-path uop waits a cycle for a register), rks_disp unit test (a
+       restored thread resolving in its first admissible cycle is held back
+       and wins the next one), rks_alloc unit test (``resolving_o`` against
+       its model), assertion ``a_pick_resolving_last``. The test injects
+       every branch, so no older branch resolves correctly there
    * - R6-5
      - The larger reserve stays raised through a squash, a walk or a block
        behind a serializing uop, and a wrong-path group in the squash cycle
@@ -568,5 +582,194 @@ microarchitecture document.
        flop-to-flop path misses by 3,681 ps, from the FP divider count
        through the INT0 select and the port counts of the arbitration to the
        part state of the FP queue (management build: 176 ps). The grants
-       must be formed from flops a cycle ahead, which is not done.
+       are now formed from flops a cycle ahead, see R8-1.
      - Unit synthesis of rks_iq
+
+Commit path
+-----------
+
+The partitions and the retire counters were moved off the commit select after
+a unit synthesis of rks_rob failed its timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R9-1
+     - rks_rob synthesized alone at full size missed setup by 867 ps flop to
+       flop (management build: 688 ps, on the CSR access path, which passes
+       through the unit). The path ran from the active-thread flops through
+       the partition decode, the head-window reads, the offers and the
+       commit select into the retire count and minstret. A fix that moves
+       minstret off this path must keep every read exact. A read of minstret
+       or instret in the cycle after the thread retired up to four uops must
+       count them, and a write of minstret must lose no later retirement.
+     - high
+     - The partitions are held in flops that load at the repartition. Each
+       thread's CSR file registers its retire count, and minstret adds it one
+       cycle later. A read of minstret or instret returns minstret plus the
+       pending count. A CSR write replaces both, and it never meets a
+       retirement of its thread, because a CSR uop runs at the head. The
+       commit select forms the first slot of every thread at once, and the
+       retire count selects the precomputed head, count and release last.
+     - rks_rob unit test (minstret and instret read in the cycle after a
+       four-wide retirement of the thread), assertions ``a_part_matches``
+       and ``a_csr_write_no_retire``, unit synthesis of rks_rob in both
+       builds. The top-level model takes counter reads from the block, so
+       the top-level tests cover the commit path but not the counter values.
+
+Read ports lent one cycle ahead
+-------------------------------
+
+The read-port arbitration at select (R7-3) was replaced by loans that
+``rks_iq_read`` decides one cycle ahead from flops. The first row is the
+timing failure that led to it. The other rows were found by a review of the
+new rule in the microarchitecture document, worked through with concrete
+cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R8-1
+     - rks_iq synthesized alone at full size missed setup by 3,681 ps flop
+       to flop (management build 176 ps). The path ran from the FP divider
+       count through the INT0 age-matrix select and the port counts of the
+       arbitration into the part state of the FP queue (R7-3).
+     - high
+     - The load, store and FP ports use read ports that were lent to them in
+       the cycle before, from the previous cycle's requests, and an ALU uop
+       that needs a lent port is not selected. Each select gates its requests
+       by the registered loans, so the select is the grant, and the path from
+       the select to the issue register, part state, pipes and release count
+       is one age-matrix select plus a few levels. A part is passed over at
+       most ``RR_REFUSE_MAX`` cycles in a row and an ALU uop at most two.
+     - Unit synthesis of rks_iq, flop to flop: +241 ps at full size and
+       +289 ps in the management build (R8-7), assertions
+       ``a_read_port_wait_bounded`` and ``a_alu_lend_wait_bounded``, rks_iq
+       and rks_prf unit tests
+   * - R8-2
+     - ALU uop A is selected on ALU2 in *n* − 1 and wakes B on ALU1, whose
+       other source is in the register file. No ALU1 uop requests in
+       *n* − 1, and a load of another thread requests in *n* − 1 and is
+       selected then. The decision in *n* − 1 still sees the load's demand and
+       lends it port 3 as not busy. In *n*, B needs port 3 and is not
+       selected, the load port selects nothing, and the port stays idle. B
+       misses its back-to-back select whenever a borrowing port had demand in
+       the cycle before.
+     - medium
+     - None in this change. A fix would lend ports first from ALU ports with
+       no queued entry that needs them (a mask in flops) and leave a part
+       selected in *n* − 1 out of the demand where timing allows. The cost
+       is measured by the tests named here.
+     - ``alu_alone`` (2.72 commits a cycle, management build 2.91),
+       ``fair_alu_chase`` (68.6%), ``fair_alu_deps`` (54.8%),
+       ``alumem_target``
+   * - R8-3
+     - A part that becomes ready in *n* − 1 adds no demand to the decision of
+       *n* − 1, so unless another part of its port was waiting, it is passed
+       over in *n* and selected in *n* + 1 at the earliest. A load written at
+       DS in *d* with its base in the register file is selected in *d* + 2,
+       not *d* + 1. An FP uop whose source is the result of an FP uop
+       selected in *n* with latency *L* is selected in *n* + *L* + 6 when no
+       other part of its port waits, although all four FP read ports are
+       idle, because a port that no demand takes is not lent.
+     - medium
+     - Partly fixed. FP read ports that no demand takes are lent by default,
+       alternately to FP0 and FP1 (all to FP1 when FP0's own demand took
+       three), so an FP consumer with at most two FP sources is selected in
+       *n* + *L* + 5 when nothing else reads FP registers. A fused
+       multiply-add still waits until *n* + *L* + 6, and a load or integer
+       part that becomes ready in *n* − 1 still has no loan in *n*. The
+       demand does not count parts made ready by this cycle's wakeups or DS
+       writes, because that would put the late ready bits in front of the
+       loan flops.
+     - ``fp_dependent_latency`` (every dependent pair 9 cycles apart on FP0
+       and 7 on FP1), rks_iq unit test (FP loans checked against the loan
+       model in every cycle), ``fp_kernels_alone`` (0.422 commits a cycle),
+       ``alumem_target`` (3.598 commits a cycle)
+   * - R8-4
+     - Both estimates come from the requests of *n* − 1, so a part that does
+       not request in *n* − 1 adds no demand and makes no port busy. An ALU2
+       uop of thread 0 with both sources in the register file is refused its
+       write slot in two of every three cycles by the multiply chains of
+       threads 1 and 2, so it requests only in cycles *c* ≡ 1 (mod 3). The
+       load and store ports of thread 3 always have demand, so port 5 is lent
+       as not busy for every such *c*, and the uop is never selected. Thread
+       0 stops renaming. In the same way, with ``fill_pending_i`` high in
+       every other cycle, the load port gets its loan only for the cycles in
+       which no load may be selected.
+     - high
+     - Fixed. Both estimates are taken from entries that are ready and not
+       killed, ignoring the write-slot, fill-pending and divider gates, so a
+       gated part still adds its demand and keeps its ALU ports busy. Each
+       ALU port has a hold flop, set when a requesting uop of it needs a lent
+       port and cleared when the port selects or has no ready uop that needs
+       a port. A held ALU port lends neither of its ports, so the ALU2 uop of
+       the case is passed over at most twice before it is selected.
+     - rks_iq unit test (hold flops compared with the loan model in every
+       cycle, assertions ``a_alu_lend_wait_bounded`` and
+       ``a_read_port_wait_bounded``). Its directed case of an ALU2 uop gated
+       by two multiply chains beside loads and stores checks at most two
+       pass-overs for a lent port. The uop is passed over for a lent port 0
+       times there, so the case does not reach the read-port starvation
+       itself.
+   * - R8-5
+     - Threads 1, 2 and 3 each run a dependent multiply chain and select on
+       ALU2 in cycles ≡ 0, 1 and 2 (mod 3). Each multiply claims the WB slot
+       that a single-cycle ALU2 uop selected two cycles later needs, so a
+       single-cycle ALU2 uop of thread 0 never requests, whatever the read
+       ports do, and thread 0 stops renaming. This does not depend on the
+       read-port rule.
+     - high
+     - None in this change. A fix would select no multiply on ALU2 in the
+       cycle in which the oldest ready single-cycle ALU2 uop is refused its
+       write slot, or in the next one.
+     - None yet, listed in the README's known issues. The rks_iq unit
+       test's directed case with two multiply chains reports the wait of a
+       single-cycle ALU2 uop (11 cycles from DS to RR), because its free
+       write-slot cycles are those in which an older multiply is selected.
+   * - R8-6
+     - The pipeline model of the replay rules still allows one RR refusal per
+       load, which no longer happens, and does not delay a load's select by
+       pass-overs. The constant ``RR_REFUSE_MAX`` keeps the name of the
+       removed refusal.
+     - low
+     - None in this change. The model is outside rks_iq, and ``rks_pkg`` is
+       being changed elsewhere, so the constant keeps its name and its value
+       (the number of borrowing ports).
+     - None
+   * - R8-7
+     - rks_iq synthesized alone at full size still misses setup by 358 ps
+       flop to flop. The path runs from the FP divider count through FP
+       port 1's write-slot gate, the FP queue's requests and demand, and the
+       loan decision, about 35 levels that serve the borrowing ports one after
+       the other, into the loan flops. The management build meets by 295 ps.
+       The worst paths overall start at ``ld_cancel_i`` and run through the
+       requests into the loan flops (−1,447 ps) and through the select to
+       ``wakeup_o`` (−1,446 ps, management build −1,366 ps), against the SDC's
+       port budgets.
+     - high
+     - Every borrowing port's loan is formed at once. The first port with a
+       demand from ``first_q`` ranks first, and each port gets the slice of
+       the free ports that starts at the demand ranked ahead of it, whole or
+       not at all. The demand sums for every port that can rank first are
+       formed beside the search for the first port. The demand no longer
+       passes through the write-slot, fill and divider gates.
+     - Unit synthesis of rks_iq. Flop to flop +241 ps at full size (FP
+       divider count to the memory queue's load-dependency vectors) and
+       +289 ps in the management build. The loan flops meet by 475 ps from
+       flops and miss by 747 ps from ``ld_cancel_i`` against the SDC's input
+       budget. The worst paths overall run from ``ld_cancel_i`` (management
+       build ``ld_clear_i``) to ``wakeup_o``, −1,358 ps (management build
+       −1,354 ps), against the port budgets.

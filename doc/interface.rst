@@ -163,7 +163,15 @@ most one thread is redirected a cycle.
 
 A mispredicted branch resolves in cycle *R* and the redirect is valid in
 *R* + 1. A front end that presents correct-path uops in *R* + 2 gets them renamed
-in *R* + 4 if the thread has a free checkpoint.
+in *R* + 4 if the thread has a free checkpoint, the first uop's registers and
+entries can be admitted in *R* + 3, and no older branch or jump of the thread
+resolves in *R* + 3. A thread that holds more than its reserve of registers
+waits for a release when the pool is empty, as in Rename progress. If one does, the group is renamed in *R* + 4
+only when no other thread can rename in *R* + 3, because a group picked in the
+resolution cycle of a branch of its own thread is discarded if that branch
+mispredicts. Each later cycle in which an older branch or jump of the thread
+resolves can delay it in the same way. Other threads lose no rename cycle and
+no register to a group of the mispredicting thread that the squash discards.
 
 A trap is chosen at the thread's ROB head in cycle *T*, and its redirect is
 valid in *T* + 1. A completion with an exception reported in cycle *c* can be
@@ -552,7 +560,10 @@ in mtval.
    * - mcycle, minstret
      - 0
      - Count every cycle and every retired uop of the thread. cycle and
-       instret are read-only copies
+       instret are read-only copies. A read in cycle *c* counts every uop of
+       the thread retired up to *c* - 1, the last of them shown on
+       ``cmt_o`` in *c*. A write sets the value seen from *c* + 1, and uops
+       retired from *c* on are counted on top of it
    * - fflags, frm, fcsr
      - 0
      - fflags is bits 4:0 and frm bits 7:5 of fcsr. Full build only
