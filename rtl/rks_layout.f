@@ -19,6 +19,9 @@ rtl/rks_free.sv
 rtl/rks_free_list.sv
 rtl/rks_iq.sv
 rtl/rks_iq_queue.sv
+rtl/rks_iq_age.sv
+rtl/rks_iq_need.sv
+rtl/rks_iq_pipe.sv
 rtl/rks_iq_read.sv
 rtl/rks_prf.sv
 rtl/rks_prf_fp.sv
