@@ -416,15 +416,15 @@ in `doc/verification.rst`.
   eight-core machine.
 - `make pnr` has not completed. The layout build is 534,689 cells, and its
   whole-top run on two cores was still in floorplan 30 minutes after the
-  110-minute synthesis step. That run was synthesized from the RTL before
-  the read-port loans of rks_iq were merged, and on that RTL the layout
-  cannot pass setup: before layout the linked netlist misses by 4,020 ps from the `ld_fill_pending_i` input
-  and by 3,413 ps flop to flop (from `res_miss_q` in rks_replay through the
-  read-port arbitration counts of rks_iq into the FP queue's `part_b_q`).
-  Every one of the 176 failing endpoints is in rks_iq, on the R7-3 path
-  above. The layout build has not been synthesized from the RTL with the
-  loans. Hold at input ports (-14.7 ps before layout) and the reset recovery
-  checks are left to the flow's repair.
+  110-minute synthesis step. That run was synthesized from the RTL before the
+  read-port loans of rks_iq were merged, and on that RTL the layout cannot
+  pass setup: before layout the linked netlist misses by 4,020 ps from the
+  `ld_fill_pending_i` input and by 3,413 ps flop to flop (from `res_miss_q` in
+  rks_replay through the read-port arbitration counts of rks_iq into the FP
+  queue's `part_b_q`). Every one of the 176 failing endpoints is in rks_iq, on
+  the R7-3 path above. The layout build has not been synthesized from the RTL
+  with the loans. Hold at input ports (-14.7 ps before layout) and the reset
+  recovery checks are left to the flow's repair.
 - The gate-level top-level test has not run on the netlist, because its
   Verilator build had not finished. It passes on the RTL of the layout
   build.
