@@ -254,7 +254,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | rks_free +145 ps, rks_ckpt +83 ps, rks_replay +739 ps, rks_alloc +86 ps, rks_disp -735 ps (inputs only, +817 ps flop to flop), rks_rename -719 ps and rks_exu -1,248 ps (pass-through paths only), rks_prf -907 ps (DS ready read, a pass-through path; +1,188 ps flop to flop), rks_rob -867 ps, rks_iq -4,852 ps (-3,681 ps flop to flop); management build: rks_prf -817 ps, rks_rob -688 ps (CSR pass-through), rks_iq -1,344 ps (-176 ps flop to flop) | `syn/synth.sh full rks_<unit>` |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | not measured: `make synth` did not finish (see known issues) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | not measured linked; 636 um2 alone, 0.44% of the sum of the unit runs without rks_iq and rks_regs | `syn/synth.sh full rks_<unit>` |
-| Layout build placed and routed, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | not measured: the first run was still in floorplan, in its final metrics report, when these figures were taken | `make pnr` |
+| Layout build placed and routed, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | not measured: the first run had finished floorplan (522,082 cells, 45.4% utilization, 30 minutes) and was in global placement when these figures were taken | `make pnr` |
 | Layout build synthesized and linked, before layout, RTL before the read-port loans of rks_iq | none of its own | 534,689 cells, 62,174 um2; setup -4,020 ps at the slow corner (all 176 failing endpoints in rks_iq), hold -14.7 ps at the fast corner (inputs into flops, left to the flow's hold repair) | `make pnr` (synthesis step) |
 | Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 190 checks passed, 80 payload bits still unknown in reset, APB ID read completes in the third cycle after reset | `make gate` |
 | Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | not measured: the Verilator build of the netlist had not finished (verilation alone took more than 27 minutes and 5.5 GB); the same test passes on the RTL of the layout build (`dv/gate/run_gate.py --rtl`), 11,314 and 9,398 commits | `make gate` |
@@ -415,16 +415,16 @@ in `doc/verification.rst`.
   whole run would take more than two and a half hours on a loaded
   eight-core machine.
 - `make pnr` has not completed. The layout build is 534,689 cells, and its
-  whole-top run on two cores was still in floorplan 30 minutes after the
-  110-minute synthesis step. That run was synthesized from the RTL before the
-  read-port loans of rks_iq were merged, and on that RTL the layout cannot
-  pass setup: before layout the linked netlist misses by 4,020 ps from the
-  `ld_fill_pending_i` input and by 3,413 ps flop to flop (from `res_miss_q` in
-  rks_replay through the read-port arbitration counts of rks_iq into the FP
-  queue's `part_b_q`). Every one of the 176 failing endpoints is in rks_iq, on
-  the R7-3 path above. The layout build has not been synthesized from the RTL
-  with the loans. Hold at input ports (-14.7 ps before layout) and the reset
-  recovery checks are left to the flow's repair.
+  whole-top run on two cores had taken 110 minutes to synthesize and 30
+  minutes to floorplan, and was in global placement. That run was synthesized
+  from the RTL before the read-port loans of rks_iq were merged, and on that
+  RTL the layout cannot pass setup: before layout the linked netlist misses by
+  4,020 ps from the `ld_fill_pending_i` input and by 3,413 ps flop to flop
+  (from `res_miss_q` in rks_replay through the read-port arbitration counts of
+  rks_iq into the FP queue's `part_b_q`). Every one of the 176 failing
+  endpoints is in rks_iq, on the R7-3 path above. The layout build has not
+  been synthesized from the RTL with the loans. Hold at input ports (-14.7 ps
+  before layout) and the reset recovery checks are left to the flow's repair.
 - The gate-level top-level test has not run on the netlist, because its
   Verilator build had not finished. It passes on the RTL of the layout
   build.
