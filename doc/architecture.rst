@@ -1439,14 +1439,15 @@ Running the layout
 ``make pnr`` runs ``syn/pnr.sh``:
 
 #. ``syn/build.sh layout`` synthesizes the units, their parts and the top of
-   the layout build as ``make synth`` does, and ``syn/link.sh`` times them
-   linked (``build/syn/layout/summary.txt``). A flat Yosys run of the whole
-   top needs more memory than the units synthesized alone. The step is
-   skipped when the netlists are newer than every file in ``rtl/``.
+   the layout build as ``make synth`` does, ``NUM_CORES`` unit runs at a time,
+   and ``syn/link.sh`` times them linked (``build/syn/layout/summary.txt``). A
+   flat Yosys run of the whole top needs more memory than the units
+   synthesized alone. The step is skipped when the netlists are newer than
+   every file in ``rtl/``.
 #. The stock flow takes the unit netlists (``SYNTH_NETLIST_FILES``) and runs
    floorplan, placement, clock tree synthesis, global and detailed route and
    the final report in ``build/pnr``, with ``syn/config.mk`` and
-   ``syn/rks.sdc`` at 400 MHz. ``NUM_CORES`` sets its threads (3 unless you
+   ``syn/rks.sdc`` at 400 MHz. ``NUM_CORES`` sets its threads (2 unless you
    set it). Run ``make pnr`` again to resume after the last completed step.
 #. ``syn/pnr_figures.py`` reads the reports and prints the figures below. It
    fails on a missing report, a missing figure or a line it cannot parse.
@@ -1511,8 +1512,13 @@ flow (``platforms/asap7/verilog/stdcell``, the RVT files and ``empty.v``).
   every control output must be known: the decode credits, the redirect,
   squash, issue and writeback-trace valids, the store releases, the commit
   and rename valids, and the APB ready and error. The ID read must complete
-  with 0x524B0102.
+  with 0x524B0102. At least one payload bit (load, store, commit and
+  writeback traces, APB read data) must still be unknown in reset, to show
+  that the run did start from unknown state.
 - The top-level test builds the top-level testbench around the netlist in
   Verilator and runs ``ilp`` on thread 0 and ``fp_kernels`` on thread 1,
   checked commit by commit against the reference model. Add ``--rtl`` to run
-  the same test on the RTL of the layout build.
+  the same test on the RTL of the layout build. The netlist has no unit
+  registers by name, so the testbench is built with ``RKS_GATE`` and leaves
+  the unit state counts that some test classes read at zero. ``gate_two``
+  does not read them.
