@@ -126,8 +126,8 @@ targets:
        ``+min_coincidences`` and ``+min_reserve_full``
    * - ``fp_chain``
      - ``rks_tb_test_fp_chain``
-     - The dependent FP latency target ``+fp_dependent_extra`` with
-       ``+min_pairs`` (full build only)
+     - The dependent FP select distances ``+fp_chain_extra`` and
+       ``+fp_chain_extra_three`` with ``+min_pairs`` (full build only)
 
 A test fails when it is given a plusarg of another class, because that
 plusarg would be ignored. The other plusargs set the neighbor models and work
@@ -522,10 +522,12 @@ Options
        recovery windows of two pending mispredicts, and fail unless N of them
        are judged with the restore mark pending (see `Rename loss in
        recoveries`_)
-   * - ``+fp_dependent_extra=N``, ``+min_pairs=N``
-     - none, 1
-     - Cycles that a dependent FP uop waits beyond its producer's latency, and
-       the fewest dependent pairs to measure on each FP port
+   * - ``+fp_chain_extra=N``, ``+fp_chain_extra_three=N``, ``+min_pairs=N``
+     - none, none, 1
+     - Cycles from a producer's FP select to its dependent's select beyond the
+       producer's latency, for a dependent with at most two and with three FP
+       sources, and the fewest dependent pairs to measure in each class that
+       stays on one port
    * - ``+min_starved_mispredicts=N``
      - none
      - Recovery class only. Fail unless rks_alloc counts N mispredicts of a
@@ -875,9 +877,10 @@ F and D chapters of the ISA manual and returns the count.
      - FS written and read back as off, and 11 FP instructions and FP CSR
        accesses that trap in a build without FP
    * - ``fp_dep_chain``
-     - 64 rounds of one dependent chain through one register: eight adds,
-       eight sign negations, then four multiplies by one, each followed by a
-       negation. Checked against the sum of the adds
+     - 72 rounds of one dependent chain through one register: eight adds,
+       eight sign negations, four multiplies by one, each followed by a
+       negation, eight fused multiply-adds of one and zero, then eight divides
+       by one. Checked against the sum of the adds
 
 The FP tests run on the full build, except ``fp_illegal_alone``, which runs on
 the management build.
@@ -941,28 +944,30 @@ the management build.
      - FP instructions trap as illegal in the management build
    * - ``fp_dependent_latency``
      - ``fp_dep_chain``
-     - ``+class=fp_chain +fp_dependent_extra=4 +min_pairs=500``
+     - ``+class=fp_chain +fp_chain_extra=5 +fp_chain_extra_three=5 +min_pairs=500``
      - The wakeup of a dependent FP uop, measured at the FP ports (see
        below)
 
-``fp_dependent_latency`` measures, for producers on each FP port, the
-cycles from a request on ``fp_valid_o`` to the request of the uop that
-depends on it. The FP pipe model pairs each request with the latest of the
-thread's last 16 requests whose result is one of its operands, and counts the
-pair when both are add, subtract, multiply, fused multiply-add, sign
-injection, minimum or maximum.
-``fp_dep_chain`` keeps one FP uop ready at a time, so no request waits for a
-port or a read port. The wakeup of a dependent FP uop comes the pipe latency
-*L* plus four cycles after the producer's select (Design review, section
-Review of the FP path, R5-7), as the table of memory and FP ports under Cycle
-numbering in the microarchitecture document also gives (wakeup in
-*n* + 4 + *L*). The dependent is selected in the next cycle, and both
-requests follow their selects by three cycles, so every pair must be
-*L* + 5 cycles apart: 9 for port 0 and 7 for port 1. The extra cycles are
-``FP_DEPENDENT_EXTRA`` in ``dv/top/run.py``, passed as
-``+fp_dependent_extra``, and must follow the design review when the FP
-wakeup changes. The test fails when a pair is at another distance or when
-fewer than 500 pairs are measured on either port.
+``fp_dependent_latency`` measures the cycles from a request on ``fp_valid_o``
+to the request of the uop that depends on it. The FP pipe model pairs each
+request with the latest of the thread's last 16 requests whose result is one
+of its operands, and counts the pair when both have FP operands and an FP
+result (add, subtract, multiply, fused multiply-add, sign injection, minimum,
+maximum, divide and square root). Pairs are counted by the producer (FP0, FP1
+two-cycle operations, FP1 divides and square roots) and by the dependent's FP
+sources (at most two, or three for a fused multiply-add).
+
+``fp_dep_chain`` keeps one FP uop ready at a time, so every request follows its
+select by three cycles and the request distance is the select distance. The
+microarchitecture document (Pipeline, Cycle numbering) gives the FP wakeup in
+*n* + 4 + *L*, so a dependent is selected *L* + 5 cycles after its producer: 9
+after FP0, 7 after FP1's two-cycle operations and 25 after a divide. The extra
+cycles are ``FP_CHAIN_EXTRA`` and, for a dependent with three FP sources,
+``FP_CHAIN_EXTRA_THREE`` in ``dv/top/run.py``, and they must follow that
+section when the FP wakeup or the read-port rules change. The test fails when
+a pair is at another distance, or when fewer than 500 pairs are measured in
+any of the classes that stay on one port: FP0 to FP0 with two sources, FP0 to
+a fused multiply-add, FP1 to FP1 and divide to divide.
 
 Cover points
 ------------

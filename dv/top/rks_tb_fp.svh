@@ -16,7 +16,7 @@ typedef struct packed {
 typedef struct packed {
   bit        valid;
   longint    cycle;
-  int        port;
+  int        kind;
   bit        chain;
   bit [63:0] data;
 } rks_tb_fp_recent_t;
@@ -26,6 +26,15 @@ class rks_tb_fp;
   localparam int FP_RING = 32;
   localparam int FP_RECENT = 16;
   localparam int FP_DISTANCE = 64;
+
+  // Producer kinds and consumer kinds of a dependent pair
+  localparam int CHAIN_FP0 = 0;
+  localparam int CHAIN_FP1 = 1;
+  localparam int CHAIN_DIVIDE = 2;
+  localparam int CHAIN_PRODUCERS = 3;
+  localparam int CHAIN_TWO_SOURCES = 0;
+  localparam int CHAIN_THREE_SOURCES = 1;
+  localparam int CHAIN_CONSUMERS = 2;
 
   virtual rks_tb_fp_if vif;
   rks_tb_cfg           cfg;
@@ -39,10 +48,11 @@ class rks_tb_fp;
   longint              requests[FP_PORTS];
   longint              divides;
 
-  // Request-to-request distances of dependent FP uops by the producer's port
+  // Request-to-request distances of dependent FP uops by the producer's kind and
+  // the consumer's FP source count
   rks_tb_fp_recent_t   recent[NUM_THREADS][FP_RECENT];
   int                  recent_head[NUM_THREADS];
-  longint              chain_distance[FP_PORTS][FP_DISTANCE];
+  longint              chain_distance[CHAIN_PRODUCERS][CHAIN_CONSUMERS][FP_DISTANCE];
 
   function new(virtual rks_tb_fp_if vif, rks_tb_cfg cfg, rks_tb_log log);
     this.vif = vif;
@@ -69,10 +79,24 @@ class rks_tb_fp;
     return op inside {FP_EQ, FP_LT, FP_LE, FP_CLASS, FP_MV_X_F, FP_CVT_X_F};
   endfunction
 
-  // Operations with FP operands and an FP result at the port's pipelined latency
+  // Operations with FP operands and an FP result
   static function bit chain_op(fp_op_e op);
     return op inside {FP_ADD, FP_SUB, FP_MUL, FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD, FP_SGNJ,
-                      FP_SGNJN, FP_SGNJX, FP_MIN, FP_MAX};
+                      FP_SGNJN, FP_SGNJX, FP_MIN, FP_MAX, FP_DIV, FP_SQRT};
+  endfunction
+
+  static function int producer_kind(int port, fp_op_e op);
+    if (op == FP_DIV || op == FP_SQRT) return CHAIN_DIVIDE;
+    return port == 0 ? CHAIN_FP0 : CHAIN_FP1;
+  endfunction
+
+  static function int consumer_kind(fp_op_e op);
+    return op inside {FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD} ? CHAIN_THREE_SOURCES :
+           CHAIN_TWO_SOURCES;
+  endfunction
+
+  static function int producer_latency(int kind);
+    return kind == CHAIN_FP0 ? FP0_LATENCY : kind == CHAIN_FP1 ? FP1_LATENCY : FPDIV_LATENCY;
   endfunction
 
   // A request whose operand is the result of one of the thread's recent requests
@@ -89,12 +113,14 @@ class rks_tb_fp;
       if (!r.valid || (r.data != req.a && r.data != req.b && r.data != req.c)) continue;
       if (r.chain) begin
         distance = int'(log.cycle - r.cycle);
-        chain_distance[r.port][distance < FP_DISTANCE ? distance : FP_DISTANCE - 1]++;
+        chain_distance[r.kind][consumer_kind(req.op)][distance < FP_DISTANCE ? distance :
+                                                      FP_DISTANCE - 1]++;
       end
       break;
     end
     at = recent_head[t];
-    recent[t][at] = '{valid: 1'b1, cycle: log.cycle, port: port, chain: chain, data: result};
+    recent[t][at] = '{valid: 1'b1, cycle: log.cycle, kind: producer_kind(port, req.op),
+                      chain: chain, data: result};
     recent_head[t] = (at + 1) % FP_RECENT;
   endfunction
 

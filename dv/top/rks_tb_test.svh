@@ -20,8 +20,9 @@ class rks_tb_test;
                                   "ctrl", "window", "th_o", "th_ih", "susp_watch",
                                   "min_coincidences", "progress_check", "poll", "poll_every",
                                   "free_sample", "loss_check", "min_recoveries",
-                                   "two_pending", "min_pending", "fp_dependent_extra",
-                                   "min_pairs", "min_starved_mispredicts", "min_reserve_full"};
+                                  "two_pending", "min_pending", "fp_chain_extra",
+                                  "fp_chain_extra_three", "min_pairs", "min_starved_mispredicts",
+                                  "min_reserve_full"};
 
   function new(rks_tb_env env);
     this.env = env;
@@ -420,10 +421,11 @@ class rks_tb_test_policy extends rks_tb_test;
 endclass
 
 `ifdef RKS_FP
-// Cycles from an FP request to the request of the uop that depends on it, for
-// each port's producers, against the figure the test is given
+// Cycles from an FP request to the request of the uop that depends on it, by
+// the producer's kind and the consumer's FP source count, against the select
+// distance the test is given
 class rks_tb_test_fp_chain extends rks_tb_test;
-  int extra;
+  int extra[rks_tb_fp::CHAIN_CONSUMERS];
   int min_pairs;
 
   function new(rks_tb_env env);
@@ -435,52 +437,71 @@ class rks_tb_test_fp_chain extends rks_tb_test;
   endfunction
 
   virtual function bit reads(string knob);
-    return knob inside {"fp_dependent_extra", "min_pairs"};
+    return knob inside {"fp_chain_extra", "fp_chain_extra_three", "min_pairs"};
   endfunction
 
   virtual function void configure();
-    extra = plusarg_int("fp_dependent_extra", -1);
+    extra[rks_tb_fp::CHAIN_TWO_SOURCES] = plusarg_int("fp_chain_extra", -1);
+    extra[rks_tb_fp::CHAIN_THREE_SOURCES] = plusarg_int("fp_chain_extra_three", -1);
     min_pairs = plusarg_int("min_pairs", 1);
-    if (extra < 0) begin
-      $display("ERROR: no +fp_dependent_extra given");
+    if (extra[rks_tb_fp::CHAIN_TWO_SOURCES] < 0 || extra[rks_tb_fp::CHAIN_THREE_SOURCES] < 0) begin
+      $display("ERROR: no +fp_chain_extra or +fp_chain_extra_three given");
       failed = 1'b1;
     end
   endfunction
 
-  // The dependent wakes the latency plus the extra cycles after the producer's
-  // select and is selected in the next cycle, and both requests follow their
-  // selects by the same three cycles
+  static function string producer_name(int producer);
+    case (producer)
+      rks_tb_fp::CHAIN_FP0: return "FP0";
+      rks_tb_fp::CHAIN_FP1: return "FP1 two-cycle";
+      default: return "FP1 divide";
+    endcase
+  endfunction
+
+  // Pairs on one port must reach the minimum: FP0 and FP1 consumers with two FP
+  // sources, fused multiply-adds after FP0 and divides after divides
+  static function bit required(int producer, int consumer);
+    return consumer == rks_tb_fp::CHAIN_TWO_SOURCES || producer == rks_tb_fp::CHAIN_FP0;
+  endfunction
+
+  // Both requests follow their selects by the same three cycles, so the request
+  // distance of a dependent pair is its select distance
   virtual function void judge();
     int     latency;
     int     expected;
     longint pairs;
     longint on_figure;
     string  text;
-    for (int p = 0; p < 2; p++) begin
-      latency = p == 0 ? FP0_LATENCY : FP1_LATENCY;
-      expected = latency + extra + 1;
-      pairs = 0;
-      on_figure = 0;
-      text = $sformatf("INFO: measure: FP port %0d producers, latency %0d: request-to-request distance of the dependent:",
-                       p, latency);
-      for (int d = 0; d < rks_tb_fp::FP_DISTANCE; d++) begin
-        if (env.fp.chain_distance[p][d] == 0) continue;
-        pairs += env.fp.chain_distance[p][d];
-        if (d == expected) on_figure += env.fp.chain_distance[p][d];
-        text = {text, $sformatf(" %0d%s x%0d", d, either(d == rks_tb_fp::FP_DISTANCE - 1, "+", ""),
-                                env.fp.chain_distance[p][d])};
-      end
-      $display("%s", text);
-      $display("INFO: target: FP port %0d: %0d of %0d dependent pairs at %0d cycles (latency %0d plus %0d, then the select after the wakeup), required all and at least %0d",
-               p, on_figure, pairs, expected, latency, extra, min_pairs);
-      if (pairs < min_pairs) begin
-        $display("ERROR: FP port %0d: %0d dependent pairs measured, fewer than %0d", p, pairs,
-                 min_pairs);
-        failed = 1'b1;
-      end else if (on_figure != pairs) begin
-        $display("ERROR: FP port %0d: %0d dependent pairs not at %0d cycles", p,
-                 pairs - on_figure, expected);
-        failed = 1'b1;
+    for (int p = 0; p < rks_tb_fp::CHAIN_PRODUCERS; p++) begin
+      for (int c = 0; c < rks_tb_fp::CHAIN_CONSUMERS; c++) begin
+        latency = rks_tb_fp::producer_latency(p);
+        expected = latency + extra[c];
+        pairs = 0;
+        on_figure = 0;
+        text = $sformatf("INFO: measure: %s producers (latency %0d), consumers with %s FP sources: request-to-request distance:",
+                         producer_name(p), latency, either(c == rks_tb_fp::CHAIN_THREE_SOURCES, "three", "at most two"));
+        for (int d = 0; d < rks_tb_fp::FP_DISTANCE; d++) begin
+          if (env.fp.chain_distance[p][c][d] == 0) continue;
+          pairs += env.fp.chain_distance[p][c][d];
+          if (d == expected) on_figure += env.fp.chain_distance[p][c][d];
+          text = {text, $sformatf(" %0d%s x%0d", d, either(d == rks_tb_fp::FP_DISTANCE - 1, "+", ""),
+                                  env.fp.chain_distance[p][c][d])};
+        end
+        if (pairs == 0 && !required(p, c)) continue;
+        $display("%s", text);
+        $display("INFO: target: %s producers, %s FP sources: %0d of %0d dependent pairs at %0d cycles (latency %0d plus %0d), required all%s",
+                 producer_name(p), either(c == rks_tb_fp::CHAIN_THREE_SOURCES, "three", "at most two"),
+                 on_figure, pairs, expected, latency, extra[c],
+                 required(p, c) ? $sformatf(" and at least %0d", min_pairs) : "");
+        if (required(p, c) && pairs < min_pairs) begin
+          $display("ERROR: %s producers: %0d dependent pairs measured, fewer than %0d",
+                   producer_name(p), pairs, min_pairs);
+          failed = 1'b1;
+        end else if (on_figure != pairs) begin
+          $display("ERROR: %s producers: %0d dependent pairs not at %0d cycles",
+                   producer_name(p), pairs - on_figure, expected);
+          failed = 1'b1;
+        end
       end
     end
   endfunction

@@ -36,9 +36,13 @@ RANDOM_SEEDS = [1, 2, 3]
 MODEL_SOURCES = ["rks_tb_dpi.c", "rks_iss.c", "rks_decode.c", "rks_elf.c", "rks_fpu.c"]
 TB_SOURCES = ["rks_tb_if.sv", "rks_tb_pkg.sv", "tb_top.sv"]
 
-# Cycles that a dependent FP uop waits beyond its producer's pipe latency, as the design
-# review states it (R5-7, "the pipe latency plus four cycles")
-FP_DEPENDENT_EXTRA = 4
+# Select-to-select distance of dependent FP uops beyond the producer's pipe latency, as the
+# microarchitecture document states it (Pipeline, Cycle numbering): the result wakes its
+# consumers from the WB flop in n + 4 + L and the consumer is selected in the next cycle,
+# so a chain alone on one port selects one uop every L + 5 cycles. The second figure is that
+# of a consumer with three FP sources (the fused multiply-adds).
+FP_CHAIN_EXTRA = 5
+FP_CHAIN_EXTRA_THREE = 5
 
 # Top-level tests: name, builds, programs per thread, plusargs. +class names the
 # SystemVerilog test class, which is the plain run when it is absent.
@@ -140,11 +144,12 @@ TESTS = [
       "+two_pending=1", "+min_pending=50", "+min_recoveries=200", "+turnaround=0",
       "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2",
       "+target_recovery=4"]),
-    # Dependent FP uops on both ports, one FP uop ready at a time, judged against the wakeup
-    # figure of the design review (R5-7)
+    # Dependent FP uops on both ports, one FP uop ready at a time, judged against the select
+    # distance of the microarchitecture document
     ("fp_dependent_latency", ["full"], ["fp_dep_chain"],
-     ["+class=fp_chain", f"+fp_dependent_extra={FP_DEPENDENT_EXTRA}", "+min_pairs=500",
-      "+mispredict=0", "+miss=0", "+slot_empty=0"]),
+     ["+class=fp_chain", f"+fp_chain_extra={FP_CHAIN_EXTRA}",
+      f"+fp_chain_extra_three={FP_CHAIN_EXTRA_THREE}", "+min_pairs=500", "+mispredict=0",
+      "+miss=0", "+slot_empty=0"]),
     # Cover points: access faults and external interrupts, three threads enabled with an
     # interrupt on thread 1, faults behind branches holding every checkpoint, and a
     # suspension of thread 2

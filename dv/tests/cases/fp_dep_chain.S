@@ -1,6 +1,6 @@
 # Dependent FP chain on both FP ports
 
-#define ROUNDS 64
+#define ROUNDS 72
 
   .text
   .globl main
@@ -12,11 +12,13 @@ main:
   fmv.d.x f2, t1
   li t1, 0x3ff0000000000000
   fmv.d.x f3, t1
+  fmv.d.x f4, zero
   li t0, ROUNDS
 
   # One chain through f1, each uop reading the previous one's result: eight adds on port 0,
-  # eight sign negations on port 1, then multiplies by one and negations in turn. Only one
-  # FP uop is ready at a time, so none waits for a port.
+  # eight sign negations on port 1, multiplies by one and negations in turn, eight fused
+  # multiply-adds of one and zero on port 0 and eight divides by one on port 1. Only one FP
+  # uop is ready at a time, so none waits for a port.
   .align 3
 1:
   fadd.d f1, f1, f2
@@ -43,6 +45,22 @@ main:
   fsgnjn.d f1, f1, f1
   fmul.d f1, f1, f3
   fsgnjn.d f1, f1, f1
+  fmadd.d f1, f1, f3, f4
+  fmadd.d f1, f1, f3, f4
+  fmadd.d f1, f1, f3, f4
+  fmadd.d f1, f1, f3, f4
+  fmadd.d f1, f1, f3, f4
+  fmadd.d f1, f1, f3, f4
+  fmadd.d f1, f1, f3, f4
+  fmadd.d f1, f1, f3, f4
+  fdiv.d f1, f1, f3
+  fdiv.d f1, f1, f3
+  fdiv.d f1, f1, f3
+  fdiv.d f1, f1, f3
+  fdiv.d f1, f1, f3
+  fdiv.d f1, f1, f3
+  fdiv.d f1, f1, f3
+  fdiv.d f1, f1, f3
   addi t0, t0, -1
   bnez t0, 1b
 
