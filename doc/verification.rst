@@ -716,33 +716,62 @@ sufficient one:
    * - ROB room
      - Uops renamed minus commits seen up to *P* - 2 is at most the partition
        size minus two, because one entry is kept free
-   * - LQ or SQ room for a load or store at the head
+   * - LQ or SQ room for a load or store at the head, and both for a uop
+       steered to ALU0 (branch, jump, CSR or system uop)
      - Loads renamed minus loads committed, or stores renamed minus drains, is
        at most 14
    * - A register for a head uop with a destination
      - The shared registers minus the destinations in flight of every thread
        leave one more than the reserves of the other threads. Occupancy is
-       counted high for the free count and low for the reserves
-   * - Queue room
-     - The uops in the head's queue, counted as renamed minus those that left,
-       are at most the cap minus one for the thread and 15 for all threads. An
-       integer-queue uop with a destination leaves at select, which the
-       writeback trace shows on an ALU port three cycles later. A load leaves
-       at issue, and every other uop is taken to leave at commit
+       counted high for the free count and low for the reserves. A thread in
+       its squash cycle in *P* may hold an RN1 group that the trace never
+       shows, counted as four destinations
+   * - Queue room in the head's queue (INT0 for ALU0 uops, INT1 for
+       multiplies and divides, either for other ALU uops, MEM for loads and
+       stores)
+     - The thread holds fewer than ``QUEUE_RESERVE`` entries of it, or it
+       holds at most the cap minus one and the free entries less one cover
+       the other threads' reserves, each taken as ``QUEUE_RESERVE_SHORT``
+       less the entries it holds (Admission and steering in the
+       microarchitecture document)
 
 The free list's pre-pick queue is not seen at the ports. It is taken to hold a
 register, which the specification guarantees while registers are free.
-Serialization, walks, drains and suspension do not occur in this test.
+Serialization, walks, drains and suspension do not occur in this test. The
+thread of a squash in *P* is never a candidate, because the pick of its squash
+cycle leaves it out.
 
-An idle window cycle is lost when another thread meets every condition, and
-undecided when one meets every condition but queue room. A recovery is judged
-when its redirect is that of the oldest injected mispredict renamed since the
-thread's previous redirect, the front end presented the correct path in
-*R* + 2, and the mispredicting branch was shown to get a checkpoint: at its
-rename, the branches of its thread and of all threads that were renamed and
-not yet committed number fewer than six and sixteen. The test fails on a lost
-or undecided cycle, on a recovery longer than four cycles and when fewer than
-200 recoveries are judged.
+Queue room is judged when every uop renamed by the trace cycle *P* + 1 has
+retired or been found killed, because only then is each uop's queue entry
+known. A uop holds its entry from its rename until admission sees it
+released. An ALU uop with an integer destination is released at its select,
+which its write on an ALU port shows three cycles later (the write is matched
+to the uop by the physical register of its commit slot, and the port names its
+queue). A load is released at its select, three cycles before its issue, and
+a store at the select of its later part (both matched by ROB id). Admission
+sees a release two cycles after the select at the latest and one cycle after
+it at the earliest. Any other retired uop is taken to hold its entry until
+two cycles after its commit slot, and a killed uop until two cycles after the
+squash cycle of its redirect. For a uop whose release the ports do not show,
+the earliest release is two cycles after its rename is traced, because it is
+written at DS in that cycle and selected one cycle later at the earliest.
+Counting the latest releases gives the entries held high, and counting the
+earliest releases (and only uops whose queue is known) gives them low.
+
+An idle window cycle is lost when another thread meets every condition with
+the entries counted high. It is not admissible when every other thread fails
+a condition that does not depend on queue room, or fails queue room with the
+entries counted low: it holds its cap, or it holds ``QUEUE_RESERVE_SHORT`` or
+more and the free entries less one are fewer than the other threads'
+``QUEUE_RESERVE`` less what they hold. Otherwise the cycle is undecided, as is
+a cycle whose uops are not all resolved by the end of the run. A recovery is
+judged when its redirect is that of the oldest injected mispredict renamed
+since the thread's previous redirect, the front end presented the correct
+path in *R* + 2, and the mispredicting branch was shown to get a checkpoint:
+at its rename, the branches of its thread and of all threads that were
+renamed and not yet committed number fewer than six and sixteen. The test
+fails on a lost or undecided cycle, on a recovery longer than four cycles and
+when fewer than 200 recoveries are judged.
 It also prints the idle cycles outside recoveries by the same classes, for
 which the specification allows no idle cycle with an admissible thread either.
 

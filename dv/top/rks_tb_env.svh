@@ -155,7 +155,7 @@ class rks_tb_env;
 
     wb = trace_vif.cb.wb_trace;
     for (int p = 0; p < NUM_WB_TRACE; p++) begin
-      flow.alu_write(p, wb[p].valid);
+      flow.alu_write(p, wb[p]);
       sb.writeback(wb[p]);
     end
     cmt_valid = trace_vif.cb.cmt_valid;

@@ -6,6 +6,13 @@
 // after its redirect. The killed uops are found at the next commit, which is
 // either the oldest uop not yet committed or the first uop after a fence, and
 // until then the thread's counts are unsure.
+//
+// Queue room is judged later, once every uop that could hold an entry in the
+// idle cycle has retired or was found killed. Each uop then has a latest cycle
+// from which admission sees its entry released: from its ALU write, load issue
+// or last store part, matched to its commit by register or ROB id, else from
+// its commit, or from the squash that killed it. Its earliest such cycle is
+// the one after its earliest select, unless the release is seen at the ports.
 
 typedef struct packed {
   longint presented;
@@ -30,49 +37,105 @@ typedef struct packed {
   bit     unsure;
 } rks_tb_flow_count_t;
 
+// An idle RN1 cycle whose RN0 cycle p had threads admissible but for queue room
+typedef struct {
+  longint    p;
+  int        window;
+  bit [15:0] head[NUM_THREADS];
+  bit        candidate[NUM_THREADS];
+  longint    renamed[NUM_THREADS];
+  int        unseen_group;
+  int        offset;
+} rks_tb_flow_idle_t;
+
+// A recovery window, finished when it is closed and its idle cycles are judged
+typedef struct {
+  int     thread;
+  bit     closed;
+  bit     judged;
+  bit     nested;
+  bit     mark_pending;
+  int     gap;
+  longint first_redirect;
+  longint redirect;
+  longint close_cycle;
+  int     cycles;
+  int     lost;
+  int     undecided;
+  int     offsets;
+  int     open_idle;
+} rks_tb_flow_window_t;
+
 class rks_tb_flow;
   localparam int FLOW_RING = 4096;
   localparam int SNAP_RING = 16;
   localparam int FENCES = 8;
+  localparam int LOOKBACK = 512;
 
   // Uop flags
-  localparam bit [7:0] FLOW_DST = 8'd1;
-  localparam bit [7:0] FLOW_LOAD = 8'd2;
-  localparam bit [7:0] FLOW_STORE = 8'd4;
-  localparam bit [7:0] FLOW_INT_QUEUE = 8'd8;
-  localparam bit [7:0] FLOW_CKPT = 8'd16;
-  localparam bit [7:0] FLOW_INJECTED = 8'd32;
-  localparam bit [7:0] FLOW_INT_DST = 8'd64;
-  localparam bit [7:0] FLOW_SERIAL = 8'd128;
+  localparam bit [15:0] FLOW_DST = 16'd1;
+  localparam bit [15:0] FLOW_LOAD = 16'd2;
+  localparam bit [15:0] FLOW_STORE = 16'd4;
+  localparam bit [15:0] FLOW_INT_QUEUE = 16'd8;
+  localparam bit [15:0] FLOW_CKPT = 16'd16;
+  localparam bit [15:0] FLOW_INJECTED = 16'd32;
+  localparam bit [15:0] FLOW_INT_DST = 16'd64;
+  localparam bit [15:0] FLOW_SERIAL = 16'd128;
+  localparam bit [15:0] FLOW_ALU0 = 16'd256;
+  localparam bit [15:0] FLOW_ALU2 = 16'd512;
+  localparam bit [15:0] FLOW_FP_QUEUE = 16'd1024;
+
+  // Queues of the room check, and the uop queue when not one of them
+  localparam int Q_INT0 = 0;
+  localparam int Q_INT1 = 1;
+  localparam int Q_MEM = 2;
+  localparam int Q_COUNT = 3;
+  localparam int Q_INT_EITHER = -1;
+  localparam int Q_OTHER = -2;
 
   rks_tb_cfg          cfg;
   rks_tb_log          log;
   rks_tb_fe           fe;
   rks_tb_stats        stats;
 
-  bit [7:0]           uop_flags[NUM_THREADS][FLOW_RING];
+  bit [15:0]          uop_flags[NUM_THREADS][FLOW_RING];
   bit [63:0]          uop_pc[NUM_THREADS][FLOW_RING];
   bit [63:0]          uop_target[NUM_THREADS][FLOW_RING];
   longint             next_uop[NUM_THREADS];
   longint             fence_at[NUM_THREADS][FENCES];
+  longint             fence_cycle[NUM_THREADS][FENCES];
+  longint             redirect_seen[NUM_THREADS][4];
   int                 fence_count[NUM_THREADS];
   bit                 fence_due[NUM_THREADS];
   rks_tb_flow_count_t now[NUM_THREADS];
   rks_tb_flow_count_t snap[SNAP_RING][NUM_THREADS];
-  longint             alu_writes_now;
-  longint             alu_writes_snap[SNAP_RING];
   bit                 exact[NUM_THREADS];
   bit                 flush[NUM_THREADS];
+
+  // Per uop: trace cycle of its rename, its queue, and the latest and earliest
+  // cycles from which admission sees its queue entry released
+  longint             uop_shown[NUM_THREADS][FLOW_RING];
+  int                 uop_queue[NUM_THREADS][FLOW_RING];
+  longint             uop_left[NUM_THREADS][FLOW_RING];
+  longint             uop_left_early[NUM_THREADS][FLOW_RING];
+
+  // Last ALU write of each integer register, and last issue of each ROB id
+  longint             write_cycle[MAX_PREG];
+  int                 write_port[MAX_PREG];
+  longint             load_cycle[NUM_THREADS][ROB_SIZE];
+  longint             store_cycle[NUM_THREADS][ROB_SIZE][2];
+
+  // Idle cycles waiting for their queue-room judgment, and the recovery windows
+  rks_tb_flow_idle_t   idle_queue[$];
+  rks_tb_flow_window_t windows[int];
+  int                  window_id[NUM_THREADS];
+  int                  next_window;
 
   // Recovery under judgment, per thread
   bit                 injected_seen[NUM_THREADS];
   bit [63:0]          injected_target[NUM_THREADS];
   bit                 injected_ckpt[NUM_THREADS];
   bit                 judge[NUM_THREADS];
-  int                 window_lost[NUM_THREADS];
-  int                 window_undecided[NUM_THREADS];
-  int                 window_cycles[NUM_THREADS];
-  int                 window_offsets[NUM_THREADS];
 
   // Injected mispredicts renamed and not yet resolved, oldest first, and the
   // window of a thread whose older mispredict resolved before it renamed after
@@ -96,6 +159,8 @@ class rks_tb_flow;
   longint             loss_skipped;
   longint             loss_other_idle[3];
   longint             loss_by_offset[8];
+  longint             loss_deferred;
+  longint             loss_unresolved;
   int                 loss_printed;
   longint             nested_windows;
   longint             nested_pending;
@@ -118,14 +183,12 @@ class rks_tb_flow;
       next_uop[t] = 0;
       fence_count[t] = 0;
       fence_due[t] = 1'b0;
+      for (int k = 0; k < 4; k++) redirect_seen[t][k] = -1;
       injected_seen[t] = 1'b0;
       injected_target[t] = '0;
       injected_ckpt[t] = 1'b0;
       judge[t] = 1'b0;
-      window_lost[t] = 0;
-      window_undecided[t] = 0;
-      window_cycles[t] = 0;
-      window_offsets[t] = 0;
+      window_id[t] = -1;
       pending_target[t].delete();
       pending_ckpt[t].delete();
       window_open[t] = 1'b0;
@@ -134,24 +197,36 @@ class rks_tb_flow;
       window_first[t] = -1;
       window_gap[t] = 0;
       renamed_at_redirect[t] = 1'b0;
+      for (int r = 0; r < ROB_SIZE; r++) begin
+        load_cycle[t][r] = -1;
+        store_cycle[t][r][0] = -1;
+        store_cycle[t][r][1] = -1;
+      end
     end
-    alu_writes_now = 0;
-    for (int k = 0; k < SNAP_RING; k++) alu_writes_snap[k] = 0;
+    for (int r = 0; r < MAX_PREG; r++) begin
+      write_cycle[r] = -1;
+      write_port[r] = -1;
+    end
+    idle_queue.delete();
+    windows.delete();
   endfunction
 
   function void present(int t, dec_uop_t u, bit injected, bit [63:0] target);
-    bit [7:0] flags;
-    bit       int_dst;
-    int       at;
+    bit [15:0] flags;
+    bit        int_dst;
+    int        at;
     int_dst = u.dst.valid && u.dst.rclass == RC_INT && u.dst.idx != 0;
-    flags = int_dst ? FLOW_DST : 8'd0;
-    flags |= u.uclass == UC_LOAD || u.uclass == UC_AMO ? FLOW_LOAD : 8'd0;
-    flags |= u.uclass == UC_STORE ? FLOW_STORE : 8'd0;
-    flags |= (flags & (FLOW_LOAD | FLOW_STORE)) != 0 ? 8'd0 : FLOW_INT_QUEUE;
-    flags |= (flags & FLOW_INT_QUEUE) != 0 && int_dst ? FLOW_INT_DST : 8'd0;
-    flags |= u.ckpt_req ? FLOW_CKPT : 8'd0;
-    flags |= injected ? FLOW_INJECTED : 8'd0;
-    flags |= u.serialize ? FLOW_SERIAL : 8'd0;
+    flags = int_dst ? FLOW_DST : 16'd0;
+    flags |= u.uclass == UC_LOAD || u.uclass == UC_AMO ? FLOW_LOAD : 16'd0;
+    flags |= u.uclass == UC_STORE ? FLOW_STORE : 16'd0;
+    flags |= u.uclass inside {UC_FP_FMA, UC_FP_MISC, UC_FP_DIV} ? FLOW_FP_QUEUE : 16'd0;
+    flags |= (flags & (FLOW_LOAD | FLOW_STORE | FLOW_FP_QUEUE)) != 0 ? 16'd0 : FLOW_INT_QUEUE;
+    flags |= (flags & FLOW_INT_QUEUE) != 0 && int_dst ? FLOW_INT_DST : 16'd0;
+    flags |= u.uclass inside {UC_BRANCH, UC_JAL, UC_JALR, UC_CSR, UC_SYSTEM} ? FLOW_ALU0 : 16'd0;
+    flags |= u.uclass inside {UC_MUL, UC_DIV} ? FLOW_ALU2 : 16'd0;
+    flags |= u.ckpt_req ? FLOW_CKPT : 16'd0;
+    flags |= injected ? FLOW_INJECTED : 16'd0;
+    flags |= u.serialize ? FLOW_SERIAL : 16'd0;
     at = int'(now[t].presented % FLOW_RING);
     uop_flags[t][at] = flags;
     uop_pc[t][at] = u.pc;
@@ -159,16 +234,24 @@ class rks_tb_flow;
     now[t].presented++;
   endfunction
 
-  function void loads_issued(int t);
+  // Record the issue cycles that release memory-queue entries
+  function void load_issue(int t, int robid);
     now[t].loads_issued++;
+    load_cycle[t][robid % ROB_SIZE] = log.cycle;
+  endfunction
+
+  function void store_part(int t, int robid, bit data_part);
+    store_cycle[t][robid % ROB_SIZE][int'(data_part)] = log.cycle;
   endfunction
 
   function void drained(int t);
     now[t].drained++;
   endfunction
 
-  function void alu_write(int port, bit valid);
-    if (valid && port < 3) alu_writes_now++;
+  function void alu_write(int port, wb_t wb);
+    if (!wb.valid || port >= 3 || wb.rclass != RC_INT) return;
+    write_cycle[int'(wb.preg) % MAX_PREG] = log.cycle;
+    write_port[int'(wb.preg) % MAX_PREG] = port;
   endfunction
 
   function rks_tb_flow_count_t at(longint cycle, int t);
@@ -191,10 +274,19 @@ class rks_tb_flow;
     return own < cfg.ckpt_per_thread && total < cfg.num_ckpt;
   endfunction
 
+  // Queue of a uop from its class, before any port has shown it
+  function int queue_of(bit [15:0] flags);
+    if ((flags & (FLOW_LOAD | FLOW_STORE)) != 0) return Q_MEM;
+    if ((flags & FLOW_ALU0) != 0) return Q_INT0;
+    if ((flags & FLOW_ALU2) != 0) return Q_INT1;
+    if ((flags & FLOW_INT_QUEUE) != 0) return Q_INT_EITHER;
+    return Q_OTHER;
+  endfunction
+
   // Consume the renamed uops of a trace cycle
   function void rename(int t, int count);
-    bit [7:0] flags;
-    int       idx;
+    bit [15:0] flags;
+    int        idx;
     for (int i = 0; i < count; i++) begin
       if (now[t].renamed >= now[t].presented) begin
         exact[t] = 1'b0;
@@ -211,6 +303,10 @@ class rks_tb_flow;
         pending_target[t].push_back(uop_target[t][idx]);
         pending_ckpt[t].push_back((flags & FLOW_CKPT) != 0 && ckpt_free(t, now[t].renamed_ckpt));
       end
+      uop_shown[t][idx] = log.cycle;
+      uop_queue[t][idx] = queue_of(flags);
+      uop_left[t][idx] = -1;
+      uop_left_early[t][idx] = log.cycle + 2;
       now[t].renamed++;
       now[t].renamed_dst += longint'((flags & FLOW_DST) != 0);
       now[t].renamed_load += longint'((flags & FLOW_LOAD) != 0);
@@ -224,7 +320,7 @@ class rks_tb_flow;
 
   // Count one uop as gone from the thread, retired or killed
   function void leave(int t, longint seq);
-    bit [7:0] flags;
+    bit [15:0] flags;
     flags = uop_flags[t][int'(seq % FLOW_RING)];
     now[t].committed++;
     now[t].committed_dst += longint'((flags & FLOW_DST) != 0);
@@ -236,8 +332,41 @@ class rks_tb_flow;
     now[t].committed_serial += longint'((flags & FLOW_SERIAL) != 0);
   endfunction
 
+  // Set the release cycles of a retired uop. A select in s is seen at the ports
+  // in s + 3 and by admission from s + 2 at the latest and s + 1 at the
+  // earliest. A release that no port shows is taken at the commit, seen in m.
+  function void retire(int t, longint seq, commit_trace_t c);
+    int        idx;
+    int        robid;
+    bit [15:0] flags;
+    longint    shown;
+    longint    seen;
+    idx = int'(seq % FLOW_RING);
+    flags = uop_flags[t][idx];
+    shown = uop_shown[t][idx];
+    robid = int'(c.robid) % ROB_SIZE;
+    seen = -1;
+    if ((flags & FLOW_INT_DST) != 0 && !c.trap && c.dst_valid && c.rclass == RC_INT &&
+        write_cycle[int'(c.preg) % MAX_PREG] >= shown + 4) begin
+      seen = write_cycle[int'(c.preg) % MAX_PREG];
+      uop_queue[t][idx] = write_port[int'(c.preg) % MAX_PREG] == 2 ? Q_INT1 : Q_INT0;
+    end else if ((flags & FLOW_LOAD) != 0 && !c.trap && load_cycle[t][robid] >= shown + 4) begin
+      seen = load_cycle[t][robid];
+    end else if ((flags & FLOW_STORE) != 0 && !c.trap && store_cycle[t][robid][0] >= shown + 4 &&
+                 store_cycle[t][robid][1] >= shown + 4) begin
+      seen = store_cycle[t][robid][0] > store_cycle[t][robid][1] ? store_cycle[t][robid][0] :
+             store_cycle[t][robid][1];
+    end
+    if (seen >= 0) begin
+      uop_left[t][idx] = seen - 1;
+      uop_left_early[t][idx] = seen - 2;
+    end else begin
+      uop_left[t][idx] = log.cycle + 2;
+    end
+  endfunction
+
   // Find the renamed uop of a commit slot, taking every uop before it as killed
-  function void commit(int t, bit [63:0] pc);
+  function void commit(int t, bit [63:0] pc, commit_trace_t c);
     longint seq;
     int     found;
     int     kept;
@@ -255,16 +384,25 @@ class rks_tb_flow;
         exact[t] = 1'b0;
         return;
       end
-      for (longint k = seq; k < fence_at[t][found]; k++) leave(t, k);
+
+      // A killed uop released its entry in the squash cycle of its fence at the latest
+      for (longint k = seq; k < fence_at[t][found]; k++) begin
+        leave(t, k);
+        uop_left[t][int'(k % FLOW_RING)] = fence_cycle[t][found] + 2;
+      end
       seq = fence_at[t][found];
     end
     leave(t, seq);
+    retire(t, seq, c);
     next_uop[t] = seq + 1;
 
     // Drop the fences now behind the oldest uop
     kept = 0;
     for (int i = 0; i < fence_count[t]; i++) begin
-      if (fence_at[t][i] > seq) fence_at[t][kept++] = fence_at[t][i];
+      if (fence_at[t][i] > seq) begin
+        fence_cycle[t][kept] = fence_cycle[t][i];
+        fence_at[t][kept++] = fence_at[t][i];
+      end
     end
     fence_count[t] = kept;
     now[t].unsure = kept > 0;
@@ -272,7 +410,6 @@ class rks_tb_flow;
 
   function void snapshot();
     for (int t = 0; t < cfg.threads; t++) snap[int'(log.cycle % SNAP_RING)][t] = now[t];
-    alu_writes_snap[int'(log.cycle % SNAP_RING)] = alu_writes_now;
   endfunction
 
   // A redirect leaves a fence unless it is the one a held wrong path waits for,
@@ -281,6 +418,7 @@ class rks_tb_flow;
   function void redirect(int t, bit [63:0] pc, redirect_cause_e cause);
     bit held;
     flush[t] = 1'b1;
+    redirect_seen[t][int'(log.cycle % 4)] = log.cycle;
     held = cause == RDR_MISPREDICT && fe.held[t] && pc == fe.held_target[t];
     fence_due[t] = !held;
     if (cfg.two_pending != 0) begin
@@ -328,55 +466,48 @@ class rks_tb_flow;
     renamed_at_redirect[t] = 1'b0;
   endfunction
 
-  // Admissibility of the head uop of thread u at RN0 cycle p, from what the
-  // ports showed. Returns 2 when every condition is shown, 1 when every one
-  // but queue room is, 0 otherwise. Every release is taken as late as it may
-  // be seen: picks up to p - 1 (trace p + 1), commits seen up to p - 2, ALU
-  // writes and load issues seen up to p + 1 and p. The free-list pre-pick
-  // queue is not seen, and is taken to hold a register while many are free.
-  function int admissible(int u, longint p);
+  // Every condition but queue room for the head uop of thread u at RN0 cycle p,
+  // from what the ports showed. Every release is taken as late as it may be
+  // seen: picks up to p - 1 (trace p + 1), commits seen up to p - 2. The
+  // free-list pre-pick queue is not seen, and is taken to hold a register while
+  // many are free. A thread in its squash cycle in p may hold a group that the
+  // trace never shows, counted as four uops with destinations (unseen).
+  function bit admissible_but_queue(int u, longint p, int unseen);
     rks_tb_flow_count_t picked;
     rks_tb_flow_count_t released;
     rks_tb_flow_count_t presented;
-    rks_tb_flow_count_t a;
-    rks_tb_flow_count_t b;
-    bit [7:0]           head;
+    bit [15:0]          head;
     longint             in_flight;
     longint             reserves;
     longint             low;
-    longint             own;
-    longint             total;
-    longint             with_dst;
-    longint             mine;
-    longint             no_dst;
+    bit                 lq_room;
+    bit                 sq_room;
 
     picked = at(p + 1, u);
     released = at(p - 2, u);
     presented = at(p - 1, u);
 
     // Head uop in the rename buffer, with counts that are sure
-    if (!fe.used[u] || !exact[u] || presented.presented - picked.renamed < 1) return 0;
+    if (!fe.used[u] || !exact[u] || presented.presented - picked.renamed < 1) return 1'b0;
     for (longint c = p - 2; c <= p + 1; c++) begin
-      if (at(c, u).unsure) return 0;
+      if (at(c, u).unsure) return 1'b0;
     end
     head = uop_flags[u][int'(picked.renamed % FLOW_RING)];
 
     // Not behind a serializing uop that has not retired
-    if (picked.renamed_serial - released.committed_serial > 0) return 0;
+    if (picked.renamed_serial - released.committed_serial > 0) return 1'b0;
 
-    // ROB partition, one entry kept free, and the LQ and SQ without a wrap bit
-    if (picked.renamed - released.committed > cfg.rob_part - 2) return 0;
-    if ((head & FLOW_LOAD) != 0 &&
-        picked.renamed_load - released.committed_load > cfg.lq_size - 2) begin
-      return 0;
-    end
-    if ((head & FLOW_STORE) != 0 && picked.renamed_store - released.drained > cfg.sq_size - 2) begin
-      return 0;
-    end
+    // ROB partition, one entry kept free, and the LQ and SQ without a wrap bit. A
+    // uop steered to ALU0 needs an LQ and an SQ entry free.
+    if (picked.renamed - released.committed > cfg.rob_part - 2) return 1'b0;
+    lq_room = picked.renamed_load - released.committed_load <= cfg.lq_size - 2;
+    sq_room = picked.renamed_store - released.drained <= cfg.sq_size - 2;
+    if ((head & (FLOW_LOAD | FLOW_ALU0)) != 0 && !lq_room) return 1'b0;
+    if ((head & (FLOW_STORE | FLOW_ALU0)) != 0 && !sq_room) return 1'b0;
 
     // Registers: the group may take k when free - k covers every other thread's reserve
     if ((head & FLOW_DST) != 0) begin
-      in_flight = 0;
+      in_flight = unseen;
       reserves = 0;
       for (int v = 0; v < cfg.threads; v++) begin
         in_flight += at(p + 1, v).renamed_dst - at(p - 2, v).committed_dst;
@@ -386,48 +517,197 @@ class rks_tb_flow;
         end
         if (v != u && low < 4) reserves += 4 - low;
       end
-      if (cfg.shared_regs - in_flight - 1 < reserves) return 0;
+      if (cfg.shared_regs - in_flight - 1 < reserves) return 1'b0;
     end
+    return 1'b1;
+  endfunction
 
-    // Queue room: entries leave the integer queues at select, seen as a write three
-    // cycles later for uops with a destination, and the memory queue at issue
-    own = 0;
-    total = 0;
-    if ((head & FLOW_INT_QUEUE) != 0) begin
-      with_dst = 0;
-      for (int v = 0; v < cfg.threads; v++) begin
-        a = at(p + 1, v);
-        b = at(p - 2, v);
-        mine = a.renamed_int - b.committed_int;
-        no_dst = (a.renamed_int - a.renamed_int_dst) - (b.committed_int - b.committed_int_dst);
-        own = v == u ? mine : own;
-        with_dst += a.renamed_int_dst;
-        total += no_dst > 0 ? no_dst : 0;
-      end
-      with_dst -= alu_writes_snap[int'(((p + 1) % SNAP_RING + SNAP_RING) % SNAP_RING)];
-      total += with_dst;
-    end else begin
-      for (int v = 0; v < cfg.threads; v++) begin
-        a = at(p + 1, v);
-        mine = (a.renamed_load - at(p, v).loads_issued) +
-               (a.renamed_store - at(p - 2, v).committed_store);
-        own = v == u ? mine : own;
-        total += mine;
+  // An idle cycle can be judged once every uop renamed by its trace cycle p + 1
+  // has retired or was found killed
+  function bit resolved(rks_tb_flow_idle_t idle);
+    for (int v = 0; v < cfg.threads; v++) begin
+      if (fe.used[v] && (!exact[v] || next_uop[v] < idle.renamed[v])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Entries each thread holds in each queue at RN0 cycle p, counted high and low
+  function void held(rks_tb_flow_idle_t idle, output int high[NUM_THREADS][Q_COUNT],
+                     output int low[NUM_THREADS][Q_COUNT]);
+    int     idx;
+    int     where;
+    longint first;
+    for (int v = 0; v < NUM_THREADS; v++) begin
+      for (int q = 0; q < Q_COUNT; q++) begin
+        high[v][q] = 0;
+        low[v][q] = 0;
       end
     end
-    own = own < total ? own : total;
-    return own <= cfg.queue_cap - 1 && total <= cfg.iq_size - 1 ? 2 : 1;
+    for (int v = 0; v < cfg.threads; v++) begin
+      if (!fe.used[v]) continue;
+      first = idle.renamed[v] > LOOKBACK ? idle.renamed[v] - LOOKBACK : 0;
+      for (longint k = first; k < idle.renamed[v]; k++) begin
+        idx = int'(k % FLOW_RING);
+        where = uop_queue[v][idx];
+        if (where == Q_OTHER) continue;
+        if (uop_left[v][idx] < 0 || uop_left[v][idx] > idle.p) begin
+          if (where == Q_INT_EITHER) begin
+            high[v][Q_INT0]++;
+            high[v][Q_INT1]++;
+          end else begin
+            high[v][where]++;
+          end
+        end
+        if (where >= 0 && uop_left_early[v][idx] > idle.p) low[v][where]++;
+      end
+      if (idle.unseen_group != 0 && v == idle.unseen_group - 1) begin
+        for (int q = 0; q < Q_COUNT; q++) high[v][q] += RENAME_WIDTH;
+      end
+    end
+  endfunction
+
+  // Room for one uop of thread u in queue q: 2 when shown, 0 when ruled out, 1
+  // when neither. A thread below QUEUE_RESERVE always has room. Otherwise the
+  // free entries less one must cover the other threads' reserves, which may be
+  // raised up to QUEUE_RESERVE_SHORT, and the thread must be under its cap.
+  function int queue_room(int u, int q, int high[NUM_THREADS][Q_COUNT],
+                          int low[NUM_THREADS][Q_COUNT]);
+    int total_high;
+    int total_low;
+    int reserve_high;
+    int reserve_low;
+    int cap;
+    total_high = 0;
+    total_low = 0;
+    reserve_high = 0;
+    reserve_low = 0;
+    cap = cfg.threads > 1 ? cfg.queue_cap : cfg.iq_size;
+    for (int v = 0; v < cfg.threads; v++) begin
+      total_high += high[v][q];
+      total_low += low[v][q];
+      if (v == u) continue;
+      reserve_high += low[v][q] < QUEUE_RESERVE_SHORT ? QUEUE_RESERVE_SHORT - low[v][q] : 0;
+      reserve_low += high[v][q] < QUEUE_RESERVE ? QUEUE_RESERVE - high[v][q] : 0;
+    end
+    if (high[u][q] < QUEUE_RESERVE) return 2;
+    if (high[u][q] <= cap - 1 && cfg.iq_size - total_high - 1 >= reserve_high) return 2;
+    if (low[u][q] >= cap) return 0;
+    if (low[u][q] >= QUEUE_RESERVE_SHORT && cfg.iq_size - total_low - 1 < reserve_low) return 0;
+    return 1;
+  endfunction
+
+  // Judge an idle cycle: 2 when some candidate was admissible, 1 when one may
+  // have been, 0 when none was
+  function int judge_idle(rks_tb_flow_idle_t idle);
+    int high[NUM_THREADS][Q_COUNT];
+    int low[NUM_THREADS][Q_COUNT];
+    int best;
+    int room;
+    int where;
+    held(idle, high, low);
+    best = 0;
+    for (int u = 0; u < cfg.threads; u++) begin
+      if (!idle.candidate[u]) continue;
+      where = queue_of(idle.head[u]);
+      if (where == Q_INT_EITHER) begin
+        room = queue_room(u, Q_INT0, high, low);
+        room = room == 2 ? 2 : queue_room(u, Q_INT1, high, low) == 2 ? 2 :
+               room == 0 && queue_room(u, Q_INT1, high, low) == 0 ? 0 : 1;
+      end else if (where >= 0) begin
+        room = queue_room(u, where, high, low);
+      end else begin
+        room = (idle.head[u] & FLOW_FP_QUEUE) != 0 ? 1 : 2;
+      end
+      best = room > best ? room : best;
+    end
+    return best;
+  endfunction
+
+  // Add a finished window to the results
+  function void finish(int id);
+    rks_tb_flow_window_t w;
+    w = windows[id];
+    if (!w.judged) begin
+      loss_skipped++;
+      windows.delete(id);
+      return;
+    end
+    loss_windows++;
+    loss_window_cycles += w.cycles;
+    loss_lost += w.lost;
+    loss_undecided += w.undecided;
+    for (int k = 0; k < 8; k++) loss_by_offset[k] += (w.offsets >> k) & 1;
+    if ((w.lost != 0 || w.undecided != 0) && loss_printed++ < 5) begin
+      $display("INFO: cycle %0d: recovery of thread %0d (redirect at cycle %0d) lost %0d and left %0d undecided of %0d rename cycles",
+               w.close_cycle, w.thread, w.redirect, w.lost, w.undecided, w.cycles);
+    end
+    if (w.nested) begin
+      nested_windows++;
+      nested_pending += longint'(w.mark_pending);
+      nested_lost += w.lost;
+      nested_undecided += w.undecided;
+      nested_by_gap[w.gap < 7 ? w.gap : 7]++;
+      if ((w.lost != 0 || w.undecided != 0) && nested_printed++ < 5) begin
+        $display("INFO: cycle %0d: thread %0d redirected at cycle %0d for the younger mispredict and at cycle %0d for the older one, restore mark %s then; other threads lost %0d and left %0d undecided of %0d rename cycles",
+                 w.close_cycle, w.thread, w.first_redirect, w.redirect,
+                 either(w.mark_pending, "pending", "not pending"), w.lost, w.undecided,
+                 w.cycles);
+      end
+    end
+    windows.delete(id);
+  endfunction
+
+  // Count the judgment of an idle cycle in its window, or among the idle cycles
+  // outside recoveries
+  function void count_idle(rks_tb_flow_idle_t idle, int best);
+    int offset;
+    if (idle.window < 0 || !windows.exists(idle.window)) begin
+      loss_other_idle[best]++;
+      return;
+    end
+    offset = idle.offset;
+    if (best > 0) windows[idle.window].offsets |= 1 << (offset < 7 ? offset : 7);
+    if (best == 2) windows[idle.window].lost++;
+    if (best == 1) windows[idle.window].undecided++;
+    if (best == 0) loss_not_admissible++;
+    windows[idle.window].open_idle--;
+    if (windows[idle.window].closed && windows[idle.window].open_idle == 0) finish(idle.window);
+  endfunction
+
+  // Judge the idle cycles whose uops are all resolved, oldest first. One whose
+  // uops have left the ring, or that waits behind too many, stays undecided.
+  function void judge_resolved();
+    bit stale;
+    while (idle_queue.size() > 0) begin
+      stale = idle_queue.size() > FLOW_RING;
+      for (int v = 0; v < cfg.threads; v++) begin
+        stale |= now[v].presented - idle_queue[0].renamed[v] > FLOW_RING - LOOKBACK;
+      end
+      if (stale) begin
+        loss_unresolved++;
+        count_idle(idle_queue[0], 1);
+      end else if (resolved(idle_queue[0])) begin
+        count_idle(idle_queue[0], judge_idle(idle_queue[0]));
+      end else begin
+        break;
+      end
+      void'(idle_queue.pop_front());
+    end
+  endfunction
+
+  // Thread v's squash cycle was p: it is left out of the pick of p
+  function bit squashed(int v, longint p);
+    return redirect_seen[v][int'(p % 4)] == p;
   endfunction
 
   // Judge one trace cycle: inside a recovery window of a thread, an idle cycle
-  // is lost when another thread was shown admissible at its RN0 cycle
+  // is lost when another thread was admissible at its RN0 cycle
   function void judge_cycle(bit valid, int count);
-    longint p;
-    bit     idle;
-    int     rec;
-    int     best;
-    int     shown;
-    int     offset;
+    longint            p;
+    bit                idle;
+    int                rec;
+    bit                any;
+    rks_tb_flow_idle_t entry;
     p = log.cycle - 2;
     idle = !(valid && count > 0);
     rec = -1;
@@ -435,29 +715,37 @@ class rks_tb_flow;
       if (stats.redirect_pending[t] && log.cycle >= stats.redirect_cycle[t]) rec = t;
     end
     if (p < SNAP_RING) return;
-    best = 0;
-    if (idle) begin
-      for (int u = 0; u < cfg.threads; u++) begin
-        if (u != rec) begin
-          shown = admissible(u, p);
-          best = shown > best ? shown : best;
-        end
-      end
+    if (rec >= 0 && window_id[rec] < 0) begin
+      window_id[rec] = next_window++;
+      windows[window_id[rec]] = '{thread: rec, redirect: stats.redirect_cycle[rec], default: 0};
     end
-    if (rec < 0) begin
-      loss_other_idle[best] += longint'(idle);
+    if (rec >= 0) windows[window_id[rec]].cycles++;
+    if (!idle) return;
+
+    // Take the candidates now, while the snapshots of p are kept
+    entry.p = p;
+    entry.window = rec >= 0 ? window_id[rec] : -1;
+    entry.offset = rec >= 0 ? int'(log.cycle - stats.redirect_cycle[rec]) : 0;
+    entry.unseen_group = 0;
+    for (int v = 0; v < cfg.threads; v++) begin
+      if (squashed(v, p)) entry.unseen_group = v + 1;
+    end
+    any = 1'b0;
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      entry.candidate[u] = u < cfg.threads && u != rec && !squashed(u, p) &&
+                           admissible_but_queue(u, p, entry.unseen_group != 0 ? RENAME_WIDTH : 0);
+      entry.head[u] = u < cfg.threads ? uop_flags[u][int'(at(p + 1, u).renamed % FLOW_RING)] : '0;
+      entry.renamed[u] = u < cfg.threads ? at(p + 1, u).renamed : 0;
+      any |= entry.candidate[u];
+    end
+    if (!any) begin
+      if (rec >= 0) loss_not_admissible++;
+      else loss_other_idle[0]++;
       return;
     end
-    offset = int'(log.cycle - stats.redirect_cycle[rec]);
-    window_cycles[rec]++;
-    if (idle && best > 0) window_offsets[rec] |= 1 << (offset < 7 ? offset : 7);
-    if (idle && best == 2) begin
-      window_lost[rec]++;
-    end else if (idle && best == 1) begin
-      window_undecided[rec]++;
-    end else if (idle) begin
-      loss_not_admissible++;
-    end
+    if (rec >= 0) windows[window_id[rec]].open_idle++;
+    loss_deferred++;
+    idle_queue.push_back(entry);
   endfunction
 
   // The trace of one cycle: consume the renamed uops, open fences after
@@ -475,6 +763,7 @@ class rks_tb_flow;
         if (fence_due[t] && fence_count[t] == FENCES) begin
           exact[t] = 1'b0;
         end else if (fence_due[t]) begin
+          fence_cycle[t][fence_count[t]] = log.cycle;
           fence_at[t][fence_count[t]++] = now[t].renamed;
           now[t].unsure = 1'b1;
         end
@@ -487,60 +776,52 @@ class rks_tb_flow;
                  tid == t && count > 0;
     end
     if (!closing) judge_cycle(valid, count);
+    judge_resolved();
   endfunction
 
-  // Close a recovery window at the recovering thread's first correct-path rename
+  // Close a recovery window at the recovering thread's first correct-path rename.
+  // Count the younger branch's restore mark as pending at the older one's
+  // resolution when the thread could have buffered a group by then and was not
+  // shown picked.
   function void close(int t, bit judged);
-    bit mark_pending;
-    if (!judged) begin
-      loss_skipped++;
-    end else begin
-      loss_windows++;
-      loss_window_cycles += window_cycles[t];
-      loss_lost += window_lost[t];
-      loss_undecided += window_undecided[t];
-      for (int k = 0; k < 8; k++) loss_by_offset[k] += (window_offsets[t] >> k) & 1;
-      if ((window_lost[t] != 0 || window_undecided[t] != 0) && loss_printed++ < 5) begin
-        $display("INFO: cycle %0d: recovery of thread %0d (redirect at cycle %0d) lost %0d and left %0d undecided of %0d rename cycles",
-                 log.cycle, t, stats.redirect_cycle[t], window_lost[t], window_undecided[t],
-                 window_cycles[t]);
-      end
-
-      // Count the younger branch's restore mark as pending at the older one's
-      // resolution when the thread could have buffered a group by then and was not
-      // shown picked
-      if (window_nested[t]) begin
-        mark_pending = window_gap[t] >= 3 && !renamed_at_redirect[t];
-        nested_windows++;
-        nested_pending += longint'(mark_pending);
-        nested_lost += window_lost[t];
-        nested_undecided += window_undecided[t];
-        nested_by_gap[window_gap[t] < 7 ? window_gap[t] : 7]++;
-        if ((window_lost[t] != 0 || window_undecided[t] != 0) && nested_printed++ < 5) begin
-          $display("INFO: cycle %0d: thread %0d redirected at cycle %0d for the younger mispredict and at cycle %0d for the older one, restore mark %s then; other threads lost %0d and left %0d undecided of %0d rename cycles",
-                   log.cycle, t, window_first[t], window_redirect[t],
-                   either(mark_pending, "pending", "not pending"), window_lost[t],
-                   window_undecided[t], window_cycles[t]);
-        end
-      end
+    int id;
+    if (window_id[t] < 0) begin
+      window_id[t] = next_window++;
+      windows[window_id[t]] = '{thread: t, redirect: stats.redirect_cycle[t], default: 0};
     end
-    window_lost[t] = 0;
-    window_undecided[t] = 0;
-    window_cycles[t] = 0;
-    window_offsets[t] = 0;
+    id = window_id[t];
+    windows[id].closed = 1'b1;
+    windows[id].judged = judged;
+    windows[id].close_cycle = log.cycle;
+    windows[id].nested = window_nested[t];
+    windows[id].mark_pending = window_nested[t] && window_gap[t] >= 3 && !renamed_at_redirect[t];
+    windows[id].gap = window_gap[t];
+    windows[id].first_redirect = window_first[t];
+    windows[id].redirect = stats.redirect_cycle[t];
+    window_id[t] = -1;
     window_open[t] = 1'b0;
     window_nested[t] = 1'b0;
+    if (windows[id].open_idle == 0) finish(id);
   endfunction
 
-  // Verdict: judged recovery windows lose no rename cycle and leave none undecided
+  // Verdict: judged recovery windows lose no rename cycle and leave none undecided.
+  // Idle cycles still waiting for their uops at the end count as undecided.
   function bit failed();
     string text;
     if (cfg.loss_check == 0) return 1'b0;
+    judge_resolved();
+    while (idle_queue.size() > 0) begin
+      loss_unresolved++;
+      count_idle(idle_queue[0], 1);
+      void'(idle_queue.pop_front());
+    end
     $display("INFO: target: recovery rename loss: %0d lost and %0d undecided of %0d rename cycles in %0d judged recoveries, target none lost; %0d idle cycles without another thread shown admissible, %0d recoveries not judged",
              loss_lost, loss_undecided, loss_window_cycles, loss_windows, loss_not_admissible,
              loss_skipped);
-    $display("INFO: target: idle rename cycles outside recoveries: %0d with a thread shown admissible, %0d shown admissible but for queue room, %0d with none",
+    $display("INFO: target: idle rename cycles outside recoveries: %0d with a thread shown admissible, %0d not decided, %0d with none",
              loss_other_idle[2], loss_other_idle[1], loss_other_idle[0]);
+    $display("INFO: target: %0d idle cycles had their queue room judged after their uops resolved, %0d never resolved and were counted undecided",
+             loss_deferred, loss_unresolved);
     if (loss_lost != 0 || loss_undecided != 0) begin
       text = "INFO: target: lost or undecided, by RN1 cycle after the resolution R:";
       for (int k = 0; k < 8; k++) begin

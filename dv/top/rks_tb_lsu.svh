@@ -252,7 +252,7 @@ class rks_tb_lsu;
       log.error($sformatf("load issue of idle thread %0d", t));
       return;
     end
-    flow.loads_issued(t);
+    flow.load_issue(t, int'(req.robid));
     addr = req.base + sext(64'(req.imm), 32);
     bytes = size_bytes(int'(req.size));
     r = '0;
@@ -390,6 +390,7 @@ class rks_tb_lsu;
       log.error($sformatf("store part for released SQ entry %0d of thread %0d", idx, t));
       return;
     end
+    flow.store_part(t, int'(req.robid), req.data_part);
     if (req.data_part) begin
       if (sq[t][idx].data_valid) begin
         log.error($sformatf("second data part for SQ entry %0d of thread %0d", idx, t));

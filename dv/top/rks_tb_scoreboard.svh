@@ -180,7 +180,7 @@ class rks_tb_scoreboard;
     last_commit[t] = log.cycle;
     lsu.retire(t, int'(c.robid));
 
-    if (c.trap) flow.commit(t, pc);
+    if (c.trap) flow.commit(t, pc, c);
 
     // Interrupt: the line was high lately and the model had it enabled
     if (c.trap && c.cause[5]) begin
@@ -219,7 +219,7 @@ class rks_tb_scoreboard;
                           64'(cause)));
       return;
     end
-    flow.commit(t, pc);
+    flow.commit(t, pc, c);
 `ifdef RKS_FP
     fp.commit(t, int'(c.robid), pc, uclass, fp_op, fp_rm, fflags);
 `endif
