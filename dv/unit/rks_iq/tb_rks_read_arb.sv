@@ -1,77 +1,164 @@
-// Read-port arbitration model
+// Read-port loan model
 
 package tb_rks_read_arb;
   import rks_pkg::*;
 
   localparam int NUM_REQ = NUM_PORTS - NUM_ALU;
 
-  // Arbitrate among the load, store and FP ports, as rks_iq does at select
+  // Integer ports lent without a busy ALU reader, in this order
+  localparam int FREE_ORDER[NUM_IQ_INT_RD] = '{3, 5, 1, 2, 4, 0};
+
+  // Lend read ports to the load, store and FP ports one cycle ahead, as rks_iq
+  // does: decide() at the end of a cycle sets the loans of the next one
   class arb_model;
-    longint since[NUM_REQ];
+    int first;
+    int victim;
+    bit loan_int   [NUM_REQ][NUM_IQ_INT_RD];
+    bit loan_fp    [NUM_REQ][ NUM_IQ_FP_RD];
+    int n_busy_lent;
+    bit hold       [NUM_ALU];
 
     function new();
-      foreach (since[q]) since[q] = 0;
+      first       = 0;
+      victim      = int'(PORT_ALU1);
+      n_busy_lent = 0;
+      foreach (loan_int[q, j]) loan_int[q][j] = 1'b0;
+      foreach (loan_fp[q, j]) loan_fp[q][j] = 1'b0;
+      foreach (hold[a]) hold[a] = 1'b0;
     endfunction
 
-    // True when port a goes before port b in this cycle's order: refused
-    // parts first, by their first refusal, then port order
-    function automatic bit ahead(int a, int b, bit retry[NUM_REQ]);
-      if (retry[a] != retry[b]) return retry[a];
-      if (retry[a] && (since[a] != since[b])) return since[a] < since[b];
-      return a < b;
+    // Integer port j is lent to a borrowing port in this cycle
+    function automatic bit lent(int j);
+      for (int q = 0; q < NUM_REQ; q++) if (loan_int[q][j]) return 1'b1;
+      return 1'b0;
     endfunction
 
-    // Grants and the first read port of each class of every port
-    function automatic void decide(bit present[NUM_REQ], bit retry[NUM_REQ], int need_int[NUM_REQ],
-                                   int need_fp[NUM_REQ], int idle_int, int idle_fp,
-                                   output bit grant[NUM_REQ], output int int_base[NUM_REQ],
-                                   output int fp_base[NUM_REQ]);
-      int order[$];
-      int used_int;
-      int used_fp;
-      bit block_int;
-      bit block_fp;
-      for (int q = 0; q < NUM_REQ; q++) begin
-        int pos;
-        pos = 0;
-        while ((pos < order.size()) && ahead(order[pos], q, retry)) pos++;
-        order.insert(pos, q);
-      end
-      used_int  = 0;
-      used_fp   = 0;
-      block_int = 1'b0;
-      block_fp  = 1'b0;
-      foreach (grant[q]) begin
-        grant[q]    = 1'b0;
-        int_base[q] = 0;
-        fp_base[q]  = 0;
-      end
-      foreach (order[i]) begin
-        int q;
-        bit fit_int;
-        bit fit_fp;
-        q = order[i];
-        if (!present[q]) continue;
-        fit_int = (need_int[q] == 0) || (!block_int && (used_int + need_int[q] <= idle_int));
-        fit_fp  = (need_fp[q] == 0) || (!block_fp && (used_fp + need_fp[q] <= idle_fp));
-        if (fit_int && fit_fp) begin
-          grant[q]    = 1'b1;
-          int_base[q] = used_int;
-          fp_base[q]  = used_fp;
-          used_int += need_int[q];
-          used_fp += need_fp[q];
-        end else if (retry[q]) begin
-          block_int |= !fit_int;
-          block_fp |= !fit_fp;
+    function automatic int int_count(int q);
+      int n = 0;
+      foreach (loan_int[q][j]) n += int'(loan_int[q][j]);
+      return n;
+    endfunction
+
+    function automatic int fp_count(int q);
+      int n = 0;
+      foreach (loan_fp[q][j]) n += int'(loan_fp[q][j]);
+      return n;
+    endfunction
+
+    // A part of borrowing port q fits this cycle's loan
+    function automatic bit fits(int q, int need_int, int need_fp);
+      return need_int <= int_count(q) && need_fp <= fp_count(q);
+    endfunction
+
+    // The k-th lowest integer or FP port lent to q
+    function automatic int int_port(int q, int k);
+      int n = 0;
+      for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
+        if (loan_int[q][j]) begin
+          if (n == k) return j;
+          n++;
         end
       end
+      return -1;
     endfunction
 
-    // A first refusal makes the port the last of the refused ones
-    function automatic void update(bit refused[NUM_REQ], bit retry[NUM_REQ], longint cycle);
-      for (int q = 0; q < NUM_REQ; q++) begin
-        if (refused[q] && !retry[q]) since[q] = cycle;
+    function automatic int fp_port(int q, int k);
+      int n = 0;
+      for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
+        if (loan_fp[q][j]) begin
+          if (n == k) return j;
+          n++;
+        end
       end
+      return -1;
+    endfunction
+
+    // Hold an ALU port whose requesting uop needed a lent port until the port
+    // selects or has no ready uop
+    function automatic void update_hold(bit wait_alu[NUM_ALU], bit sel_alu[NUM_ALU],
+                                        bit busy[NUM_IQ_INT_RD]);
+      foreach (hold[a]) hold[a] = (hold[a] || wait_alu[a]) && !sel_alu[a] && (busy[2*a] || busy[2*a+1]);
+    endfunction
+
+    // Loans of the next cycle from this cycle's demand, busy and held ALU
+    // ports. Each port gets its slice of the free ports behind the demand
+    // ranked ahead of it, whole or not at all.
+    function automatic void decide(int dem_int[NUM_REQ], int dem_fp[NUM_REQ],
+                                   bit busy[NUM_IQ_INT_RD]);
+      int f;
+      int rank      [NUM_REQ];
+      int free_rank [NUM_IQ_INT_RD];
+      bit free      [NUM_IQ_INT_RD];
+      int n_free;
+      int v;
+      int fp_total;
+      int fp_granted[NUM_REQ];
+      foreach (loan_int[q, j]) loan_int[q][j] = 1'b0;
+      foreach (loan_fp[q, j]) loan_fp[q][j] = 1'b0;
+
+      f = -1;
+      for (int k = 0; k < NUM_REQ; k++) begin
+        int q = (first + k) % NUM_REQ;
+        if ((f < 0) && ((dem_int[q] > 0) || (dem_fp[q] > 0))) f = q;
+      end
+      foreach (rank[q]) rank[q] = (q + NUM_REQ - ((f < 0) ? first : f)) % NUM_REQ;
+
+      n_free = 0;
+      foreach (FREE_ORDER[k]) begin
+        int j = FREE_ORDER[k];
+        free[j] = !busy[j] && !hold[j/2];
+        free_rank[j] = n_free;
+        if (free[j]) n_free++;
+      end
+      v = -1;
+      for (int k = 0; k < NUM_ALU; k++) begin
+        int a = (victim + k) % NUM_ALU;
+        if (v < 0 && !hold[a]) v = a;
+      end
+
+      fp_total = 0;
+      foreach (fp_granted[q]) fp_granted[q] = 0;
+      for (int q = 0; q < NUM_REQ; q++) begin
+        int int_before = 0;
+        int fp_before = 0;
+        for (int r = 0; r < NUM_REQ; r++) begin
+          if (rank[r] < rank[q]) begin
+            int_before += dem_int[r];
+            fp_before  += dem_fp[r];
+          end
+        end
+        if (f >= 0 && rank[q] == 0 && dem_int[q] > n_free) begin
+          if (v >= 0) begin
+            int short_by = dem_int[q] - n_free;
+            foreach (free[j]) if (free[j]) loan_int[q][j] = 1'b1;
+            if (busy[2*v]) loan_int[q][2*v] = 1'b1;
+            if (busy[2*v+1] && (short_by > 1 || !busy[2*v])) loan_int[q][2*v+1] = 1'b1;
+            victim = (v + 1) % NUM_ALU;
+            n_busy_lent++;
+          end
+        end else if (int_before + dem_int[q] <= n_free) begin
+          foreach (free[j])
+          if (free[j] && free_rank[j] >= int_before && free_rank[j] < int_before + dem_int[q])
+            loan_int[q][j] = 1'b1;
+        end
+        if (HAS_FP && fp_before + dem_fp[q] <= NUM_IQ_FP_RD) begin
+          for (int j = fp_before; j < fp_before + dem_fp[q]; j++) loan_fp[q][j] = 1'b1;
+          fp_granted[q] = dem_fp[q];
+          fp_total += dem_fp[q];
+        end
+      end
+
+      // FP ports left over go to FP0 and FP1 in turn, all to FP1 when FP0
+      // already holds three
+      if (HAS_FP && NUM_REQ > 2) begin
+        int q0 = (int'(PORT_FP0) - NUM_ALU) % NUM_REQ;
+        int q1 = (int'(PORT_FP1) - NUM_ALU) % NUM_REQ;
+        for (int j = fp_total; j < NUM_IQ_FP_RD; j++) begin
+          if ((j - fp_total) % 2 == 1 || fp_granted[q0] == 3) loan_fp[q1][j] = 1'b1;
+          else loan_fp[q0][j] = 1'b1;
+        end
+      end
+      if (f >= 0) first = (f + 1) % NUM_REQ;
     endfunction
   endclass
 
