@@ -631,20 +631,20 @@ Tests
        a longest rename gap of the ``+progress_check`` line above 96 cycles.
        It can always obtain its reserve of INT0, so it is admissible at most
        32 cycles after its CSR read and picked within 4 x ``STARVE_LIMIT``
-       cycles of that. It also fails unless rks_disp counts at least one
-       cycle in which a raised reserve meets a full queue
-       (``+min_reserve_full=1``, cover ``c_queue_reserve_full``)
+       cycles of that. It also fails unless rks_disp counts at least 500
+       cycles in which a raised reserve meets a full queue
+       (``+min_reserve_full=500``, cover ``c_queue_reserve_full``)
    * - ``review_starved_recovery``
      - full
      - ``review_starve``, then ``alumem_steady`` on every other thread
-     - The rename-loss check of ``recovery_rename_loss_wrong_path``, 30%
-       mispredicts, with a recovering thread whose waiting uops put it last
-       in the ICOUNT order, so that a resolution can fall in a cycle in which
-       it reaches the starvation limit (Design review, section Review of the
-       steering and reserve rules, R6-3). It also fails unless rks_alloc
-       counts at least one mispredict of a starved thread whose branch put
-       it last in the order of the resolution cycle
-       (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
+     - The rename-loss check of ``recovery_rename_loss_wrong_path`` with
+       every branch of thread 0 injected, and a recovering thread whose
+       waiting uops put it last in the ICOUNT order, so that a resolution can
+       fall in a cycle in which it reaches the starvation limit (Design
+       review, section Review of the steering and reserve rules, R6-3). It
+       also fails unless rks_alloc counts at least three mispredicts of a
+       starved thread whose branch put it last in the order of the resolution
+       cycle (``+min_starved_mispredicts=3``, cover ``c_starved_mispredict``)
    * - ``recovery_rename_loss_two_pending``
      - full, management
      - ``two_pending``, then ``alumem_steady`` on every other thread

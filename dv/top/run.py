@@ -127,13 +127,14 @@ TESTS = [
     ("review_queue_reserve", ["full"],
      ["review_alu", "review_chase", "review_alu", "review_chase"],
      ["+class=policy", "+miss=0", "+mispredict=0", "+slot_empty=0", "+progress_check=1",
-      "+min_reserve_full=1"]),
+      "+min_reserve_full=500"]),
     # A recovering thread that ICOUNT passes over, its branches resolving at any offset from
-    # its starvation picks, beside threads that always have a group to rename
+    # its starvation picks, beside threads that always have a group to rename. Every branch
+    # of thread 0 is injected, so that more of its resolutions meet a starvation pick.
     ("review_starved_recovery", ["full"],
      ["review_starve", "alumem_steady", "alumem_steady", "alumem_steady"],
-     ["+class=recovery", "+mispredict=300", "+mispredict_threads=1", "+loss_check=1",
-      "+min_recoveries=200", "+min_starved_mispredicts=1",
+     ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
+      "+min_recoveries=200", "+min_starved_mispredicts=3",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
     # An older mispredict resolving while the thread's restore mark from a younger one is
     # still pending: every branch of thread 0 is injected, so each never-taken branch behind a
