@@ -973,7 +973,7 @@ the management build.
      - FP instructions trap as illegal in the management build
    * - ``fp_dependent_latency``
      - ``fp_dep_chain``
-     - ``+class=fp_chain +fp_chain_extra=5 +fp_chain_extra_three=5 +min_pairs=500``
+     - ``+class=fp_chain +fp_chain_extra=5 +fp_chain_extra_three=6 +min_pairs=500``
      - The wakeup of a dependent FP uop, measured at the FP ports (see
        below)
 
@@ -988,12 +988,14 @@ sources (at most two, or three for a fused multiply-add).
 
 ``fp_dep_chain`` keeps one FP uop ready at a time, so every request follows its
 select by three cycles and the request distance is the select distance. The
-microarchitecture document (Pipeline, Cycle numbering) gives the FP wakeup in
-*n* + 4 + *L*, so a dependent is selected *L* + 5 cycles after its producer: 9
-after FP0, 7 after FP1's two-cycle operations and 25 after a divide. The extra
-cycles are ``FP_CHAIN_EXTRA`` and, for a dependent with three FP sources,
-``FP_CHAIN_EXTRA_THREE`` in ``dv/top/run.py``, and they must follow that
-section when the FP wakeup or the read-port rules change. The test fails when
+microarchitecture document (Pipeline, Cycle numbering) gives the select of a
+dependent *L* + 5 cycles after its producer's, or *L* + 6 for a fused
+multiply-add, whose three FP sources do not fit the default FP read-port
+loan: 9 after FP0 (10 for a fused multiply-add), 7 after FP1's two-cycle
+operations and 25 after a divide. The extra cycles are ``FP_CHAIN_EXTRA`` and,
+for a dependent with three FP sources, ``FP_CHAIN_EXTRA_THREE`` in
+``dv/top/run.py``, and they must follow that section when the FP wakeup or the
+read-port rules change. The test fails when
 a pair is at another distance, or when fewer than 500 pairs are measured in
 any of the classes that stay on one port: FP0 to FP0 with two sources, FP0 to
 a fused multiply-add, FP1 to FP1 and divide to divide.

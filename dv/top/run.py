@@ -37,12 +37,13 @@ MODEL_SOURCES = ["rks_tb_dpi.c", "rks_iss.c", "rks_decode.c", "rks_elf.c", "rks_
 TB_SOURCES = ["rks_tb_if.sv", "rks_tb_pkg.sv", "tb_top.sv"]
 
 # Select-to-select distance of dependent FP uops beyond the producer's pipe latency, as the
-# microarchitecture document states it (Pipeline, Cycle numbering): the result wakes its
-# consumers from the WB flop in n + 4 + L and the consumer is selected in the next cycle,
-# so a chain alone on one port selects one uop every L + 5 cycles. The second figure is that
-# of a consumer with three FP sources (the fused multiply-adds).
+# microarchitecture document states it (Pipeline, Cycle numbering): a chain alone on one
+# port selects one uop every L + 5 cycles, because the result wakes its consumers from the
+# WB flop and the idle FP read ports are lent two to each FP port by default. A consumer
+# with three FP sources (the fused multiply-adds) does not fit that loan and is selected in
+# L + 6.
 FP_CHAIN_EXTRA = 5
-FP_CHAIN_EXTRA_THREE = 5
+FP_CHAIN_EXTRA_THREE = 6
 
 # Top-level tests: name, builds, programs per thread, plusargs. +class names the
 # SystemVerilog test class, which is the plain run when it is absent.
