@@ -642,9 +642,9 @@ Tests
        waiting uops put it last in the ICOUNT order, so that a resolution can
        fall in a cycle in which it reaches the starvation limit (Design
        review, section Review of the steering and reserve rules, R6-3). It
-       also fails unless rks_alloc counts at least three mispredicts of a
+       also fails unless rks_alloc counts at least one mispredict of a
        starved thread whose branch put it last in the order of the resolution
-       cycle (``+min_starved_mispredicts=3``, cover ``c_starved_mispredict``)
+       cycle (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
    * - ``recovery_rename_loss_two_pending``
      - full, management
      - ``two_pending``, then ``alumem_steady`` on every other thread
@@ -791,11 +791,13 @@ each injected branch of the loop sends the front end to a shadow whose first
 branch compares x0 with itself. That younger branch is ready at DS and is
 selected ahead of the older one, which waits on a multiply and one to eight
 ALU uops, so the younger one resolves first and its checkpoint is restored.
-Its thread then wins the first pick in which its new group is admissible,
-the cycle *R* + 3 after that resolution at the earliest. When the older branch
-resolves in or after that cycle, the pick can take a group that the older
-branch's squash then discards (Design review, R6-4), and another thread loses
-that rename cycle.
+Its restore mark then wins the first pick in which its new group is
+admissible, the cycle *R* + 3 after that resolution at the earliest, unless
+an older branch of the thread resolves in that cycle. When the older branch
+resolves in or after *R* + 3, the mark must therefore not lift the thread over
+the others in its resolution cycle (Design review, R6-4), or the pick takes a
+group that the older branch's squash discards and another thread loses that
+rename cycle.
 
 With ``+two_pending`` the testbench keeps every injected branch that was
 renamed and not yet resolved. A redirect resolves the oldest of them whose

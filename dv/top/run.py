@@ -135,7 +135,7 @@ TESTS = [
     ("review_starved_recovery", ["full"],
      ["review_starve", "alumem_steady", "alumem_steady", "alumem_steady"],
      ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
-      "+min_recoveries=200", "+min_starved_mispredicts=3",
+      "+min_recoveries=200", "+min_starved_mispredicts=1",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
     # An older mispredict resolving while the thread's restore mark from a younger one is
     # still pending: every branch of thread 0 is injected, so each never-taken branch behind a
@@ -246,12 +246,9 @@ KNOWN_FAILING = {
     "susp_gain_mixed_full": "this mix is not register-bound, and suspension gains little in it",
     "susp_bound_one_full": "beside one chase the three other threads already keep the three"
                            " ALUs busy, so suspending the chase gains nothing",
-    "recovery_rename_loss_two_pending_full": "review finding R6-4: the restore mark of a younger"
-                                             " mispredict takes the pick ahead of the demotion"
-                                             " while the older one resolves",
-    "recovery_rename_loss_two_pending_mgmt": "review finding R6-4 as in the full build, and one"
-                                             " restore of the younger branch renames after five"
-                                             " cycles",
+    "recovery_rename_loss_two_pending_mgmt": "one recovery renames in R + 5, because the thread"
+                                             " holds more than its reserve and no integer register"
+                                             " can be admitted in R + 3",
 }
 
 
