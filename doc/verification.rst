@@ -126,8 +126,8 @@ targets:
        ``+min_coincidences`` and ``+min_reserve_full``
    * - ``fp_chain``
      - ``rks_tb_test_fp_chain``
-     - The dependent FP latency target ``+fp_dependent_extra`` with
-       ``+min_pairs`` (full build only)
+     - The dependent FP select distances ``+fp_chain_extra`` and
+       ``+fp_chain_extra_three`` with ``+min_pairs`` (full build only)
 
 A test fails when it is given a plusarg of another class, because that
 plusarg would be ignored. The other plusargs set the neighbor models and work
@@ -757,10 +757,12 @@ Options
        recovery windows of two pending mispredicts, and fail unless N of them
        are judged with the restore mark pending (see `Rename loss in
        recoveries`_)
-   * - ``+fp_dependent_extra=N``, ``+min_pairs=N``
-     - none, 1
-     - Cycles that a dependent FP uop waits beyond its producer's latency, and
-       the fewest dependent pairs to measure on each FP port
+   * - ``+fp_chain_extra=N``, ``+fp_chain_extra_three=N``, ``+min_pairs=N``
+     - none, none, 1
+     - Cycles from a producer's FP select to its dependent's select beyond the
+       producer's latency, for a dependent with at most two and with three FP
+       sources, and the fewest dependent pairs to measure in each class that
+       stays on one port
    * - ``+min_starved_mispredicts=N``
      - none
      - Recovery class only. Fail unless rks_alloc counts N mispredicts of a
@@ -864,20 +866,20 @@ Tests
        a longest rename gap of the ``+progress_check`` line above 96 cycles.
        It can always obtain its reserve of INT0, so it is admissible at most
        32 cycles after its CSR read and picked within 4 x ``STARVE_LIMIT``
-       cycles of that. It also fails unless rks_disp counts at least one
-       cycle in which a raised reserve meets a full queue
-       (``+min_reserve_full=1``, cover ``c_queue_reserve_full``)
+       cycles of that. It also fails unless rks_disp counts at least 500
+       cycles in which a raised reserve meets a full queue
+       (``+min_reserve_full=500``, cover ``c_queue_reserve_full``)
    * - ``review_starved_recovery``
      - full
      - ``review_starve``, then ``alumem_steady`` on every other thread
-     - The rename-loss check of ``recovery_rename_loss_wrong_path``, 30%
-       mispredicts, with a recovering thread whose waiting uops put it last
-       in the ICOUNT order, so that a resolution can fall in a cycle in which
-       it reaches the starvation limit (Design review, section Review of the
-       steering and reserve rules, R6-3). It also fails unless rks_alloc
-       counts at least one mispredict of a starved thread whose branch put
-       it last in the order of the resolution cycle
-       (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
+     - The rename-loss check of ``recovery_rename_loss_wrong_path`` with
+       every branch of thread 0 injected, and a recovering thread whose
+       waiting uops put it last in the ICOUNT order, so that a resolution can
+       fall in a cycle in which it reaches the starvation limit (Design
+       review, section Review of the steering and reserve rules, R6-3). It
+       also fails unless rks_alloc counts at least one mispredict of a
+       starved thread whose branch put it last in the order of the resolution
+       cycle (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
    * - ``recovery_rename_loss_two_pending``
      - full, management
      - ``two_pending``, then ``alumem_steady`` on every other thread
@@ -949,33 +951,62 @@ sufficient one:
    * - ROB room
      - Uops renamed minus commits seen up to *P* - 2 is at most the partition
        size minus two, because one entry is kept free
-   * - LQ or SQ room for a load or store at the head
+   * - LQ or SQ room for a load or store at the head, and both for a uop
+       steered to ALU0 (branch, jump, CSR or system uop)
      - Loads renamed minus loads committed, or stores renamed minus drains, is
        at most 14
    * - A register for a head uop with a destination
      - The shared registers minus the destinations in flight of every thread
        leave one more than the reserves of the other threads. Occupancy is
-       counted high for the free count and low for the reserves
-   * - Queue room
-     - The uops in the head's queue, counted as renamed minus those that left,
-       are at most the cap minus one for the thread and 15 for all threads. An
-       integer-queue uop with a destination leaves at select, which the
-       writeback trace shows on an ALU port three cycles later. A load leaves
-       at issue, and every other uop is taken to leave at commit
+       counted high for the free count and low for the reserves. A thread in
+       its squash cycle in *P* may hold an RN1 group that the trace never
+       shows, counted as four destinations
+   * - Queue room in the head's queue (INT0 for ALU0 uops, INT1 for
+       multiplies and divides, either for other ALU uops, MEM for loads and
+       stores)
+     - The thread holds fewer than ``QUEUE_RESERVE`` entries of it, or it
+       holds at most the cap minus one and the free entries less one cover
+       the other threads' reserves, each taken as ``QUEUE_RESERVE_SHORT``
+       less the entries it holds (Admission and steering in the
+       microarchitecture document)
 
 The free list's pre-pick queue is not seen at the ports. It is taken to hold a
 register, which the specification guarantees while registers are free.
-Serialization, walks, drains and suspension do not occur in this test.
+Serialization, walks, drains and suspension do not occur in this test. The
+thread of a squash in *P* is never a candidate, because the pick of its squash
+cycle leaves it out.
 
-An idle window cycle is lost when another thread meets every condition, and
-undecided when one meets every condition but queue room. A recovery is judged
-when its redirect is that of the oldest injected mispredict renamed since the
-thread's previous redirect, the front end presented the correct path in
-*R* + 2, and the mispredicting branch was shown to get a checkpoint: at its
-rename, the branches of its thread and of all threads that were renamed and
-not yet committed number fewer than six and sixteen. The test fails on a lost
-or undecided cycle, on a recovery longer than four cycles and when fewer than
-200 recoveries are judged.
+Queue room is judged when every uop renamed by the trace cycle *P* + 1 has
+retired or been found killed, because only then is each uop's queue entry
+known. A uop holds its entry from its rename until admission sees it
+released. An ALU uop with an integer destination is released at its select,
+which its write on an ALU port shows three cycles later (the write is matched
+to the uop by the physical register of its commit slot, and the port names its
+queue). A load is released at its select, three cycles before its issue, and
+a store at the select of its later part (both matched by ROB id). Admission
+sees a release two cycles after the select at the latest and one cycle after
+it at the earliest. Any other retired uop is taken to hold its entry until
+two cycles after its commit slot, and a killed uop until two cycles after the
+squash cycle of its redirect. For a uop whose release the ports do not show,
+the earliest release is two cycles after its rename is traced, because it is
+written at DS in that cycle and selected one cycle later at the earliest.
+Counting the latest releases gives the entries held high, and counting the
+earliest releases (and only uops whose queue is known) gives them low.
+
+An idle window cycle is lost when another thread meets every condition with
+the entries counted high. It is not admissible when every other thread fails
+a condition that does not depend on queue room, or fails queue room with the
+entries counted low: it holds its cap, or it holds ``QUEUE_RESERVE_SHORT`` or
+more and the free entries less one are fewer than the other threads'
+``QUEUE_RESERVE`` less what they hold. Otherwise the cycle is undecided, as is
+a cycle whose uops are not all resolved by the end of the run. A recovery is
+judged when its redirect is that of the oldest injected mispredict renamed
+since the thread's previous redirect, the front end presented the correct
+path in *R* + 2, and the mispredicting branch was shown to get a checkpoint:
+at its rename, the branches of its thread and of all threads that were
+renamed and not yet committed number fewer than six and sixteen. The test
+fails on a lost or undecided cycle, on a recovery longer than four cycles and
+when fewer than 200 recoveries are judged.
 It also prints the idle cycles outside recoveries by the same classes, for
 which the specification allows no idle cycle with an admissible thread either.
 
@@ -995,11 +1026,13 @@ each injected branch of the loop sends the front end to a shadow whose first
 branch compares x0 with itself. That younger branch is ready at DS and is
 selected ahead of the older one, which waits on a multiply and one to eight
 ALU uops, so the younger one resolves first and its checkpoint is restored.
-Its thread then wins the first pick in which its new group is admissible,
-the cycle *R* + 3 after that resolution at the earliest. When the older branch
-resolves in or after that cycle, the pick can take a group that the older
-branch's squash then discards (Design review, R6-4), and another thread loses
-that rename cycle.
+Its restore mark then wins the first pick in which its new group is
+admissible, the cycle *R* + 3 after that resolution at the earliest, unless
+an older branch of the thread resolves in that cycle. When the older branch
+resolves in or after *R* + 3, the mark must therefore not lift the thread over
+the others in its resolution cycle (Design review, R6-4), or the pick takes a
+group that the older branch's squash discards and another thread loses that
+rename cycle.
 
 With ``+two_pending`` the testbench keeps every injected branch that was
 renamed and not yet resolved. A redirect resolves the oldest of them whose
@@ -1110,9 +1143,10 @@ F and D chapters of the ISA manual and returns the count.
      - FS written and read back as off, and 11 FP instructions and FP CSR
        accesses that trap in a build without FP
    * - ``fp_dep_chain``
-     - 64 rounds of one dependent chain through one register: eight adds,
-       eight sign negations, then four multiplies by one, each followed by a
-       negation. Checked against the sum of the adds
+     - 72 rounds of one dependent chain through one register: eight adds,
+       eight sign negations, four multiplies by one, each followed by a
+       negation, eight fused multiply-adds of one and zero, then eight divides
+       by one. Checked against the sum of the adds
 
 The FP tests run on the full build, except ``fp_illegal_alone``, which runs on
 the management build.
@@ -1176,28 +1210,32 @@ the management build.
      - FP instructions trap as illegal in the management build
    * - ``fp_dependent_latency``
      - ``fp_dep_chain``
-     - ``+class=fp_chain +fp_dependent_extra=4 +min_pairs=500``
+     - ``+class=fp_chain +fp_chain_extra=5 +fp_chain_extra_three=6 +min_pairs=500``
      - The wakeup of a dependent FP uop, measured at the FP ports (see
        below)
 
-``fp_dependent_latency`` measures, for producers on each FP port, the
-cycles from a request on ``fp_valid_o`` to the request of the uop that
-depends on it. The FP pipe model pairs each request with the latest of the
-thread's last 16 requests whose result is one of its operands, and counts the
-pair when both are add, subtract, multiply, fused multiply-add, sign
-injection, minimum or maximum.
-``fp_dep_chain`` keeps one FP uop ready at a time, so no request waits for a
-port or a read port. The wakeup of a dependent FP uop comes the pipe latency
-*L* plus four cycles after the producer's select (Design review, section
-Review of the FP path, R5-7), as the table of memory and FP ports under Cycle
-numbering in the microarchitecture document also gives (wakeup in
-*n* + 4 + *L*). The dependent is selected in the next cycle, and both
-requests follow their selects by three cycles, so every pair must be
-*L* + 5 cycles apart: 9 for port 0 and 7 for port 1. The extra cycles are
-``FP_DEPENDENT_EXTRA`` in ``dv/top/run.py``, passed as
-``+fp_dependent_extra``, and must follow the design review when the FP
-wakeup changes. The test fails when a pair is at another distance or when
-fewer than 500 pairs are measured on either port.
+``fp_dependent_latency`` measures the cycles from a request on ``fp_valid_o``
+to the request of the uop that depends on it. The FP pipe model pairs each
+request with the latest of the thread's last 16 requests whose result is one
+of its operands, and counts the pair when both have FP operands and an FP
+result (add, subtract, multiply, fused multiply-add, sign injection, minimum,
+maximum, divide and square root). Pairs are counted by the producer (FP0, FP1
+two-cycle operations, FP1 divides and square roots) and by the dependent's FP
+sources (at most two, or three for a fused multiply-add).
+
+``fp_dep_chain`` keeps one FP uop ready at a time, so every request follows its
+select by three cycles and the request distance is the select distance. The
+microarchitecture document (Pipeline, Cycle numbering) gives the select of a
+dependent *L* + 5 cycles after its producer's, or *L* + 6 for a fused
+multiply-add, whose three FP sources do not fit the default FP read-port
+loan: 9 after FP0 (10 for a fused multiply-add), 7 after FP1's two-cycle
+operations and 25 after a divide. The extra cycles are ``FP_CHAIN_EXTRA`` and,
+for a dependent with three FP sources, ``FP_CHAIN_EXTRA_THREE`` in
+``dv/top/run.py``, and they must follow that section when the FP wakeup or the
+read-port rules change. The test fails when
+a pair is at another distance, or when fewer than 500 pairs are measured in
+any of the classes that stay on one port: FP0 to FP0 with two sources, FP0 to
+a fused multiply-add, FP1 to FP1 and divide to divide.
 
 Cover points
 ------------

@@ -41,9 +41,14 @@ RANDOM_SEEDS = [1, 2, 3]
 MODEL_SOURCES = ["rks_tb_dpi.c", "rks_iss.c", "rks_decode.c", "rks_elf.c", "rks_fpu.c"]
 TB_SOURCES = ["rks_tb_if.sv", "rks_tb_pkg.sv", "tb_top.sv"]
 
-# Cycles that a dependent FP uop waits beyond its producer's pipe latency, as the design
-# review states it (R5-7, "the pipe latency plus four cycles")
-FP_DEPENDENT_EXTRA = 4
+# Select-to-select distance of dependent FP uops beyond the producer's pipe latency, as the
+# microarchitecture document states it (Pipeline, Cycle numbering): a chain alone on one
+# port selects one uop every L + 5 cycles, because the result wakes its consumers from the
+# WB flop and the idle FP read ports are lent two to each FP port by default. A consumer
+# with three FP sources (the fused multiply-adds) does not fit that loan and is selected in
+# L + 6.
+FP_CHAIN_EXTRA = 5
+FP_CHAIN_EXTRA_THREE = 6
 
 # Top-level tests: name, builds, programs per thread, plusargs. +class names the
 # SystemVerilog test class, which is the plain run when it is absent.
@@ -128,12 +133,13 @@ TESTS = [
     ("review_queue_reserve", ["full"],
      ["review_alu", "review_chase", "review_alu", "review_chase"],
      ["+class=policy", "+miss=0", "+mispredict=0", "+slot_empty=0", "+progress_check=1",
-      "+min_reserve_full=1"]),
+      "+min_reserve_full=500"]),
     # A recovering thread that ICOUNT passes over, its branches resolving at any offset from
-    # its starvation picks, beside threads that always have a group to rename
+    # its starvation picks, beside threads that always have a group to rename. Every branch
+    # of thread 0 is injected, so that more of its resolutions meet a starvation pick.
     ("review_starved_recovery", ["full"],
      ["review_starve", "alumem_steady", "alumem_steady", "alumem_steady"],
-     ["+class=recovery", "+mispredict=300", "+mispredict_threads=1", "+loss_check=1",
+     ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
       "+min_recoveries=200", "+min_starved_mispredicts=1",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
     # An older mispredict resolving while the thread's restore mark from a younger one is
@@ -145,11 +151,12 @@ TESTS = [
       "+two_pending=1", "+min_pending=50", "+min_recoveries=200", "+turnaround=0",
       "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2",
       "+target_recovery=4"]),
-    # Dependent FP uops on both ports, one FP uop ready at a time, judged against the wakeup
-    # figure of the design review (R5-7)
+    # Dependent FP uops on both ports, one FP uop ready at a time, judged against the select
+    # distance of the microarchitecture document
     ("fp_dependent_latency", ["full"], ["fp_dep_chain"],
-     ["+class=fp_chain", f"+fp_dependent_extra={FP_DEPENDENT_EXTRA}", "+min_pairs=500",
-      "+mispredict=0", "+miss=0", "+slot_empty=0"]),
+     ["+class=fp_chain", f"+fp_chain_extra={FP_CHAIN_EXTRA}",
+      f"+fp_chain_extra_three={FP_CHAIN_EXTRA_THREE}", "+min_pairs=500", "+mispredict=0",
+      "+miss=0", "+slot_empty=0"]),
     # Cover points: access faults and external interrupts, three threads enabled with an
     # interrupt on thread 1, faults behind branches holding every checkpoint, and a
     # suspension of thread 2
@@ -246,12 +253,9 @@ KNOWN_FAILING = {
     "susp_gain_mixed_full": "this mix is not register-bound, and suspension gains little in it",
     "susp_bound_one_full": "beside one chase the three other threads already keep the three"
                            " ALUs busy, so suspending the chase gains nothing",
-    "recovery_rename_loss_two_pending_full": "review finding R6-4: the restore mark of a younger"
-                                             " mispredict takes the pick ahead of the demotion"
-                                             " while the older one resolves",
-    "recovery_rename_loss_two_pending_mgmt": "review finding R6-4 as in the full build, and one"
-                                             " restore of the younger branch renames after five"
-                                             " cycles",
+    "recovery_rename_loss_two_pending_mgmt": "one recovery renames in R + 5, because the thread"
+                                             " holds more than its reserve and no integer register"
+                                             " can be admitted in R + 3",
 }
 
 
