@@ -159,6 +159,31 @@ def locate(lines, row):
     return hits[0] if len(hits) == 1 else None
 
 
+def find(row, tree=pathlib.Path(".")):
+    """Index of the row's line in its file under tree, or None when the file or line is gone."""
+    path = tree / row["file"]
+    lines = path.read_text().splitlines() if path.exists() else []
+    return locate(lines, row)
+
+
+def prune(args):
+    """Drop the rows whose line is gone from the RTL; every other row stays as drawn."""
+    rows = read_table()
+    kept = []
+    for row in rows:
+        index = find(row)
+        if index is None:
+            print(f"mutants: {row['id']} line gone: '{row['old']}' is neither at "
+                  f"{row['file']}:{row['line']} nor once elsewhere in that file", flush=True)
+        else:
+            kept.append(row)
+            moved = "" if index + 1 == int(row["line"]) else f", now at line {index + 1}"
+            print(f"mutants: {row['id']} found in {row['file']}{moved}", flush=True)
+    print(f"mutants: {len(rows) - len(kept)} rows gone, {len(kept)} kept", flush=True)
+    if not args.dry_run:
+        write_table(kept)
+
+
 def call(command, tree, log, timeout):
     """Run a command in its own process group; None on a wall-clock time-out."""
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
@@ -334,6 +359,8 @@ def main():
     draw_parser.add_argument("--control", type=int, default=2)
     draw_parser.add_argument("--data", type=int, default=1)
     draw_parser.add_argument("--seed", default="20261220")
+    prune_parser = sub.add_parser("prune")
+    prune_parser.add_argument("--dry-run", action="store_true")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--build", default="build/mutants")
@@ -342,7 +369,7 @@ def main():
     run_parser.add_argument("--unit", nargs="*")
     run_parser.add_argument("--waive", nargs="*")
     args = parser.parse_args()
-    {"draw": draw, "run": run}[args.command](args)
+    {"draw": draw, "prune": prune, "run": run}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -72,6 +72,25 @@ rows.
 | rks_rename | 2 | 1 |
 | rks_rob | 2 | 1 |
 
+## Finding a row's line
+
+A row names its file, the line number at which it was drawn and the line's text. Its line is
+found at that number when the text there still matches, and otherwise at the one line of the
+same file whose text (without indentation) equals `old`. The line is gone when the file no
+longer exists, when no line of it has that text, or when the line has moved and its text now
+appears more than once, because the fault could then land on the wrong line. Only the row's own file is searched.
+
+After the RTL of a unit changes, you remove the rows whose line is gone and report the rest
+with
+
+```
+python3 scripts/mutants.py prune
+```
+
+which rewrites the table without the gone rows and changes no other row. `--dry-run` only
+reports. You then draw the same number of control and data rows for that unit, so that the
+split below still holds, and commit the table before any of the new rows run.
+
 ## Running rows
 
 ```
