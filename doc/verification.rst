@@ -1368,8 +1368,9 @@ Verilator. Every checker drives nothing.
      - ``rks_progress_check``, instantiated in the progress harness
      - A thread that rks_disp holds ready (active, outside a drain and a
        walk, not behind a serializing uop, not squashed in that cycle and
-       with an admissible head group) is picked within ``WINDOW_MAX`` plus
-       ``PROGRESS_BOUND`` cycles.
+       with an admissible head group) is picked within the longest window
+       that the harness lets the neighbors program plus ``PROGRESS_BOUND``
+       cycles.
    * - a_owner_once, a_owner_one_kind, a_owner_every
      - ownership harness
      - Every integer register is exactly one of free (bitmap or pre-pick
@@ -1379,9 +1380,13 @@ Verilator. Every checker drives nothing.
 
 ``PROGRESS_BOUND`` is the constant of ``rks_pkg`` that states the bound beyond
 one window (Interface specification, section Rename progress):
-``4 x STARVE_LIMIT + IQ_SIZE``, 68 cycles in the formal build. With
-``WINDOW_MAX`` of 64 the check allows 132 cycles, the same figure as
-``a_progress`` of rks_disp.
+``4 x STARVE_LIMIT + IQ_SIZE``, 68 cycles in the formal build. The harness
+parameter ``WINDOW_LIMIT`` caps the window that the neighbors program, and
+the check allows that window plus ``PROGRESS_BOUND``. A suspension lasts the
+window in which it was decided, and the first window after reset has the
+reset length of 16 cycles, so ``WINDOW_LIMIT`` is never below 16. progress bmc
+keeps the default of ``WINDOW_MAX`` (64) and allows 132 cycles. progress short
+sets 16 and allows 84 cycles.
 
 In simulation the free-list and checkpoint checkers are bound into the rks_free
 and rks_ckpt unit benches (``formal/rks_free_bind.sv`` and
@@ -1508,8 +1513,9 @@ Jobs and results
 ~~~~~~~~~~~~~~~~
 
 ``make formal`` runs every task below that is not marked as outside CI.
-``make formal-deep`` runs owner deep, and CI checks each of its properties at
-depth 7 in owner bmc.
+``make formal-deep`` runs progress bmc and owner deep. CI checks the same
+properties in progress short and owner bmc, at a shorter window and a smaller
+depth.
 
 .. list-table::
    :header-rows: 1
@@ -1527,100 +1533,104 @@ depth 7 in owner bmc.
        a_inv_limit_room, a_inv_limit_width
      - smtbmc bitwuzla, k-induction
      - proved
-     - 37 to 72 s
+     - 65 s
    * - free bmc
      - rks_free
      - a_conservation, a_inv_queue_free, a_inv_free_pool, a_inv_occ_pool
      - abc bmc3
      - depth 6
-     - 68 to 73 s
+     - 107 s
    * - free count
      - rks_free
      - a_free_count, a_inv_bitmap_free
      - abc bmc3
      - depth 4
-     - 127 to 156 s
+     - 158 s
    * - ckpt prove
      - rks_ckpt
      - a_per_thread_limit, a_next_id_free, a_restore_read, a_inv_next_id,
        a_inv_avail
      - smtbmc bitwuzla, k-induction
      - proved
-     - 7 to 11 s
+     - 16 s
    * - ckpt bmc
      - rks_ckpt
      - a_count_is_population
      - abc bmc3
      - depth 4
-     - 24 to 25 s
+     - 38 s
    * - ckpt walk
      - rks_ckpt
      - as ckpt bmc, with allocations and walk frees in x0 to x7 of the
        physical file
      - abc bmc3
      - depth 6
-     - 130 to 150 s
+     - 263 s
    * - owner bmc
      - rks_rob, rks_free, rks_ckpt
      - a_owner_once, a_owner_one_kind, a_owner_every and the input checks
        of rks_free and rks_ckpt listed above
      - smtbmc bitwuzla
      - depth 7
-     - 116 to 187 s
+     - 320 s
    * - owner deep (outside CI)
      - rks_rob, rks_free, rks_ckpt
      - as owner bmc
      - smtbmc bitwuzla
      - depth 8
-     - 341 to 794 s
-   * - progress bmc
+     - 341 s by hand, 794 s beside ``make formal``
+   * - progress short
      - rks_disp, rks_alloc
      - a_progress_bound, a_progress_admissible, a_susp_length, a_admit_int,
        a_admit_last, a_admit_prefix, a_pick_onehot, a_raise_held,
-       a_prio_permutation, a_window_cycle, a_total_sum
+       a_prio_permutation, a_window_cycle, a_total_sum, with windows of 8 to
+       16 cycles
+     - abc bmc3
+     - depth 88
+     - 393 s
+   * - progress bmc (outside CI)
+     - rks_disp, rks_alloc
+     - as progress short, with windows of 8 to 64 cycles
      - abc bmc3
      - depth 136
-     - 683 to 1,218 s at depth 132 with the earlier bound
+     - 840 s by hand
    * - rob bmc
      - rks_rob
      - a_commit_in_order, a_commit_done, a_commit_in_part, a_commit_release,
        a_ds_entry_free, a_head_progress
      - abc bmc3
      - depth 8
-     - 169 to 217 s
+     - 336 s
    * - rob walk
      - rks_rob
      - a_walk_frees_owed, a_walk_not_on_restore
      - abc bmc3
      - depth 7
-     - 89 to 120 s
+     - 206 s
 
-Run times are wall-clock seconds of ``make formal JOBS=2`` on a shared
-eight-core machine under a load average of 30 to 40, from three runs, so
-each task's figure depends on what else ran beside it. The cover tasks took 6
-to 189 s each (owner cover 169 to 189 s, rob cover 112 to 137 s). Owner deep
-took 341 s by hand and 794 s in ``make formal-deep`` beside ``make
-formal``.
+Run times are wall-clock seconds of one run of ``make formal JOBS=2`` with
+the CI tasks above, on a shared eight-core machine under a load average of
+about 31, so each task's figure depends on what else ran beside it. The run
+passed in 1,242 s (21 minutes), and its tasks took 2,401 s in all. The cover
+tasks took 9 to 258 s each (owner cover 258 s, rob cover 168 s). progress bmc
+took 840 s in a run of its own under a load average of about 8, of which its
+ABC process used 474 s of CPU time. Owner deep took 341 s by hand and 794 s in
+``make formal-deep`` beside ``make formal`` in earlier runs.
 
-None of the three runs is a clean measure of the time on a CI machine with
-two cores. The last run passed in 1,270 s (21 minutes), with ``make
-formal-deep`` running beside it throughout. Its progress task alone took
-1,218 s, spending about 600 s on frames 24 to 33, and its ABC process got
-about a quarter of a core. The first run took 1,225 s and failed because free
-bmc, then at depth 7, reached its 600 s limit, so its depth was lowered to 6.
-Depth 7 did not finish within 1,800 s in ``make formal-deep`` either, and that
-task was dropped. The second run took 1,139 s and failed because progress bmc
-reached its limit of 900 s at depth 91, so that limit is now 1,500 s. The
-progress task takes about half of the summed task time (2,511 s in the last
-run), so with two jobs the whole run lasts about as long as it does.
+No run here is a clean measure of the time on a CI machine with two cores,
+because the machine ran about four processes per core. In earlier runs, free
+bmc at depth 7 reached its limit of 600 s and did not finish within 1,800 s
+either, so its depth is 6. With progress bmc in place of progress short, the
+tasks would take at least 2,848 s in all, or about 24 minutes with two jobs at
+this load, so the full window runs in ``make formal-deep`` and CI runs
+progress short.
 
-The progress check starts from reset. The bound of 132 cycles is exceeded
-only after 133 cycles of waiting, so only waits that begin in the first
-cycles after reset are followed to their full length, and depth 136 spans
-one window of ``WINDOW_MAX`` (64 cycles) plus the stated bound of 68 cycles.
-The depth and time figures of the progress task above were measured with the
-earlier bound of 64 cycles at depth 132. The task now runs at depth 136 with a
-limit of 2,400 s.
+The progress check starts from reset. A bound of *b* cycles is exceeded only
+after *b* + 1 cycles of waiting, so only waits that begin in the first cycles
+after reset are followed to their full length. progress short (bound 84,
+depth 88) spans one window of 16 cycles plus the stated bound of 68 cycles,
+and progress bmc (bound 132, depth 136) one window of ``WINDOW_MAX`` (64
+cycles) plus 68.
 
 Properties that are not proved
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1644,6 +1654,20 @@ disjoint vectors is the sum of their counts takes Bitwuzla 25 seconds at 12
 bits and 45 at 16, and no answer in five minutes at 48, and the sum of six
 block counts rearranged was not decided in two minutes either. The solvers
 bit-blast the adders, and the rearranged sums defeat them.
+
+Third, step lemmas were tried that follow the next bitmap through the cycle's
+changes: one register less per accepted pick, one more per push, and the
+restore vector as a disjoint union, stated at every node of the adder tree
+that Yosys builds for the count (aligned blocks of 2, 4, 8, 16, 32 and 48
+registers). Alone, the union stated per node is proved in about a second at
+48 bits. In the free job, each group of lemmas was checked from an arbitrary
+state with Yices. The union lemmas were proved in 56 s and the lemma of the
+first push in 31 s, but the lemmas of all eight pushes, the lemma that ties
+the lemma vectors to the list's next bitmap and the sum of the four picks
+each ran past 300 s. The induction of ``a_free_count`` with all lemmas ran
+past 10 minutes, and the induction of every free-list property past 15
+minutes, both without an answer. The lemmas were left out of the checker,
+because they closed nothing.
 
 The bounded checkpoint counts stall at depth 5 over the full register file,
 so ckpt walk keeps allocations and walk frees in eight registers. Every

@@ -4,7 +4,12 @@
 
 module rks_progress_formal
   import rks_pkg::*;
-(
+#(
+    // Longest window the neighbors may program. A suspension lasts the window
+    // in which it was decided, and the first window has the reset length, so
+    // this must be at least WINDOW_RESET.
+    parameter int unsigned WINDOW_LIMIT = WINDOW_MAX
+) (
     input logic                                                        clk_i,
     input logic                                                        rst_ni,
     input cfg_t                                                        cfg_i,
@@ -94,7 +99,7 @@ module rks_progress_formal
   // Check that every ready thread is picked within one window plus the
   // stated bound
   rks_progress_check #(
-      .BOUND(WINDOW_MAX + PROGRESS_BOUND)
+      .BOUND(WINDOW_LIMIT + PROGRESS_BOUND)
   ) u_progress (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -132,6 +137,7 @@ module rks_progress_formal
   always_comb begin
     assume (rst_ni == started_q);
     assume (active_i != '0);
+    assume (cfg_i.window <= WINDOW_W'(WINDOW_LIMIT));
     if (started_q) begin
       assume ((active_i == active_q) || drain_i);
     end
@@ -161,6 +167,10 @@ module rks_progress_formal
     end else begin
       assume (!restore_i.valid);
     end
+  end
+
+  if (WINDOW_LIMIT < WINDOW_RESET || WINDOW_LIMIT > WINDOW_MAX) begin : g_limit_check
+    $error("rks_progress_formal: window limit outside WINDOW_RESET to WINDOW_MAX");
   end
 
   // Show that suspension, a pick beside a restore and a long pass-over are

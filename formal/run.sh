@@ -15,15 +15,18 @@ export TMPDIR=/tmp
 
 # Jobs as file and task, longest first. Tasks named prove are proofs by
 # k-induction, cover tasks must reach every cover point, and every other task
-# is a bounded check. FORMAL_SET=deep runs the deeper bounded check that stays
+# is a bounded check. FORMAL_SET=deep runs the deeper bounded checks that stay
 # outside CI.
 if [ "${FORMAL_SET:-ci}" = deep ]; then
+  # Leave the progress task its own limit of 2,400 s
+  limit=${FORMAL_TIMEOUT:-2700}
   jobs=(
+    "progress bmc"
     "owner deep"
   )
 else
   jobs=(
-    "progress bmc"
+    "progress short"
     "owner bmc"
     "free bmc"
     "rob walk"

@@ -196,7 +196,7 @@ was drawn to replace it and committed before it was run.
 
 | Row | Line | Reason |
 | --- | --- | --- |
-| M34 | `count_q < COUNT_W'(ITERATIONS)` in rks_exu_div | The mutant adds one iteration step when the count reaches `ITERATIONS`, which is also the result cycle (`LAST_COUNT` equals `ITERATIONS`). The step lands at the edge that ends that cycle, after the result is taken, and changes only the quotient and remainder registers, which the next start overwrites before they are read. eqy cannot prove it, because those registers differ after the edge. |
+| M34 | `count_q < COUNT_W'(ITERATIONS)` in rks_exu_div | The mutant adds one iteration step when the count reaches `ITERATIONS`, which is also the result cycle (`LAST_COUNT` equals `ITERATIONS`). The step lands at the edge that ends that cycle, after the result is taken, and changes only the quotient and remainder registers, which the next start overwrites before they are read. eqy cannot prove it, because those registers differ after the edge, and so does `result_o`, which shows them while `valid_o` is low. eqy compares the outputs in every cycle, so it cannot show an equivalence that holds only while `valid_o` is high. |
 
 At most two rows may be waived, each with a reason in this section.
 
