@@ -46,50 +46,52 @@ module rks_rob_csr
   localparam xlen_t MISA = HAS_FP ? MISA_FULL : MISA_INT;
   localparam int unsigned INSTRET_LOW_W = CMT_CNT_W;
 
-  logic        mie_q;
-  logic        mpie_q;
-  logic  [1:0] fs_q;
-  xlen_t       mtvec_q;
-  xlen_t       mepc_q;
-  xlen_t       mcause_q;
-  xlen_t       mtval_q;
-  xlen_t       mscratch_q;
-  logic  [2:0] irq_en_q;  // MEIE, MSIE, MTIE
-  logic  [4:0] fflags_q;
-  logic  [2:0] frm_q;
-  xlen_t       mcycle_q;
-  xlen_t       minstret_q;
+  logic                  mie_q;
+  logic                  mpie_q;
+  logic  [          1:0] fs_q;
+  xlen_t                 mtvec_q;
+  xlen_t                 mepc_q;
+  xlen_t                 mcause_q;
+  xlen_t                 mtval_q;
+  xlen_t                 mscratch_q;
+  logic  [          2:0] irq_en_q;  // MEIE, MSIE, MTIE
+  logic  [          4:0] fflags_q;
+  logic  [          2:0] frm_q;
+  xlen_t                 mcycle_q;
+  xlen_t                 minstret_q;
+  logic  [CMT_CNT_W-1:0] retire_q;
 
-  logic        mie_d;
-  logic        mpie_d;
-  logic  [1:0] fs_d;
-  xlen_t       mtvec_d;
-  xlen_t       mepc_d;
-  xlen_t       mcause_d;
-  xlen_t       mtval_d;
-  xlen_t       mscratch_d;
-  logic  [2:0] irq_en_d;
-  logic  [4:0] fflags_d;
-  logic  [2:0] frm_d;
-  xlen_t       mcycle_d;
-  xlen_t       minstret_d;
+  logic                  mie_d;
+  logic                  mpie_d;
+  logic  [          1:0] fs_d;
+  xlen_t                 mtvec_d;
+  xlen_t                 mepc_d;
+  xlen_t                 mcause_d;
+  xlen_t                 mtval_d;
+  xlen_t                 mscratch_d;
+  logic  [          2:0] irq_en_d;
+  logic  [          4:0] fflags_d;
+  logic  [          2:0] frm_d;
+  xlen_t                 mcycle_d;
+  xlen_t                 minstret_d;
 
-  xlen_t       mstatus;
-  xlen_t       mip;
-  xlen_t       mie;
-  logic        fp_ok;
-  logic        known;
-  logic        read_only;
-  logic        fp_csr;
-  xlen_t       wdata;
-  logic        do_write;
-  xlen_t       instret_sum;
+  xlen_t                 mstatus;
+  xlen_t                 mip;
+  xlen_t                 mie;
+  logic                  fp_ok;
+  logic                  known;
+  logic                  read_only;
+  logic                  fp_csr;
+  xlen_t                 wdata;
+  logic                  do_write;
+  xlen_t                 instret_sum;
 
-  // Add the retire count to the low bits only and let their carry pick the
-  // upper bits or their increment, because the count settles late in the cycle
+  // Count retirements a cycle late from a registered count, because the
+  // count settles at the end of the commit select. Reads and the next value
+  // both take the pending count, so minstret reads exactly.
   always_comb begin
     logic [INSTRET_LOW_W:0] instret_low;
-    instret_low = {1'b0, minstret_q[INSTRET_LOW_W-1:0]} + (INSTRET_LOW_W + 1)'(retire_i);
+    instret_low = {1'b0, minstret_q[INSTRET_LOW_W-1:0]} + (INSTRET_LOW_W + 1)'(retire_q);
     instret_sum[INSTRET_LOW_W-1:0] = instret_low[INSTRET_LOW_W-1:0];
     if (instret_low[INSTRET_LOW_W]) begin
       instret_sum[XLEN-1:INSTRET_LOW_W] = minstret_q[XLEN-1:INSTRET_LOW_W] + 1'b1;
@@ -145,7 +147,7 @@ module rks_rob_csr
       CSR_MTVAL:                 rdata_o = mtval_q;
       CSR_MIP:                   rdata_o = mip;
       CSR_MCYCLE, CSR_CYCLE:     rdata_o = mcycle_q;
-      CSR_MINSTRET, CSR_INSTRET: rdata_o = minstret_q;
+      CSR_MINSTRET, CSR_INSTRET: rdata_o = instret_sum;
       CSR_MHARTID:               rdata_o = XLEN'(HART_ID);
       default:                   known = 1'b0;
     endcase
@@ -244,6 +246,7 @@ module rks_rob_csr
       frm_q      <= '0;
       mcycle_q   <= '0;
       minstret_q <= '0;
+      retire_q   <= '0;
     end else begin
       mie_q      <= mie_d;
       mpie_q     <= mpie_d;
@@ -258,6 +261,7 @@ module rks_rob_csr
       frm_q      <= HAS_FP ? frm_d : '0;
       mcycle_q   <= mcycle_d;
       minstret_q <= minstret_d;
+      retire_q   <= retire_i;
     end
   end
 
@@ -269,5 +273,8 @@ module rks_rob_csr
   // Check that a CSR write never meets a trap or mret of the thread
   `RKS_ASSERT_INV(a_csr_write_alone, !(do_write && (trap_i || mret_i)))
   `RKS_ASSERT_INV(a_csr_trap_or_mret, !(trap_i && mret_i))
+  // Check that a CSR write never meets a retirement of the thread, since the
+  // write drops the pending count of the cycle before but not this one
+  `RKS_ASSERT_INV(a_csr_write_no_retire, !(do_write && (retire_i != '0)))
 
 endmodule
