@@ -148,8 +148,6 @@ killed each row is listed.
 | M05 | rks_ckpt | data | killed | RTL assertion `a_count_is_population` |
 | M12 | rks_free | control | killed | Allocation limit differs from the model |
 | M13 | rks_free | data | killed | Occupancy differs from the model |
-| M15 | rks_iq | control | killed | RTL assertion `a_age_antisymmetric` |
-| M16 | rks_iq | control | killed | Issue slot differs from the model |
 | M18 | rks_prf | control | killed | Ready bit differs from the model |
 | M19 | rks_prf | data | killed | ALU operand differs from the model |
 | M21 | rks_regs | control | killed | Register read differs from the model |
@@ -169,8 +167,10 @@ killed each row is listed.
 | M37 | rks_disp | data | killed | Port steering differs from the model |
 | M38 | rks_exu | data | killed | Multiplier result differs from the model |
 | M39 | rks_free | data | killed | Allocation limit differs from the model |
-| M40 | rks_iq | data | killed | Released entry count differs from the model |
 | M41 | rks_prf | data | killed | RTL assertion `Fp1NoResultCollision` |
+| M42 | rks_iq | control | not yet run | |
+| M43 | rks_iq | control | not yet run | |
+| M44 | rks_iq | data | not yet run | |
 
 Each unit bench is still the shortest test of its rows, because a bench runs
 in under 20 s and its rebuild, not its run, takes most of a row's time, so no
@@ -191,6 +191,12 @@ split of control and data rows, and committed before they were run.
 M20 left the table because its line is gone from rks_prf, whose read-port
 arbitration moved to the select stage of rks_iq. M41, a data row of rks_prf,
 was drawn to replace it and committed before it was run.
+
+M15, M16 and M40 left the table because their lines are gone from rks_iq,
+whose queue, read-port and select logic was rewritten and split into
+rks_iq_pipe, rks_iq_need and rks_iq_age. M42 and M43 (control) and M44 (data)
+were drawn from all rks_iq files with `prune` and `draw rks_iq --control 2
+--data 1 --seed 20261220` and committed before they were run.
 
 ## Waivers
 
