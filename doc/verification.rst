@@ -1615,7 +1615,10 @@ passed in 1,242 s (21 minutes), and its tasks took 2,401 s in all. The cover
 tasks took 9 to 258 s each (owner cover 258 s, rob cover 168 s). progress bmc
 took 840 s in a run of its own under a load average of about 8, of which its
 ABC process used 474 s of CPU time. Owner deep took 341 s by hand and 794 s in
-``make formal-deep`` beside ``make formal`` in earlier runs.
+``make formal-deep`` beside ``make formal`` in earlier runs. The ROB changed
+after that run, and rob bmc, rob walk, rob cover, owner bmc and owner cover
+were then run again one at a time on the new RTL. They passed in 106, 69, 72,
+97 and 112 s.
 
 No run here is a clean measure of the time on a CI machine with two cores,
 because the machine ran about four processes per core. In earlier runs, free
