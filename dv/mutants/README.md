@@ -72,6 +72,25 @@ rows.
 | rks_rename | 2 | 1 |
 | rks_rob | 2 | 1 |
 
+## Finding a row's line
+
+A row names its file, the line number at which it was drawn and the line's text. Its line is
+found at that number when the text there still matches, and otherwise at the one line of the
+same file whose text (without indentation) equals `old`. The line is gone when the file no
+longer exists, when no line of it has that text, or when the line has moved and its text now
+appears more than once, because the fault could then land on the wrong line. Only the row's own file is searched.
+
+After the RTL of a unit changes, you remove the rows whose line is gone and report the rest
+with
+
+```
+python3 scripts/mutants.py prune
+```
+
+which rewrites the table without the gone rows and changes no other row. `--dry-run` only
+reports. You then draw the same number of control and data rows for that unit, so that the
+split below still holds, and commit the table before any of the new rows run.
+
 ## Running rows
 
 ```
@@ -136,8 +155,6 @@ killed each row is listed.
 | M05 | rks_ckpt | data | killed | RTL assertion `a_count_is_population` |
 | M12 | rks_free | control | killed | Allocation limit differs from the model |
 | M13 | rks_free | data | killed | Occupancy differs from the model |
-| M15 | rks_iq | control | killed | RTL assertion `a_age_antisymmetric` |
-| M16 | rks_iq | control | killed | Issue slot differs from the model |
 | M18 | rks_prf | control | killed | Ready bit differs from the model |
 | M19 | rks_prf | data | killed | ALU operand differs from the model |
 | M21 | rks_regs | control | killed | Register read differs from the model |
@@ -157,8 +174,10 @@ killed each row is listed.
 | M37 | rks_disp | data | killed | Port steering differs from the model |
 | M38 | rks_exu | data | killed | Multiplier result differs from the model |
 | M39 | rks_free | data | killed | Allocation limit differs from the model |
-| M40 | rks_iq | data | killed | Released entry count differs from the model |
 | M41 | rks_prf | data | killed | RTL assertion `Fp1NoResultCollision` |
+| M42 | rks_iq | control | not yet run | |
+| M43 | rks_iq | control | not yet run | |
+| M44 | rks_iq | data | not yet run | |
 
 Each unit bench is still the shortest test of its rows, because a bench runs
 in under 20 s and its rebuild, not its run, takes most of a row's time, so no
@@ -180,11 +199,17 @@ M20 left the table because its line is gone from rks_prf, whose read-port
 arbitration moved to the select stage of rks_iq. M41, a data row of rks_prf,
 was drawn to replace it and committed before it was run.
 
+M15, M16 and M40 left the table because their lines are gone from rks_iq,
+whose queue, read-port and select logic was rewritten and split into
+rks_iq_pipe, rks_iq_need and rks_iq_age. M42 and M43 (control) and M44 (data)
+were drawn from all rks_iq files with `prune` and `draw rks_iq --control 2
+--data 1 --seed 20261220` and committed before they were run.
+
 ## Waivers
 
 | Row | Line | Reason |
 | --- | --- | --- |
-| M34 | `count_q < COUNT_W'(ITERATIONS)` in rks_exu_div | The mutant adds one iteration step when the count reaches `ITERATIONS`, which is also the result cycle (`LAST_COUNT` equals `ITERATIONS`). The step lands at the edge that ends that cycle, after the result is taken, and changes only the quotient and remainder registers, which the next start overwrites before they are read. eqy cannot prove it, because those registers differ after the edge. |
+| M34 | `count_q < COUNT_W'(ITERATIONS)` in rks_exu_div | The mutant adds one iteration step when the count reaches `ITERATIONS`, which is also the result cycle (`LAST_COUNT` equals `ITERATIONS`). The step lands at the edge that ends that cycle, after the result is taken, and changes only the quotient and remainder registers, which the next start overwrites before they are read. eqy cannot prove it, because those registers differ after the edge, and so does `result_o`, which shows them while `valid_o` is low. eqy compares the outputs in every cycle, so it cannot show an equivalence that holds only while `valid_o` is high. |
 
 At most two rows may be waived, each with a reason in this section.
 
