@@ -603,8 +603,21 @@ a unit synthesis of rks_rob failed its timing.
        retirement of its thread, because a CSR uop runs at the head. The
        commit select forms the first slot of every thread at once, and the
        retire count selects the precomputed head, count and release last.
+       The unit synthesis at full size shows that this is not enough. The
+       worst flop-to-flop path misses by 312 ps, from the partition flops
+       through the head-window reads, the commit select and the store release
+       count into the outstanding-store count. The commit records, the store
+       release, mstatus.FS and the ROB count also miss, by up to 107 ps. The
+       read of minstret plus the pending count leaves the unit 780 ps late
+       for its half of the cycle at ``csr_rsp_o``. The store counts must be
+       precomputed for each retire count, and the upper bits of minstret plus
+       one must be kept in flops, which is not done.
      - rks_rob unit test (minstret and instret read in the cycle after a
        four-wide retirement of the thread), assertions ``a_part_matches``
-       and ``a_csr_write_no_retire``, unit synthesis of rks_rob in both
-       builds. The top-level model takes counter reads from the block, so
-       the top-level tests cover the commit path but not the counter values.
+       and ``a_csr_write_no_retire``, top-level ``trap_alone``,
+       ``irq_alone``, ``park_unpark``, ``ckpt_exceptions`` and ``mix_two``
+       in both builds, ``mix_four``, ``walk_mispredicts``, ``susp_corner``
+       and ``fair_alu_chase``, unit synthesis of rks_rob in both builds
+       (management build: +445 ps flop to flop). The top-level model takes
+       counter reads from the block, so the top-level tests cover the commit
+       path but not the counter values.
