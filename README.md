@@ -173,13 +173,13 @@ it). On a shared machine you can set `RKS_SYN_LAUNCH` to a
 command that is put in front of every run, such as a lock wrapper.
 
 Yosys peaks between 150 and 300 MB for most designs, near 1 GB for `rks_rob`
-and past 6 GB for `rks_prf` without its register files. With the parts split
-off, a full-size unit run took 21 minutes for rks_iq, 31 for rks_prf and 33
-for rks_rob, with six unit runs sharing eight cores (the same units took
-three hours or more before the split). Nearly all of the time is ABC.
-OpenSTA needs about 5 KB a cell (850 MB for 180,000 linked cells), so the
-linked run of a whole build needs several GB and the builds are linked one
-after the other. A whole `make synth` has not completed yet.
+and past 6 GB for `rks_prf` without its register files. Nearly all of the time
+is ABC. On a shared eight-core machine (load average 20 to 30), the longest
+full-size unit runs took 136 minutes for rks_prf, 98 for rks_rename, 82 for
+rks_rob and 77 for rks_iq, with `NUM_CORES=1`. OpenSTA needed 6.2 GB and 7
+minutes for the linked full build (1.53 million cells) and 2.7 GB and 3
+minutes for the management build, so the builds are linked one after the
+other.
 
 Each build gets `build/syn/BUILD/summary.txt` with the worst setup and hold
 slack of the linked design, cells and area per unit and in total, the share of
@@ -187,6 +187,40 @@ slack of the linked design, cells and area per unit and in total, the share of
 paths with their start and end units. The target fails on a failed run, a
 missing netlist or report, a unit left unlinked or a line it cannot read. A
 missed slack or area limit is marked in the summary and does not fail it.
+
+### Linked figures
+
+The figures below are from the linked runs of `make synth` on the RTL of this
+revision: every unit and part synthesized alone at full size, `rks_top`
+synthesized with the units as black boxes, and `syn/link.sh` timing each
+build as one design. The units were run one by one and in parallel by hand,
+as `syn/build.sh` does, on a shared machine, and then linked with
+`syn/link.sh full` and `syn/link.sh mgmt`.
+
+| Figure | Full build | Management build |
+| --- | --- | --- |
+| Worst setup slack, slow corner | -484.4 ps (missed) | -388.3 ps (missed) |
+| Setup TNS, violating endpoints | -1,069,483 ps, 5,401 | -494,283 ps, 2,302 |
+| Worst setup path | `ld_fill_pending_i` into the MEM queue of rks_iq | `ld_fill_pending_i` into the INT1 queue of rks_iq |
+| Worst flop-to-flop setup slack | FLOP_FULL | +157.5 ps |
+| Worst hold slack, fast corner | -14.7 ps, 255 endpoints (inputs into flops) | -14.7 ps, 110 endpoints (inputs into flops) |
+| Total cells, area | 1,533,672 cells, 180,189 um2 | 638,949 cells, 77,169 um2 |
+| rks_alloc share of area | 0.36% (limit 3%) | 0.54% (the limit applies to the full build) |
+
+| Unit | Full cells | Full area (um2) | Management cells | Management area (um2) |
+| --- | --- | --- | --- | --- |
+| rks_prf | 523,932 | 59,580.4 | 167,571 | 18,634.6 |
+| rks_rob | 372,459 | 42,297.3 | 130,286 | 15,774.9 |
+| rks_iq | 222,876 | 29,108.6 | 149,342 | 19,733.9 |
+| rks_rename | 221,469 | 24,655.1 | 89,727 | 10,164.9 |
+| rks_ckpt | 111,562 | 14,571.6 | 40,885 | 5,325.7 |
+| rks_exu | 44,184 | 5,444.3 | 44,640 | 5,481.5 |
+| rks_disp | 16,323 | 1,887.1 | 6,322 | 742.7 |
+| rks_free | 10,537 | 1,264.2 | 3,556 | 412.9 |
+| rks_alloc | 4,911 | 652.3 | 3,083 | 419.2 |
+| rks_regs | 4,473 | 594.1 | 2,677 | 362.3 |
+| rks_replay | 878 | 126.5 | 800 | 109.2 |
+| rks_top | 68 | 7.7 | 60 | 7.1 |
 
 ## Layout
 
