@@ -628,10 +628,13 @@ a unit synthesis of rks_rob failed its timing.
        one must be kept in flops, which is not done.
      - rks_rob unit test (minstret and instret read in the cycle after a
        four-wide retirement of the thread), assertions ``a_part_matches``
-<<<<<<< HEAD
-       and ``a_csr_write_no_retire``, unit synthesis of rks_rob in both
-       builds. The top-level model takes counter reads from the block, so
-       the top-level tests cover the commit path but not the counter values.
+       and ``a_csr_write_no_retire``, top-level ``trap_alone``,
+       ``irq_alone``, ``park_unpark``, ``ckpt_exceptions`` and ``mix_two``
+       in both builds, ``mix_four``, ``walk_mispredicts``, ``susp_corner``
+       and ``fair_alu_chase``, unit synthesis of rks_rob in both builds
+       (management build: +445 ps flop to flop). The top-level model takes
+       counter reads from the block, so the top-level tests cover the commit
+       path but not the counter values.
 
 Read ports lent one cycle ahead
 -------------------------------
@@ -783,12 +786,3 @@ cases.
        budget. The worst paths overall run from ``ld_cancel_i`` (management
        build ``ld_clear_i``) to ``wakeup_o``, −1,358 ps (management build
        −1,354 ps), against the port budgets.
-=======
-       and ``a_csr_write_no_retire``, top-level ``trap_alone``,
-       ``irq_alone``, ``park_unpark``, ``ckpt_exceptions`` and ``mix_two``
-       in both builds, ``mix_four``, ``walk_mispredicts``, ``susp_corner``
-       and ``fair_alu_chase``, unit synthesis of rks_rob in both builds
-       (management build: +445 ps flop to flop). The top-level model takes
-       counter reads from the block, so the top-level tests cover the commit
-       path but not the counter values.
->>>>>>> rob
