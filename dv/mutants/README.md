@@ -134,9 +134,15 @@ file as the top and proves each partition with SymbiYosys (smtbmc with bitwuzla,
 
 ## Results
 
-The table of 30 rows was run by `make -j4 mutants` beside other builds, in
-1,001 s, with each row against the unit bench in its `test` column. 29 rows
-were killed and M34 survived and is waived (see below). The first failure that
+The 30 rows were last run on the RTL with the split rks_iq and the changed
+rks_rob, each against the unit bench in its `test` column, in four runs of
+`scripts/mutants.py run` on a shared machine. rks_iq and rks_rob ran first
+with two jobs. Their rks_iq baseline reached the wall-clock limit of 900 s
+while its bench compiled with an empty compiler cache, so it and the three
+rks_iq rows ran again alone with `--timeout 1800`, and the baseline then passed
+in 173 s. The other nine units ran in two runs of one job each. No single `make
+mutants` run covered all 30 rows. 29 rows were killed and M34 survived, was not
+proved equivalent by eqy and is waived (see below). The first failure that
 killed each row is listed.
 
 | Row | Unit | Kind | Verdict | First failure |
@@ -157,7 +163,7 @@ killed each row is listed.
 | M26 | rks_rename | control | killed | Old destination mapping differs from the model |
 | M27 | rks_rename | data | killed | Source operand valid bit differs from the model |
 | M28 | rks_rob | control | killed | RTL assertion `a_walk_pending_not_running` |
-| M30 | rks_rob | data | killed | Retired uop order differs from the model |
+| M30 | rks_rob | data | killed | RTL assertion of rks_rob_retire on commit slot 1 |
 | M31 | rks_disp | control | killed | Thread eligibility differs from the model |
 | M32 | rks_disp | data | killed | Thread eligibility differs from the model |
 | M33 | rks_exu | control | killed | Multiplier result differs from the model |
@@ -167,10 +173,10 @@ killed each row is listed.
 | M37 | rks_disp | data | killed | Port steering differs from the model |
 | M38 | rks_exu | data | killed | Multiplier result differs from the model |
 | M39 | rks_free | data | killed | Allocation limit differs from the model |
-| M41 | rks_prf | data | killed | RTL assertion `Fp1NoResultCollision` |
-| M42 | rks_iq | control | not yet run | |
-| M43 | rks_iq | control | not yet run | |
-| M44 | rks_iq | data | not yet run | |
+| M41 | rks_prf | data | killed | FP write-back trace differs from the model |
+| M42 | rks_iq | control | killed | Released entry count differs from the model |
+| M43 | rks_iq | control | killed | Issue slot differs from the model |
+| M44 | rks_iq | data | killed | Issue slot differs from the model |
 
 Each unit bench is still the shortest test of its rows, because a bench runs
 in under 20 s and its rebuild, not its run, takes most of a row's time, so no
@@ -211,7 +217,7 @@ At most two rows may be waived, each with a reason in this section.
 The kind of a row follows its operator's group, not the role of the signal. M01 flips the
 increment constant of an ICOUNT rank and is counted as a control row for that reason.
 
-Six rows (M02, M04, M05, M15, M28 and M41) were killed by concurrent assertions in the RTL, not by a
+Five rows (M02, M04, M05, M28 and M30) were killed by concurrent assertions in the RTL, not by a
 testbench compare. Whether the testbenches alone would catch these faults was not run.
 
 The rows were run before the commits that added them to the table, against the rule that the
