@@ -132,7 +132,26 @@ that the test stage left. When ccache is installed, the C++ compile is cached
 in `build/ccache`, so a mutant row recompiles only the files that its fault
 changes.
 
-CI_TABLE
+The figures below are from one clean-copy run of `.ci/run` with an empty
+HOME on an eight-core machine, on the RTL and tests of this revision, with
+helpers' builds finishing beside it (load average about 10). The packages
+were already installed, so the 9 s install is not a fresh-machine figure.
+That run's coverage stage failed on the two cover properties that are now
+listed as known misses, and `make coverage` with that list was then run on
+its data and passed. The two-core figure is an estimate from the CPU seconds
+of the same run (8,650 s in all, 6,104 of them in the test stage): no whole
+two-core run of this revision was made. An earlier two-core run
+(`taskset -c 0,1`, on a machine loaded about four processes a core) of a
+revision before the read-port loans finished its test stage in 9,430 s with
+7,201 CPU s, and was stopped in `make formal`.
+
+| Stage | Target | Eight cores, measured | Two cores, estimated |
+| --- | --- | --- | --- |
+| `make -jN COVERAGE=1 lint elab test` | 10 minutes | 18 minutes (1,091 s, 6,104 CPU s) | about 55 minutes |
+| `make coverage` | none of its own | 4 s | 4 s |
+| `make formal` | none of its own | 5 minutes (300 s, 721 CPU s) | about 8 minutes |
+| `make mutants` | none of its own | 5 minutes (286 s, 1,825 CPU s) | about 16 minutes |
+| Whole run, `.ci/run` | 30 minutes, coverage included | 28 minutes (1,690 s) | about 80 minutes, inside the 120-minute limit |
 
 ## Synthesis
 
@@ -282,13 +301,13 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | The same, a starved thread resolving in the pick cycle | none | 0 lost in 841 recoveries, the state reached twice | `make top` (`review_starved_recovery`) |
 | Dependent FP uops alone on one port, select to select | the specification's *L* + 5 | 9 cycles on FP0 (10 into a fused multiply-add), 7 on FP1 (8), 25 between divides, in every pair | `make top` (`fp_dependent_latency`) |
 | ALU stream beside three missing chases, against the same stream alone | at least half | 68.8% beside `ptrchase`, 54.8% beside `chase_deps`, the same with suspension on | `make top` (`fair_alu_*`) |
-| Suspension on against off, register-bound mixes, window 1,024, TH_IH 103 | summed IPC at least +10%, harmonic no lower | `susp_bound_two` +43.1% summed and +0.8% harmonic, `susp_bound_mixed` +40.2% and +0.9% (smallest over seeds 1 to 3); `susp_bound_one` -0.2% (known issue) | `make top` (`susp_bound_*`) |
+| Suspension on against off, register-bound mixes, window 1,024, TH_IH 103 | summed IPC at least +10%, harmonic no lower | seed 1: `susp_bound_two` +42.9% summed and +0.8% harmonic, `susp_bound_mixed` +39.6% and +0.9%; `susp_bound_one` fails (known issue). Seeds 1 to 3, before this revision: +43.1% and +0.8%, +40.2% and +0.9% at the smallest | `make top` (`susp_bound_*`), `make sweep` |
 | The same at the reset thresholds, for reference | none | +0.0% on every mix and seed 1 to 3 (no thread suspended), measured before this revision | `make sweep` |
 | Suspension on against off, earlier mixes at TH_IH 0 | summed IPC at least +10%, harmonic no lower | +1.3%, +1.3%, +2.5% summed, with harmonic IPC lower (known issue) | `make top` (`susp_gain_*`) |
 | Mutants killed or proved equivalent (deliberate test bugs, each on a copy) | 30 of 30, at most two waived | 29 killed, M34 waived (not proved equivalent by eqy) | `make mutants` |
 | Formal checks at two threads and 48 registers | proofs | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit. Bounded: free conservation depth 6, free count depth 4, checkpoint counts depth 4 (6 over eight registers), ownership depth 7 (8 in `make formal-deep`), ROB commit rules depth 8, walk frees depth 7, progress depth 88 (136 in `make formal-deep`) | `make formal` |
-| Line and branch coverage of the RTL | 90% each | 100% of lines and 99.4% of branches, from all unit benches and 28 top-level tests run in pieces and merged on RTL from before the last changes; no whole run finished | `make coverage` |
-| Test-plan cover points | every point | 166 of 176 cover-group bins; 4 of the 22 RTL cover properties hit, 1 not hit, 17 not yet run (known issue) | `make coverage` |
+| Line and branch coverage of the RTL, both builds | 90% each | 100% of lines (684 of 684) and 99.4% of branches (1,109 of 1,116), with 20 points excluded by 17 rules, each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
+| Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); every RTL cover property hit except `c_replay_again` and `c_all_ports_lent` (known issue) | `make coverage` |
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +241 ps, rks_rob -312 ps, rks_disp +812 ps, rks_free +1,204 ps, rks_alloc +1,203 ps. Overall, with the unit port budgets: rks_alloc +75 ps, rks_regs +572 ps, rks_replay +739 ps, rks_ckpt -227 ps, rks_free -381 ps, rks_rename -564 ps, rks_rob -781 ps, rks_prf -907 ps, rks_disp -913 ps, rks_exu -1,248 ps, rks_iq -1,358 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget. Management build flop to flop: rks_iq +289 ps, rks_rob +445 ps | `syn/synth.sh full rks_<unit>` |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup -484.4 ps full, -388.3 ps management (both from the `ld_fill_pending_i` input into rks_iq), hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 180,189 um2), linked | `make synth` |
@@ -397,7 +416,15 @@ in `doc/verification.rst`.
   mispredicted JALs (at least 150 on seed 1), because the ports do not show
   which branches found no checkpoint, and `fp_reserve` judges the FP reserve
   from the free count only.
-COVERAGE_ITEM
+- Two RTL cover properties are never hit by the suite and are listed as
+  known misses in `scripts/coverage.py`, which reports them without failing:
+  `c_replay_again` (an entry that a miss cancel already returned to waiting
+  cancelled again), because no test program sets it up and a directed program
+  is not written, and `c_all_ports_lent` (all six integer read ports lent at
+  once), which needs an AMO, a store with an integer data source and an
+  integer source on each FP port waiting in the same cycle. Seven branches of
+  1,116 are missed, in rks_iq (3), rks_rob (2) and rks_regs (2), and are
+  listed in `build/cov/missed.txt` after a run.
 - Part of the formal results are bounded, not proofs. k-induction proves
   the free-list queue, pick and limit invariants and the checkpoint table
   with its per-thread limit. The counting properties stay bounded: free-list
@@ -433,7 +460,10 @@ COVERAGE_ITEM
   the units, so a misreading shared by unit and model is not caught there. The
   top-level model and tests were written from the specification alone.
 - The top-level testbench classes are not Verible-formatted.
-CI_ITEM
+- The CI wall-time targets are missed on eight cores only for the test
+  command: it took 18 minutes against its aim of 10, and the whole run 28
+  minutes against 30. The two-core figure is an estimate from CPU seconds,
+  not a measured run of this revision.
 - `make pnr` has not completed. The layout build is 534,689 cells, far above
   the 40,000 that one layout run is meant to hold, and its whole-top run on
   two cores took 110 minutes to synthesize and 30 minutes to floorplan. It
