@@ -134,7 +134,7 @@ changes.
 
 The figures below are from one clean-copy run of `.ci/run` with an empty
 HOME on an eight-core machine, on the RTL and tests of this revision, with
-helpers' builds finishing beside it (load average about 10). The packages
+other builds running beside it (load average about 10). The packages
 were already installed, so the 9 s install is not a fresh-machine figure.
 That run's coverage stage failed on the two cover properties that are now
 listed as known misses, and `make coverage` with that list was then run on
