@@ -458,9 +458,8 @@ sections of the microarchitecture document.
        rks_iq, would keep such a branch out of *R* + 3. Listed in the
        README's known issues.
      - ``recovery_rename_loss_two_pending`` (full build on seed 1: no cycle
-       lost or undecided in 2,545 judged recoveries, 151 of them with the
-       restore mark pending when the older branch resolved, every recovery
-       in four cycles; management build: none lost or undecided in 3,633,
+       lost or undecided in 2,678 judged recoveries, 102 of them with the
+       restore mark pending when the older branch resolved; management build: none lost or undecided in 3,633,
        450 with the mark pending, but the test still fails on one recovery
        of a younger branch in *R* + 5, because the thread is above its
        reserve and both integer limits are zero in *R* + 3, so its first

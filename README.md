@@ -294,9 +294,9 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.60 (management build 2.39, known issue) | `make top` (`alumem_target`) |
 | One thread alone, ALU-only work, for reference | none | 2.72 (management build 2.91) | `make top` (`alu_alone`) |
 | Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off | `make top` (`mispredict_latency`) |
-| Rename cycles lost by other threads in a recovery, wrong path held | none | 0 lost in 799 recoveries (management build: 0 in 793) | `make top` (`recovery_rename_loss`) |
-| The same, wrong path presented | none | 0 lost in 810 recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
-| The same, free list at the reserve limit | none | 0 lost in 789 recoveries | `make top` (`recovery_rename_loss_regs`) |
+| Rename cycles lost by other threads in a recovery, wrong path held | none | 0 lost in 799 judged recoveries (management build: 0 in 835) | `make top` (`recovery_rename_loss`) |
+| The same, wrong path presented | none | 0 lost in 810 judged recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
+| The same, free list at the reserve limit | none | 0 lost in 819 judged recoveries, free list at the reserve limit in 97.7% of samples | `make top` (`recovery_rename_loss_regs`) |
 | The same, two mispredicts of one thread pending | none | 0 lost in 2,678 recoveries, 102 of them with the restore mark pending (management build: 0 lost, one recovery in five cycles, known issue) | `make top` (`recovery_rename_loss_two_pending`) |
 | The same, a starved thread resolving in the pick cycle | none | 0 lost in 841 recoveries, the state reached twice | `make top` (`review_starved_recovery`) |
 | Dependent FP uops alone on one port, select to select | the specification's *L* + 5 | 9 cycles on FP0 (10 into a fused multiply-add), 7 on FP1 (8), 25 between divides, in every pair | `make top` (`fp_dependent_latency`) |
@@ -311,7 +311,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +241 ps, rks_rob -312 ps, rks_disp +812 ps, rks_free +1,204 ps, rks_alloc +1,203 ps. Overall, with the unit port budgets: rks_alloc +75 ps, rks_regs +572 ps, rks_replay +739 ps, rks_ckpt -227 ps, rks_free -381 ps, rks_rename -564 ps, rks_rob -781 ps, rks_prf -907 ps, rks_disp -913 ps, rks_exu -1,248 ps, rks_iq -1,358 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget. Management build flop to flop: rks_iq +289 ps, rks_rob +445 ps | `syn/synth.sh full rks_<unit>` |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup -484.4 ps full, -388.3 ps management (both from the `ld_fill_pending_i` input into rks_iq), hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 180,189 um2), linked | `make synth` |
-| Layout build placed and routed, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | not measured: the first run had finished floorplan (522,082 cells, 45.4% utilization, 30 minutes) and was in global placement when these figures were taken | `make pnr` |
+| Layout build placed and routed, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | not measured: the one run finished floorplan (522,082 cells, 45.4% utilization, 30 minutes) and was stopped in global placement (known issue) | `make pnr` |
 | Layout build synthesized and linked, before layout, RTL before the read-port loans of rks_iq | none of its own | 534,689 cells, 62,174 um2; setup -4,020 ps at the slow corner (all 176 failing endpoints in rks_iq), hold -14.7 ps at the fast corner (inputs into flops, left to the flow's hold repair) | `make pnr` (synthesis step) |
 | Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 190 checks passed, 80 payload bits still unknown in reset, APB ID read completes in the third cycle after reset | `make gate` |
 | Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | not measured: the Verilator build of the netlist had not finished (verilation alone took more than 27 minutes and 5.5 GB); the same test passes on the RTL of the layout build (`dv/gate/run_gate.py --rtl`), 11,314 and 9,398 commits | `make gate` |
