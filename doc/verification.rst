@@ -302,99 +302,20 @@ Run times
 The requirements aim at half an hour for the whole run with coverage. A CI run
 must also end within 120 minutes on a machine that may have only two cores.
 
-The figures below come from ``.ci/run`` on a clean clone, limited to two cores
-with ``taskset -c 0,1`` (``nproc`` reads 2), on an eight-core machine shared
-with other builds and a synthesis run (load average 25 to 31). The run got
-about 0.6 of its two cores, so its wall times are about three times those of
-two idle cores. The CPU seconds are those of the stage's own processes, and
-half of them is what two idle cores need at least. The run was started on the
-revision before the last three changes below and before the split of
-``rks_iq``, and its test stage had not ended when this was written.
+A clean-copy run of ``.ci/run`` on an eight-core machine with nothing else
+running passed every stage in 1,281 s (21 minutes), with 8,260 CPU seconds
+in all. The test stage took 759 s (5,920 CPU s), ``make coverage`` 4 s,
+``make formal`` 254 s (678 CPU s) and ``make mutants`` 258 s (1,654 CPU s).
+Half of the CPU seconds, about 69 minutes, is what two idle cores need at
+least, so a two-core run is estimated at about 75 minutes with the package
+download and the ends of the stages, where one core waits. No whole two-core
+run of this revision was made. An earlier run limited to two cores with
+``taskset -c 0,1`` (``nproc`` reads 2), on an eight-core machine loaded about
+four processes a core and on a revision before the split of ``rks_iq``,
+finished its test stage in 9,430 s with 7,201 CPU s and was stopped in
+``make formal``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Wall time
-     - CPU time
-     - Result
-   * - Package install (packages present)
-     - 13 s
-     - 7 s
-     - passed
-   * - Lint, elab and test
-     - not ended after 102 minutes
-     - 3,190 s by then
-     - the full testbench (built in 61 minutes of wall time) and six unit
-       benches had passed, the management testbench was compiling, and no
-       top-level simulation had started
-   * - Formal, timed apart with ``make formal JOBS=2``
-     - 1,830 s
-     - 1,052 s
-     - passed, the progress task alone took 1,822 s of wall time
-   * - Coverage and mutants
-     - not reached
-     - not reached
-     - not run
-
-The parts that had not run were timed apart or estimated from their measured
-pieces. Sixteen top-level simulations of the full build, run apart on the
-run's coverage testbench, took 822 CPU seconds for 768,000 cycles (0.8 to
-1.5 ms a cycle, with one to four threads, in runs of 2,500 to 166,000
-cycles).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - CPU seconds
-     - How the figure was found
-   * - Package install
-     - 7
-     - CI run, with the packages already present
-   * - Lint and elab of both builds
-     - 244
-     - ``make lint`` (93) and ``make elab`` (151), run apart
-   * - Programs, reference model, decoder, FP arithmetic and Spike checks
-     - 165
-     - ``dv/top/run.py --stage spike``, run apart (130 checks)
-   * - Full testbench with coverage
-     - 670
-     - CI run: Verilator 72, C++ about 600
-   * - Management testbench with coverage
-     - 400
-     - CI run: Verilator 70, C++ 329
-   * - Unit benches with coverage, built and run
-     - about 1,400
-     - CI run: about 1,150 for eight benches, of which ``rks_iq`` took 475
-       after its split (run apart), ``rks_prf`` 206 and ``rks_exu`` 97. The
-       other three estimated from their size
-   * - Top-level simulations (78)
-     - about 4,500
-     - the 16 runs above, and the others at 1.1 ms a cycle over the lengths
-       of the runner's table of long runs, or 20,000 cycles
-   * - Coverage report
-     - about 30
-     - a partial report of 23 data files took 6 s
-   * - Formal
-     - 1,052
-     - ``make formal JOBS=2``, run apart
-   * - Mutants (30 rows)
-     - about 1,450
-     - the three ``rks_exu`` rows took 314 with the cache of their bench, a
-       ``rks_regs`` row 9. The others estimated as a Verilator run, the C++
-       files of the fault and the bench's simulation
-   * - Total
-     - about 9,950
-     - 83 minutes on two idle cores at full use, and about 89 with the
-       package download and the ends of the stages, where one core waits
-       (the progress task of ``make formal`` alone takes about 9 minutes)
-
-On eight idle cores the same work would take about 30 minutes. The test
-stage would take about 16 of them and ``make formal`` about 9, because its
-progress task runs alone for most of that time.
-
-The last three changes cut the work of a run:
+Three changes cut the work of a run:
 
 - The top-level and unit benches compile only the code that runs every cycle
   with optimization. The code that runs once stays at ``-O0``, which took

@@ -133,13 +133,10 @@ in `build/ccache`, so a mutant row recompiles only the files that its fault
 changes.
 
 The figures below are from one clean-copy run of `.ci/run` with an empty
-HOME on an eight-core machine, on the RTL and tests of this revision, with
-other builds running beside it (load average about 10). The packages
-were already installed, so the 9 s install is not a fresh-machine figure.
-That run's coverage stage failed on the two cover properties that are now
-listed as known misses, and `make coverage` with that list was then run on
-its data and passed. The two-core figure is an estimate from the CPU seconds
-of the same run (8,650 s in all, 6,104 of them in the test stage): no whole
+HOME on an eight-core machine with nothing else running, on the RTL, tests
+and scripts of this revision. The packages were already installed, so the
+install time is not a fresh-machine figure. The two-core figures are
+estimates from the CPU seconds of the same run (8,260 s in all): no whole
 two-core run of this revision was made. An earlier two-core run
 (`taskset -c 0,1`, on a machine loaded about four processes a core) of a
 revision before the read-port loans finished its test stage in 9,430 s with
@@ -147,11 +144,11 @@ revision before the read-port loans finished its test stage in 9,430 s with
 
 | Stage | Target | Eight cores, measured | Two cores, estimated |
 | --- | --- | --- | --- |
-| `make -jN COVERAGE=1 lint elab test` | 10 minutes | 18 minutes (1,091 s, 6,104 CPU s) | about 55 minutes |
+| `make -jN COVERAGE=1 lint elab test` | 10 minutes | 13 minutes (759 s, 5,920 CPU s) | about 50 minutes |
 | `make coverage` | none of its own | 4 s | 4 s |
-| `make formal` | none of its own | 5 minutes (300 s, 721 CPU s) | about 8 minutes |
-| `make mutants` | none of its own | 5 minutes (286 s, 1,825 CPU s) | about 16 minutes |
-| Whole run, `.ci/run` | 30 minutes, coverage included | 28 minutes (1,690 s) | about 80 minutes, inside the 120-minute limit |
+| `make formal` | none of its own | 4 minutes (254 s, 678 CPU s) | about 6 minutes |
+| `make mutants` | none of its own | 4 minutes (258 s, 1,654 CPU s) | about 14 minutes |
+| Whole run, `.ci/run` | 30 minutes, coverage included | 21 minutes (1,281 s), 209 checks passed, 0 failed | about 75 minutes, inside the 120-minute limit |
 
 ## Synthesis
 
@@ -460,10 +457,10 @@ in `doc/verification.rst`.
   the units, so a misreading shared by unit and model is not caught there. The
   top-level model and tests were written from the specification alone.
 - The top-level testbench classes are not Verible-formatted.
-- The CI wall-time targets are missed on eight cores only for the test
-  command: it took 18 minutes against its aim of 10, and the whole run 28
-  minutes against 30. The two-core figure is an estimate from CPU seconds,
-  not a measured run of this revision.
+- The test command's CI aim of 10 minutes is missed: it took 13 minutes on
+  eight cores. The whole run took 21 minutes against its aim of 30. The
+  two-core figure is an estimate from CPU seconds, not a measured run of
+  this revision.
 - `make pnr` has not completed. The layout build is 534,689 cells, far above
   the 40,000 that one layout run is meant to hold, and its whole-top run on
   two cores took 110 minutes to synthesize and 30 minutes to floorplan. It
