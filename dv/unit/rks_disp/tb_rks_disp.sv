@@ -22,38 +22,38 @@ module tb_rks_disp;
   lsu_squash_t                        lsu_squash;
 
   rks_disp u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .cfg_i        (in.cfg),
-      .active_i     (in.active),
-      .drain_i      (in.drain),
-      .rb_need_i    (in.need),
-      .int_limit_i  (in.int_limit),
-      .fp_limit_i   (in.fp_limit),
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .cfg_i                 (in.cfg),
+      .active_i              (in.active),
+      .drain_i               (in.drain),
+      .rb_need_i             (in.need),
+      .int_limit_i           (in.int_limit),
+      .fp_limit_i            (in.fp_limit),
       .int_limit_unpromised_i(in.int_limit_unpromised),
-      .fp_limit_unpromised_i(in.fp_limit_unpromised),
-      .int_free_i   ('0),
-      .int_occ_i    ('0),
-      .prio_i       (in.prio),
-      .resolving_i  (in.resolving),
-      .susp_i       (in.susp),
-      .iq_release_i (in.iq_release),
-      .rob_release_i(in.rob_release),
-      .walk_busy_i  (in.walk_busy),
-      .commit_i     (in.commit),
-      .st_release_i (in.st_release),
-      .st_drain_i   (in.st_drain),
-      .squash_i     (in.squash),
-      .restore_i    (in.restore),
-      .br_res_i     (in.br_res),
-      .rn1_sum_i    (in.rn1_sum),
-      .pick_o       (pick),
-      .elig_o       (elig),
-      .icount_o     (icount),
-      .lq_tail_o    (lq_tail),
-      .sq_tail_o    (sq_tail),
-      .sq_any_o     (sq_any),
-      .lsu_squash_o (lsu_squash)
+      .fp_limit_unpromised_i (in.fp_limit_unpromised),
+      .int_free_i            ('0),
+      .int_occ_i             ('0),
+      .prio_i                (in.prio),
+      .resolving_i           (in.resolving),
+      .susp_i                (in.susp),
+      .iq_release_i          (in.iq_release),
+      .rob_release_i         (in.rob_release),
+      .walk_busy_i           (in.walk_busy),
+      .commit_i              (in.commit),
+      .st_release_i          (in.st_release),
+      .st_drain_i            (in.st_drain),
+      .squash_i              (in.squash),
+      .restore_i             (in.restore),
+      .br_res_i              (in.br_res),
+      .rn1_sum_i             (in.rn1_sum),
+      .pick_o                (pick),
+      .elig_o                (elig),
+      .icount_o              (icount),
+      .lq_tail_o             (lq_tail),
+      .sq_tail_o             (sq_tail),
+      .sq_any_o              (sq_any),
+      .lsu_squash_o          (lsu_squash)
   );
 
   disp_model   model;
@@ -195,10 +195,10 @@ module tb_rks_disp;
       end
 
       // Limits without the last pick's promise are never lower
-      in.int_limit_unpromised[t] = GRP_CNT_W'(disp_model::min2(
-          int'(in.int_limit[t]) + int'($urandom_range(2)), RENAME_WIDTH));
-      in.fp_limit_unpromised[t] = HAS_FP ? GRP_CNT_W'(disp_model::min2(
-          int'(in.fp_limit[t]) + int'($urandom_range(2)), RENAME_WIDTH)) : '0;
+      in.int_limit_unpromised[t] = GRP_CNT_W
+          '(disp_model::min2(int'(in.int_limit[t]) + int'($urandom_range(2)), RENAME_WIDTH));
+      in.fp_limit_unpromised[t] = HAS_FP ? GRP_CNT_W
+          '(disp_model::min2(int'(in.fp_limit[t]) + int'($urandom_range(2)), RENAME_WIDTH)) : '0;
     end
 
     // Priority order
@@ -572,10 +572,24 @@ module tb_rks_disp;
     end
   endtask
 
+  // Force a restore of thread t by hand in the next cycle, keeping what a
+  // full LQ or SQ allows, or end the cycle without one when the SQ is full
+  // and none of it is released
+  task automatic restore_next_cycle(input int t, output bit restored);
+    draw_inputs();
+    restored = !((model.sq_in_use(t) == SQ_PER_THREAD) && (model.sq_tail[t] == model.sq_rel[t]));
+    if (restored) begin
+      force_restore(t, (model.lq_in_use(t) == LQ_PER_THREAD) ? 1 : 0, (model.sq_in_use(t
+                    ) == SQ_PER_THREAD) ? 1 : 0);
+    end
+    finish_cycle();
+  endtask
+
   // A restored thread last in the order wins its first admissible cycle
   task automatic restore_priority_case();
     int t;
     int wins;
+    bit restored;
     $display("INFO: restored thread ahead of the priority order");
     fixed_prio     = 1;
     no_susp        = 1;
@@ -586,17 +600,11 @@ module tb_rks_disp;
     for (int round = 0; round < 20; round++) begin
       run_cycles(10);
       in.cfg.queue_cap = '1;
-      // Force the restore by hand in the next cycle, keeping what a full LQ
-      // or SQ allows
-      draw_inputs();
-      if ((model.sq_in_use(t) == SQ_PER_THREAD) && (model.sq_tail[t] == model.sq_rel[t])) begin
-        finish_cycle();
+      restore_next_cycle(t, restored);
+      if (!restored) begin
         round--;
         continue;
       end
-      force_restore(t, (model.lq_in_use(t) == LQ_PER_THREAD) ? 1 : 0, (model.sq_in_use(t
-                    ) == SQ_PER_THREAD) ? 1 : 0);
-      finish_cycle();
 
       // Buffer is empty for a cycle, then the thread should be picked
       run_cycle();
@@ -622,6 +630,7 @@ module tb_rks_disp;
     int t;
     int held;
     int wins;
+    bit restored;
     $display("INFO: restored thread resolving an older branch");
     fixed_prio     = 1;
     no_susp        = 1;
@@ -633,15 +642,11 @@ module tb_rks_disp;
     for (int round = 0; round < 20; round++) begin
       run_cycles(10);
       in.cfg.queue_cap = '1;
-      draw_inputs();
-      if ((model.sq_in_use(t) == SQ_PER_THREAD) && (model.sq_tail[t] == model.sq_rel[t])) begin
-        finish_cycle();
+      restore_next_cycle(t, restored);
+      if (!restored) begin
         round--;
         continue;
       end
-      force_restore(t, (model.lq_in_use(t) == LQ_PER_THREAD) ? 1 : 0, (model.sq_in_use(t
-                    ) == SQ_PER_THREAD) ? 1 : 0);
-      finish_cycle();
 
       // Resolve until the thread is eligible, then stop resolving
       do begin

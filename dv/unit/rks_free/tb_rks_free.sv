@@ -44,28 +44,28 @@ module tb_rks_free;
   logic        [ NUM_THREADS-1:0][PREG_CNT_W-1:0] fp_occ;
 
   rks_free dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .active_i   (active),
-      .pick_i     (pick),
-      .int_pop_i  (int_pop),
-      .fp_pop_i   (fp_pop),
-      .alloc_i    (alloc),
-      .rn1_tid_i  (rn1_tid_port),
-      .squash_i   (squash),
-      .int_head_o (int_head),
-      .fp_head_o  (fp_head),
-      .int_limit_o(int_limit),
-      .fp_limit_o (fp_limit),
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .active_i              (active),
+      .pick_i                (pick),
+      .int_pop_i             (int_pop),
+      .fp_pop_i              (fp_pop),
+      .alloc_i               (alloc),
+      .rn1_tid_i             (rn1_tid_port),
+      .squash_i              (squash),
+      .int_head_o            (int_head),
+      .fp_head_o             (fp_head),
+      .int_limit_o           (int_limit),
+      .fp_limit_o            (fp_limit),
       .int_limit_unpromised_o(int_limit_unpromised),
-      .fp_limit_unpromised_o(fp_limit_unpromised),
-      .commit_i   (commit),
-      .walk_i     (walk),
-      .restore_i  (restore),
-      .int_free_o (int_free),
-      .fp_free_o  (fp_free),
-      .int_occ_o  (int_occ),
-      .fp_occ_o   (fp_occ)
+      .fp_limit_unpromised_o (fp_limit_unpromised),
+      .commit_i              (commit),
+      .walk_i                (walk),
+      .restore_i             (restore),
+      .int_free_o            (int_free),
+      .fp_free_o             (fp_free),
+      .int_occ_o             (int_occ),
+      .fp_occ_o              (fp_occ)
   );
 
   initial clk = 1'b0;
@@ -207,8 +207,15 @@ module tb_rks_free;
                "class %0d thread %0d limit %0d, expected %0d", c, t, dut_limit(c, t), exp_limit));
         end
         if (dut_limit_unpromised(c, t) != exp_unpromised) begin
-          fail($sformatf("class %0d thread %0d limit without the promise %0d, expected %0d", c, t,
-                         dut_limit_unpromised(c, t), exp_unpromised));
+          fail($sformatf(
+               "class %0d thread %0d limit without the promise %0d, expected %0d",
+               c,
+               t,
+               dut_limit_unpromised(
+                   c, t
+               ),
+               exp_unpromised
+               ));
         end
         if (got_occ != exp_occ) begin
           fail($sformatf("class %0d thread %0d occupancy %0d, expected %0d", c, t, got_occ, exp_occ
@@ -339,8 +346,8 @@ module tb_rks_free;
     // RN1: pop the heads promised to last cycle's pick. The group of a thread
     // squashed in this cycle still drives its pop, and the list ignores it.
     if (squash_tid >= 0) begin
-      squash = squash_make(squash_kind_e'(squash_kind), tid_t'(squash_tid), squash_kind == 2, '0,
-                           '0);
+      squash =
+          squash_make(squash_kind_e'(squash_kind), tid_t'(squash_tid), squash_kind == 2, '0, '0);
     end
     if (rn1_valid && !rn1_discard && rn1_tid == squash_tid) begin
       int j[2] = '{0, 0};
@@ -737,12 +744,8 @@ module tb_rks_free;
     set_active('1);
   endtask
 
-  // Every thread at its reserve while groups write four destinations
-  task automatic test_reserve();
-    int other;
-    $display("INFO reserve: all threads active, thread 0 takes the shared pool");
-
-    set_active('1);
+  // Let thread 0 take integer registers until its limit stays at zero
+  task automatic fill_thread0();
     for (int guard = 0; guard < 200; guard++) begin
       int n = dut_limit(INT, 0);
       if (n == 0 && guard > 4) break;
@@ -754,6 +757,15 @@ module tb_rks_free;
       run(1);
     end
     run(2);
+  endtask
+
+  // Every thread at its reserve while groups write four destinations
+  task automatic test_reserve();
+    int other;
+    $display("INFO reserve: all threads active, thread 0 takes the shared pool");
+
+    set_active('1);
+    fill_thread0();
     if (dut_limit(INT, 0) != 0) fail("thread 0 still admitted past the others' reserve");
     for (int t = 1; t < NUM_THREADS; t++) begin
       // The last free registers can sit in one bank, so the queue may need a
@@ -782,17 +794,7 @@ module tb_rks_free;
     int picks_before;
     $display("INFO squashed RN1 group with the pool at the reserves");
     set_active('1);
-    for (int guard = 0; guard < 200; guard++) begin
-      int n = dut_limit(INT, 0);
-      if (n == 0 && guard > 4) break;
-      if (n > 0) begin
-        int aregs[$];
-        for (int k = 0; k < n; k++) aregs.push_back(k + 1);
-        pick_int(0, aregs);
-      end
-      run(1);
-    end
-    run(2);
+    fill_thread0();
     for (int k = 0; k < 8 && dut_limit(INT, 1) != RENAME_WIDTH; k++) run(1);
     picks_before = n_unpromised;
     pick_int(2, '{1, 2});
@@ -802,7 +804,8 @@ module tb_rks_free;
     pick_int(1, '{1, 2, 3, 4});
     run(1);
     run(1);
-    if (n_unpromised == picks_before) fail("thread 1 did not pick beyond the limit the squash lowered");
+    if (n_unpromised == picks_before)
+      fail("thread 1 did not pick beyond the limit the squash lowered");
     if (int'(int_occ[1]) != RENAME_WIDTH) fail("thread 1 did not get four after the squash");
     $display("INFO squashed RN1 group: thread 1 holds %0d registers", int'(int_occ[1]));
     drain();
