@@ -124,6 +124,10 @@ targets:
      - ``rks_tb_test_policy``
      - The suspension options, ``+poll``, ``+poll_every``, ``+free_sample``,
        ``+min_coincidences`` and ``+min_reserve_full``
+   * - ``wait``
+     - ``rks_tb_test_wait``
+     - The ``policy`` options and ``+wait_thread`` with the bound
+       ``+wait_bound`` on that thread's commit gaps
    * - ``fp_chain``
      - ``rks_tb_test_fp_chain``
      - The dependent FP select distances ``+fp_chain_extra`` and
@@ -421,6 +425,21 @@ anything after its ``tohost`` store fails the test.
      - Recovery
      - 600 iterations of a divide followed by six ALU uops and a
        never-taken branch that wait on the quotient
+   * - ``mul_chain``
+     - Multiply chain
+     - 1,000 dependent multiplies in straight-line code, so that a chain
+       selects one multiply on ALU2 every three cycles
+   * - ``alu2_stream``
+     - Independent ALU
+     - 2,400 single-cycle ALU uops in straight-line code, twelve independent
+       chains with no branch, so that a group of three or more can bind one
+       of them to ALU2
+   * - ``replay_pair``
+     - Replay
+     - 400 pairs of loads from the cold region, each pair followed by an add
+       and a multiply of both loaded values. The second load's base comes one
+       to three ALU uops after the first load's, and the next pair's bases wait
+       for the add, so the load port is idle around each pair
    * - ``two_pending``
      - Recovery
      - 300 iterations of eight never-taken branches, each behind a multiply
@@ -689,6 +708,11 @@ Options
      - Recovery class only. Fail unless rks_alloc counts N mispredicts of a
        thread that was starved and resolving when the order of the
        resolution cycle was formed
+   * - ``+wait_thread=N``, ``+wait_bound=N``
+     - none
+     - Wait class only. Fail if thread N goes more than ``wait_bound`` cycles
+       between two of its commits, from its first commit to its ``tohost``
+       store
    * - ``+watchdog=N``, ``+max_cycles=N``
      - 20,000, 2,000,000
      - Cycles without a commit, and cycles in all, before the test fails
@@ -801,6 +825,31 @@ Tests
        also fails unless rks_alloc counts at least one mispredict of a
        starved thread whose branch put it last in the order of the resolution
        cycle (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
+   * - ``review_mul_chains``
+     - full
+     - ``mul_chain`` on threads 0 to 2, ``alu2_stream`` on thread 3
+     - Single-cycle ALU2 uops beside three multiply chains (Design review,
+       section Read ports lent one cycle ahead, R8-5). The chains can select a
+       multiply on ALU2 in every cycle, and each multiply claims the ALU2
+       write slot that a single-cycle uop selected two cycles later needs.
+       The test fails when thread 3 goes more than ``PROGRESS_BOUND`` (80)
+       cycles between two commits, the bound of the Interface page (section
+       Rename progress). Beyond its reserves of queue entries and registers,
+       its head uop needs only ROB room, which only its own commits give back
+       once its 32-entry partition is full. That rule counts from the cycle
+       in which the room exists, so it does not bound this wait by itself,
+       and the test takes the same bound for the gap between two commits. It
+       prints the longest gap, its cycles, the cycles of it in which ALU2
+       wrote, and the cycles in which each thread ended. It is a listed known
+       failure while R8-5 is open
+   * - ``replay_pairs``
+     - full
+     - ``replay_pair``
+     - Consumers of two missing loads that are filled in the first free
+       result cycle after their miss (``+miss_latency=0``), so that the second
+       load's shadow is still open when the first load's fill arrives. It was
+       written for the cover property ``c_replay_again`` and does not reach it
+       (see Limitations)
    * - ``recovery_rename_loss_two_pending``
      - full, management
      - ``two_pending``, then ``alumem_steady`` on every other thread
@@ -1396,7 +1445,8 @@ a cover property over its generate indices.
        entries to waiting
    * - ``c_replay_again``
      - rks_iq
-     - An entry returned to waiting by a cancel a second time
+     - An entry returned to waiting by a cancel a second time. No top-level
+       test reaches it (see Limitations)
    * - ``c_ckpt_thread_limit``, ``c_ckpt_pool_empty``
      - rks_rename
      - A branch renamed with ``ckpt_none`` while another thread can still
@@ -1469,6 +1519,19 @@ credits. ``recovery_rename_loss`` judges admissibility from the ports with the
 wrong path held, and ``recovery_rename_loss_wrong_path`` without. Queue room
 and the pre-pick queue are judged by the bounds given in that section, not
 seen.
+
+The cover property ``c_replay_again`` cannot be reached at the top level
+under the timing of the microarchitecture document (Load-hit speculation and
+replay). A load selected in *n* wakes its consumers in *n* + 5 and is resolved
+in *n* + 8, and the masks of that cycle apply to that cycle's selects too. A
+consumer that the miss returns to waiting was selected by *n* + 7, so every
+other load bit it carries was woken by *n* + 6 and is resolved by *n* + 9. Its
+own source is ready again only after the fill, which comes at the earliest in
+*n* + 8 and wakes it in *n* + 9, so it is selected again in *n* + 10 at the
+earliest. Its sources were all ready before, so it can carry no new bit, and
+no second cancel can meet it. ``replay_pairs`` runs the closest case, with
+the second load two cycles after the first and the fill in *n* + 8, and the
+property stays at zero in its coverage run.
 
 The walk count that ``+min_walks`` judges covers only the mispredicts that
 the ports show must be walks: a mispredict redirect to the target of an

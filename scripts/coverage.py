@@ -34,8 +34,10 @@ RTL_COVER = ["c_walk_short", "c_walk_medium", "c_walk_long",
 # RTL cover properties that no test reaches yet, each listed in the README's known issues.
 # They are reported but do not fail the run; one that starts being hit is said so.
 KNOWN_MISSED = {
-    "c_replay_again": "no test program cancels an entry that a miss cancel already returned"
-                      " to waiting, and a directed program for it is not written",
+    "c_replay_again": "no top-level test can reach it: an entry returned to waiting is"
+                      " selected again at the earliest two cycles after the cancel, when the"
+                      " fill of its load wakes it, and every other load bit it carried has"
+                      " resolved by then; replay_pairs runs the closest case",
     "c_all_ports_lent": "all six integer read ports are lent only when an AMO, a store with an"
                         " integer data source and an integer source on each FP port wait in the"
                         " same cycle, which no test program sets up",

@@ -22,7 +22,7 @@ class rks_tb_test;
                                   "free_sample", "loss_check", "min_recoveries",
                                   "two_pending", "min_pending", "fp_chain_extra",
                                   "fp_chain_extra_three", "min_pairs", "min_starved_mispredicts",
-                                  "min_reserve_full"};
+                                  "min_reserve_full", "wait_thread", "wait_bound"};
 
   function new(rks_tb_env env);
     this.env = env;
@@ -508,6 +508,101 @@ class rks_tb_test_fp_chain extends rks_tb_test;
 endclass
 `endif
 
+// Commit gaps of one thread beside the policy checks: the longest run of
+// cycles between two of its commits, from its first commit to its tohost store
+class rks_tb_test_wait extends rks_tb_test_policy;
+  int     wait_thread;
+  int     wait_bound;
+  bit     started;
+  longint last_commit;
+  longint longest_gap;
+  longint gap_from;
+  longint alu2_writes;
+  longint alu2_at_commit;
+  longint gap_alu2;
+
+  function new(rks_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function string kind();
+    return "wait";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return knob inside {"wait_thread", "wait_bound"} || super.reads(knob);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    wait_thread = plusarg_int("wait_thread", -1);
+    wait_bound = plusarg_int("wait_bound", -1);
+    if (wait_thread < 0 || wait_thread >= NUM_THREADS || wait_bound <= 0) begin
+      $display("ERROR: the wait test needs +wait_thread and +wait_bound");
+      failed = 1'b1;
+    end
+  endfunction
+
+  // Read the traces of the cycle that the models are about to sample
+  virtual function void at_cycle();
+    logic          [COMMIT_WIDTH-1:0] cmt_valid;
+    commit_trace_t [COMMIT_WIDTH-1:0] cmt;
+    wb_t           [NUM_WB_TRACE-1:0] wb;
+    bit                               committed;
+    longint                           now;
+
+    super.at_cycle();
+    if (env.reset_cycles > 0 || wait_thread < 0 || wait_thread >= NUM_THREADS) return;
+    now = env.log.cycle;
+
+    // Count the cycles in which ALU2 writes an integer register
+    wb = env.trace_vif.cb.wb_trace;
+    if (wb[2].valid) alu2_writes++;
+
+    // Time each commit of the thread against its previous one
+    cmt_valid = env.trace_vif.cb.cmt_valid;
+    cmt = env.trace_vif.cb.cmt;
+    committed = 1'b0;
+    for (int s = 0; s < COMMIT_WIDTH; s++) begin
+      if (cmt_valid[s] && int'(cmt[s].tid) == wait_thread) committed = 1'b1;
+    end
+    if (!committed || env.sb.done[wait_thread]) return;
+    if (started && now - last_commit > longest_gap) begin
+      longest_gap = now - last_commit;
+      gap_from = last_commit;
+      gap_alu2 = alu2_writes - alu2_at_commit;
+    end
+    started = 1'b1;
+    last_commit = now;
+    alu2_at_commit = alu2_writes;
+  endfunction
+
+  virtual function void judge();
+    string text;
+    super.judge();
+    if (wait_thread < 0 || wait_thread >= NUM_THREADS) return;
+    if (!started) begin
+      $display("ERROR: thread %0d committed nothing", wait_thread);
+      failed = 1'b1;
+      return;
+    end
+    text = "";
+    for (int t = 0; t < env.cfg.threads; t++) begin
+      if (t != wait_thread && env.sb.done[t]) text = {text, $sformatf(" %0d", env.sb.done_cycle[t])};
+    end
+    $display("INFO: measure: thread %0d: longest commit gap %0d cycles, from cycle %0d to %0d, ALU2 wrote in %0d of them; thread %0d ended at cycle %0d, the other threads at%s",
+             wait_thread, longest_gap, gap_from, gap_from + longest_gap, gap_alu2, wait_thread,
+             env.sb.done_cycle[wait_thread], text);
+    $display("INFO: target: thread %0d longest commit gap %0d cycles, bound %0d", wait_thread,
+             longest_gap, wait_bound);
+    if (longest_gap > wait_bound) begin
+      $display("ERROR: thread %0d committed nothing for %0d cycles, more than the bound of %0d",
+               wait_thread, longest_gap, wait_bound);
+      failed = 1'b1;
+    end
+  endfunction
+endclass
+
 // Test class by name
 function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
   rks_tb_test_throughput throughput;
@@ -515,6 +610,7 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
   rks_tb_test_park       park;
   rks_tb_test_recovery   recovery;
   rks_tb_test_policy     policy;
+  rks_tb_test_wait       wait_test;
 `ifdef RKS_FP
   rks_tb_test_fp_chain   fp_chain;
 `endif
@@ -539,6 +635,10 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
     "policy": begin
       policy = new(env);
       return policy;
+    end
+    "wait": begin
+      wait_test = new(env);
+      return wait_test;
     end
 `ifdef RKS_FP
     "fp_chain": begin

@@ -185,6 +185,27 @@ REVIEW_GAP_LIMITS = {
     "review_queue_reserve": ([0, 2], 32 + 4 * 16),
 }
 
+# ALU2 starvation behind multiply chains (Design review, R8-5): threads 0 to 2 each run a
+# dependent multiply chain, which together can select a multiply on ALU2 in every cycle, and
+# thread 3 runs independent single-cycle ALU uops, one of every full group bound to ALU2. Its
+# commit gaps are judged against PROGRESS_BOUND of the Interface page (Rename progress).
+# Beyond its reserves its head uop needs only ROB room, which once its partition is full only
+# its own commits give back. That rule counts from the cycle the room exists, so it does not
+# bound this wait by itself, and the test takes the same bound for the gap between commits.
+STARVE_LIMIT = 16
+IQ_SIZE = 16
+PROGRESS_BOUND = 4 * STARVE_LIMIT + IQ_SIZE
+# Consumers of two missing loads one to three cycles apart, each load filled in the first
+# free result cycle after its miss. It was written for c_replay_again and does not reach it.
+TESTS += [
+    ("review_mul_chains", ["full"], ["mul_chain", "mul_chain", "mul_chain", "alu2_stream"],
+     ["+class=wait", "+wait_thread=3", f"+wait_bound={PROGRESS_BOUND}", "+progress_check=1",
+      "+miss=0", "+mispredict=0", "+slot_empty=0"]),
+    ("replay_pairs", ["full"], ["replay_pair"],
+     ["+miss=0", "+miss_latency=0", "+mispredict=0", "+slot_empty=0"]),
+]
+PROGRAMS += ["mul_chain.S", "alu2_stream.S", "replay_pair.S"]
+
 # Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).
 # Both runs write the same registers and differ only in CTRL.SUSP_EN. Each thread's IPC is
 # its commits in cycles 16,384 to 139,264, which every program outlasts. TH_O is the reset
@@ -256,6 +277,9 @@ KNOWN_FAILING = {
     "recovery_rename_loss_two_pending_mgmt": "one recovery renames in R + 5, because the thread"
                                              " holds more than its reserve and no integer register"
                                              " can be admitted in R + 3",
+    "review_mul_chains_full": "three multiply chains take every ALU2 write slot, so thread 3's"
+                              " single-cycle ALU2 uops are never selected until the chains end"
+                              " (Design review, R8-5)",
 }
 
 
