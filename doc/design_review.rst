@@ -117,7 +117,9 @@ the plan.
      - medium
      - The LSU raises fill-pending and the block issues no load while it is
        high.
-     - Top-level fill-starvation test with a progress watchdog
+     - ``fill_starve`` with a progress watchdog, and ``fill_pending_stream``
+       with the fill-pending checks of the LSU model and the assertions
+       ``a_fill_pending_gap`` and ``a_fill_free_slot``
    * - DR-13
      - At two threads, 48 registers and seven renamed registers per thread the
        free list never empties in the formal build, and a 256-cycle window puts
@@ -467,7 +469,11 @@ sections of the microarchitecture document.
        restored thread resolving in its first admissible cycle is held back
        and wins the next one), rks_alloc unit test (``resolving_o`` against
        its model), assertion ``a_pick_resolving_last``. The test injects
-       every branch, so no older branch resolves correctly there
+       every branch, so no older branch resolves correctly there.
+       ``recovery_older_jump`` reaches the cost (full build on seed 1: 12
+       recoveries with an older jump resolving correctly in *R* + 3, each
+       renamed in *R* + 5 while another thread renamed in *R* + 4) and fails
+       on it
    * - R6-5
      - The larger reserve stays raised through a squash, a walk or a block
        behind a serializing uop, and a wrong-path group in the squash cycle

@@ -84,6 +84,11 @@ cycle.
      - ``rks_tb_stats.svh``
      - none
      - Recovery latency, idle rename cycles and redirect counts
+   * - ``rks_tb_older``
+     - ``rks_tb_older.svh``
+     - none
+     - Recoveries by the resolution cycle of an older jump of the thread
+       (``+min_older_jumps`` only)
 
 The classes are in the package ``rks_tb_pkg``, the interfaces in
 ``rks_tb_if.sv``. ``rks_tb_fp_if`` and the FP pipe model are built only in
@@ -427,6 +432,21 @@ anything after its ``tohost`` store fails the test.
        and one to eight dependent ALU uops, with a shadow that only a
        mispredicted path reaches: a branch on x0, never taken, then a loop
        of ALU uops
+   * - ``load_stream``
+     - Independent loads
+     - 100 iterations of eight independent loads of one line and a loop
+       branch, so the load port is busy in most cycles
+   * - ``older_jump``
+     - Recovery
+     - 30 iterations of eight blocks. Each block has a JALR to its own next
+       instruction, whose base waits on a multiply and zero to seven
+       dependent ALU uops, then zero to two independent ALU uops and a
+       never-taken branch on x0. The front end predicts the JALR, so it
+       resolves correctly, and an injected mispredict on the branch resolves
+       before it. The mispredicted path reaches a loop of ALU uops
+   * - ``older_jump_peer``
+     - Independent integer work
+     - The ``alumem_steady`` loop for 300 iterations
 
 Loads into the cold region (between ``__cold_start`` and ``__cold_end``) always
 miss in the LSU model. Programs reach the interrupt controller only by storing
@@ -526,7 +546,14 @@ thread's older SQ entries, youngest first, over memory. A fill goes out after
 the miss latency, only in a result cycle with no hit or miss due. While a fill
 waits the model raises ``ld_fill_pending_i``, and the test fails unless the
 load port is idle in one of the ``fill_gap`` cycles that follow (three by
-default, as the Interface page states). AMOs execute at issue. Stores get their
+default, as the Interface page states). The assertion ``a_fill_pending_gap``
+in ``tb_top`` checks the same rule at the ports, independently of the model,
+and ``a_fill_free_slot`` checks that a fill comes only four cycles after a
+cycle with ``ld_valid_o`` low. Every run prints the cycles with fill pending
+high, its rises (and those in a cycle that issued a load), the first empty
+load cycle after each pending cycle, and how many pending cycles *c* were
+followed by an empty load cycle in *c* + 1, *c* + 2 and *c* + 3. AMOs
+execute at issue. Stores get their
 response four cycles after the address part. A release must name completed
 entries in order and only while ``st_release_ready_i`` (a random flop) is
 high. Released stores are written to memory and drained one a cycle per
@@ -689,6 +716,15 @@ Options
      - Recovery class only. Fail unless rks_alloc counts N mispredicts of a
        thread that was starved and resolving when the order of the
        resolution cycle was formed
+   * - ``+min_fill_pending=N``
+     - 0
+     - Fail unless ``ld_fill_pending_i`` rises N times in a cycle that issued
+       a load
+   * - ``+min_older_jumps=N``
+     - none
+     - Watch older jumps in recoveries (see `Older jumps in a recovery`_),
+       and fail unless N recoveries have an older jump resolving correctly in
+       *R* + 3
    * - ``+watchdog=N``, ``+max_cycles=N``
      - 20,000, 2,000,000
      - Cycles without a commit, and cycles in all, before the test fails
@@ -808,6 +844,19 @@ Tests
        older resolving while the restore mark of the younger one is pending
        (Design review, section Review of the steering and reserve rules,
        R6-4). See `Rename loss in recoveries`_
+   * - ``fill_pending_stream``
+     - full
+     - ``load_stream`` on every thread
+     - The fill-pending rule while loads stream, with 5% random misses filled
+       after 40 cycles. Fails unless ``ld_fill_pending_i`` rises at least
+       50 times in a cycle that issued a load (``+min_fill_pending=50``)
+   * - ``recovery_older_jump``
+     - full
+     - ``older_jump``, then ``older_jump_peer`` on every other thread
+     - Recovery target when an older jump of the thread resolves correctly
+       in *R* + 3 while other threads have groups to rename (Design review,
+       section Review of the steering and reserve rules, R6-4). See `Older
+       jumps in a recovery`_
 
 Targets
 -------
@@ -977,6 +1026,33 @@ the limits of the squash cycle still count its promise. The test prints the
 share of FREE samples at the reserve limit in cycles 4,096 to 36,864, and it
 does not judge the recovery latency, because the recovering thread can wait
 for registers there.
+
+Older jumps in a recovery
+-------------------------
+
+``recovery_older_jump`` runs ``older_jump`` on thread 0 beside three
+``older_jump_peer`` threads, which always have a group to rename. Every
+conditional branch of thread 0 is injected (``+mispredict=1000``) and the
+wrong path is presented. No JALR of the program is injected, and the front end
+predicts each one to fall through, which it does. Its base waits on a
+multiply and a chain of ALU uops, so the branch behind it, which needs no
+operand, is selected first and mispredicts in *R*, and the JALR resolves
+correctly a few cycles later. The Interface page (section Redirect) lets the
+first correct-path group wait a cycle when an older jump resolves in *R* + 3
+and another thread can rename in that cycle, which would miss the four-cycle
+target.
+
+The watcher takes a jump's resolution cycle from its link write on ALU0's
+write port, which the writeback trace shows in the cycle after EX
+(microarchitecture document, Pipeline, Cycle numbering). At the jump's commit
+slot its physical register names that write, and the thread's last mispredict
+redirect before the write names *R*. A jump renamed after that redirect
+resolves in *R* + 8 at the earliest, so a match within six cycles of *R* is a
+jump older than the mispredicted branch. Each recovery is measured as in
+``mispredict_latency`` and printed by the cycle after *R* in which its older
+jump resolved, with the count of recoveries in which another thread renamed
+in *R* + 4. The test fails on any recovery longer than four cycles and when no
+recovery has an older jump resolving in *R* + 3.
 
 Fairness
 --------

@@ -23,6 +23,7 @@ class rks_tb_env;
   rks_tb_flow             flow;
   rks_tb_watch            watch;
   rks_tb_stats            stats;
+  rks_tb_older            older;
 
   // Run control in testbench cycles, which go on counting across a reset
   longint                 cycle;
@@ -52,6 +53,7 @@ class rks_tb_env;
     flow = new(cfg, log);
     watch = new(cfg, log);
     stats = new(cfg, log);
+    older = new(fe_vif, trace_vif, cfg, log);
 `ifdef RKS_FP
     this.fp_vif = fp_vif;
     fp = new(fp_vif, cfg, log);
@@ -74,6 +76,7 @@ class rks_tb_env;
     watch.sb = sb;
     stats.fe = fe;
     stats.flow = flow;
+    older.stats = stats;
 `ifdef RKS_FP
     fp.fe = fe;
     sb.fp = fp;
@@ -129,6 +132,7 @@ class rks_tb_env;
     flow.reset();
     watch.reset();
     stats.reset();
+    older.reset();
   endfunction
 
   // Hand the outputs of a cycle to the models, in a fixed order
@@ -169,6 +173,7 @@ class rks_tb_env;
     lsu.load_issue(lsu_vif.cb.ld_valid, lsu_vif.cb.ld_req);
     lsu.store_issue(lsu_vif.cb.st_valid, lsu_vif.cb.st_req);
     lsu.squash(lsu_vif.cb.lsu_squash);
+    older.sample();
 `ifdef RKS_FP
     for (int p = 0; p < 2; p++) fp.issue(p, fp_vif.cb.fp_valid[p], fp_vif.cb.fp_req[p]);
 `endif
@@ -292,10 +297,12 @@ class rks_tb_env;
     stats.report();
     $display("INFO: loads missed %0d, fills %0d, stores released %0d, violations raised %0d",
              lsu.misses_sent, lsu.fills_sent, lsu.releases, lsu.violations);
+    lsu.report_fill_pending();
     if (lsu.gap_violations != 0) begin
       log.error($sformatf("%0d times the load port stayed busy for %0d cycles after fill pending",
                           lsu.gap_violations, cfg.fill_gap));
     end
     stats.report_recovery();
+    older.report();
   endfunction
 endclass

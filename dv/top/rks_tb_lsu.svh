@@ -89,8 +89,10 @@ class rks_tb_lsu;
   rks_tb_st_rsp_t   st_out;
   bit               fill_pending_out;
   bit               gap_open;
+  longint           gap_start;
   longint           gap_deadline;
   longint           gap_violations;
+  bit [2:0]         pending_history;
   int               viol_valid_out;
   int               viol_tid_out;
   int               viol_lq_out;
@@ -100,6 +102,11 @@ class rks_tb_lsu;
   longint           misses_sent;
   longint           releases;
   longint           violations;
+  longint           pending_cycles;
+  longint           pending_rises;
+  longint           pending_rises_busy;
+  longint           gap_lengths[4];
+  longint           pending_idle_after[4];
 
   function new(virtual rks_tb_lsu_if vif, rks_tb_cfg cfg, rks_tb_rng rng, rks_tb_log log);
     this.vif = vif;
@@ -148,6 +155,7 @@ class rks_tb_lsu;
     st_out = '0;
     fill_pending_out = 1'b0;
     gap_open = 1'b0;
+    pending_history = '0;
     viol_valid_out = 0;
   endfunction
 
@@ -229,16 +237,34 @@ class rks_tb_lsu;
     ld_issue_history[log.cycle % RSP_PIPE] = valid;
     ld_pipe[slot] = '0;
 
+    // Count fill-pending cycles, rises and rises in a cycle that issued a load
+    pending_history = {pending_history[1:0], fill_pending_out};
+    if (pending_history[0]) begin
+      pending_cycles++;
+      if (!pending_history[1]) begin
+        pending_rises++;
+        pending_rises_busy += longint'(ld_issue_history[(log.cycle + RSP_PIPE - 1) % RSP_PIPE]);
+      end
+    end
+
+    // Count pending cycles c followed by an empty load cycle in c + 1, c + 2 and c + 3
+    for (int d = 1; d <= 3; d++) begin
+      if (pending_history[d-1] && !valid) pending_idle_after[d]++;
+    end
+
     // Fill pending seen high at the end of cycle c: the load port must be idle
     // in one of the cycles c + 1 to c + fill_gap
     if (!gap_open && fill_pending_out) begin
       gap_open = 1'b1;
+      gap_start = log.cycle - 1;
       gap_deadline = log.cycle + cfg.fill_gap - 1;
     end
     if (gap_open && !valid) begin
       gap_open = 1'b0;
+      gap_lengths[log.cycle - gap_start < 4 ? log.cycle - gap_start : 0]++;
     end else if (gap_open && log.cycle >= gap_deadline) begin
       gap_violations++;
+      gap_lengths[0]++;
       if (gap_violations == 1) begin
         log.error($sformatf("loads issued in every one of the %0d cycles after ld_fill_pending_i was high",
                             cfg.fill_gap));
@@ -516,6 +542,23 @@ class rks_tb_lsu;
       if (lq[t][i].live && lq[t][i].robid == robid) begin
         lq[t][i].live = 1'b0;
         lq_head[t] = (i + 1) % LQ_SIZE;
+      end
+    end
+  endfunction
+
+  // Fill-pending figures, and a failure when too few rises met a busy load port
+  function void report_fill_pending();
+    $display("INFO: fill pending: high in %0d cycles, %0d rises, %0d of them in a cycle that issued a load",
+             pending_cycles, pending_rises, pending_rises_busy);
+    $display("INFO: fill pending: first empty load cycle after a pending cycle c: c + 1 x%0d, c + 2 x%0d, c + 3 x%0d, none by c + %0d x%0d",
+             gap_lengths[1], gap_lengths[2], gap_lengths[3], cfg.fill_gap, gap_lengths[0]);
+    $display("INFO: fill pending: of %0d pending cycles c, load port empty in c + 1 x%0d, c + 2 x%0d, c + 3 x%0d",
+             pending_cycles, pending_idle_after[1], pending_idle_after[2], pending_idle_after[3]);
+    if (cfg.min_fill_pending > 0) begin
+      $display("INFO: target: %0d fill-pending rises in a cycle that issued a load, required at least %0d",
+               pending_rises_busy, cfg.min_fill_pending);
+      if (pending_rises_busy < cfg.min_fill_pending) begin
+        log.error("too few fill-pending rises while loads stream, so the test did not reach its state");
       end
     end
   endfunction

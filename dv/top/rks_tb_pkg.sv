@@ -81,6 +81,7 @@ package rks_tb_pkg;
   typedef class rks_tb_flow;
   typedef class rks_tb_watch;
   typedef class rks_tb_stats;
+  typedef class rks_tb_older;
 
   `include "rks_tb_base.svh"
   `include "rks_tb_fe.svh"
@@ -91,6 +92,7 @@ package rks_tb_pkg;
   `include "rks_tb_flow.svh"
   `include "rks_tb_watch.svh"
   `include "rks_tb_stats.svh"
+  `include "rks_tb_older.svh"
   `include "rks_tb_env.svh"
   `include "rks_tb_test.svh"
 endpackage

@@ -185,6 +185,25 @@ REVIEW_GAP_LIMITS = {
     "review_queue_reserve": ([0, 2], 32 + 4 * 16),
 }
 
+PROGRAMS += ["load_stream.S", "older_jump.S", "older_jump_peer.S"]
+TESTS += [
+    # Fill pending while four threads stream independent loads, with 5% random misses filled
+    # after 40 cycles, so that a few thousand cycles hold over a hundred fills. The test fails
+    # unless ld_fill_pending_i rises at least 50 times in a cycle that issued a load.
+    ("fill_pending_stream", ["full"], ["load_stream"] * 4,
+     ["+miss=5", "+miss_latency=40", "+mispredict=0", "+slot_empty=0", "+release_block=0",
+      "+min_fill_pending=50"]),
+    # A jump of thread 0 resolving correctly in R + 3 of a younger mispredict, while three
+    # other threads have groups to rename (Design review, R6-4). Every conditional branch of
+    # thread 0 is injected and no jump is. The test fails unless it reaches the case at least
+    # once, and on any recovery past the four-cycle target.
+    ("recovery_older_jump", ["full"],
+     ["older_jump", "older_jump_peer", "older_jump_peer", "older_jump_peer"],
+     ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+turnaround=0",
+      "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2", "+target_recovery=4",
+      "+min_older_jumps=1"]),
+]
+
 # Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).
 # Both runs write the same registers and differ only in CTRL.SUSP_EN. Each thread's IPC is
 # its commits in cycles 16,384 to 139,264, which every program outlasts. TH_O is the reset
@@ -256,6 +275,9 @@ KNOWN_FAILING = {
     "recovery_rename_loss_two_pending_mgmt": "one recovery renames in R + 5, because the thread"
                                              " holds more than its reserve and no integer register"
                                              " can be admitted in R + 3",
+    "recovery_older_jump_full": "a recovery whose thread has an older jump resolving correctly in"
+                                " R + 3 renames in R + 5 while another thread renames in R + 4"
+                                " (review finding R6-4)",
 }
 
 

@@ -178,6 +178,18 @@ module tb_top;
                                               lsu_squash.valid}))
     else $error("unknown valid output");
 
+  // Load port empty within three cycles of fill pending
+  a_fill_pending_gap: assert property (@(posedge clk) disable iff (!rst_n)
+                                       !($past(ld_fill_pending, 3) && $past(ld_valid, 2) &&
+                                         $past(ld_valid, 1) && ld_valid))
+    else $error("ld_valid_o high in each of the three cycles after ld_fill_pending_i");
+
+  // A fill only four cycles after a cycle with no load issue
+  a_fill_free_slot: assert property (@(posedge clk) disable iff (!rst_n)
+                                     !(ld_rsp_valid && ld_rsp.kind == LD_FILL &&
+                                       $past(ld_valid, 4)))
+    else $error("fill in the result cycle of a load issued four cycles earlier");
+
   // ---------------------------------------------------------------------------
   // Cover points at the ports
   // ---------------------------------------------------------------------------
