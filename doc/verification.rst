@@ -1546,6 +1546,15 @@ wrong path held, and ``recovery_rename_loss_wrong_path`` without. Queue room
 and the pre-pick queue are judged by the bounds given in that section, not
 seen.
 
+The fill-pending checks act only while loads stream, because an empty load
+cycle in the three cycles after a pending cycle can come from a lack of
+loads. ``fill_starve`` raises ``ld_fill_pending_i`` rarely (33 rises in about
+136,000 cycles on seed 1, five of them in a cycle that issued a load), so
+``fill_pending_stream`` is the test that exercises the rule. The older-jump
+watcher sees only jumps that write a link register, because a branch leaves
+no write at the ports, and ``recovery_older_jump`` reaches its case only while
+an older jump can resolve in *R* + 3.
+
 The walk count that ``+min_walks`` judges covers only the mispredicts that
 the ports show must be walks: a mispredict redirect to the target of an
 injected JAL presented without ``ckpt_req`` since the thread's previous
