@@ -1144,35 +1144,46 @@ for stores only. Entries taken at RN1 cannot retire or trap before their DS
 write.
 
 ``st_release_ready_i`` settles late in the cycle, so it is kept off the long
-commit path. Each thread's offer is formed from the head flops twice, with
-and without its stores, and the slots are assigned for every combination of
-the threads' ready bits (16 in the full build, 4 in the management build).
-The ready bits then select one assignment in front of the commit register and
-the head, count, release and CSR updates. Within an assignment, each thread's
+commit path. Each thread's offer is formed from the head flops twice, with and
+without its stores, and the slots are assigned for every combination of the
+threads' ready bits (16 in the full build, 4 in the management build). The
+ready bits then select one assignment in front of the commit register and the
+head, count, release and CSR updates. Within an assignment, each thread's
 first slot is the sum of the offers of the threads ahead of it, saturated at
-four, formed for all threads at once rather than thread after thread. The head,
-count and release of each thread are precomputed for every retire count, and
-the count selects one of them last. The committed maps are written from
-the commit register, one cycle after retirement. The copy that a trap of
-cycle *T* reads in *T* + 1 is still complete, because the thread retires
-nothing in *T*.
+four, formed for all threads at once rather than thread after thread. The
+head, the bank rows of its window, the count, the release and the
+outstanding-store count of each thread are precomputed for every retire count,
+and the count selects one of them last. A thread always retires a prefix of
+its head window, so the store count, FP flags and FP write of every prefix are
+formed from the window alone, beside the commit select, and the retire count
+picks one for ``st_release_o``, the outstanding-store count and the CSR file.
+The committed maps are written from the commit register, one cycle after
+retirement. The copy that a trap of cycle *T* reads in *T* + 1 is still
+complete, because the thread retires nothing in *T*.
 
-The retire counts leave the commit select into small registers, one per
-thread in its CSR file, and minstret adds the registered count one cycle
-later. A read of minstret or instret returns minstret plus that pending count,
-so it is exact in every cycle. The sum is formed from flops, the count into the
-low three bits and their carry selecting between the upper bits and their
-increment, and it is also the next value of minstret. A write of minstret
-replaces the sum, which drops the pending count of the cycle before. That
-count belongs to older uops of the thread, because a CSR uop runs at its
-head, and an assertion checks that no CSR write meets a retirement of its
-thread. The commit counters of rks_regs count from ``commit_o`` and need no
-change.
+The retire counts leave the commit select into small registers, one per thread
+in its CSR file, and minstret adds the registered count one cycle later. A
+read of minstret or instret returns minstret plus that pending count, so it is
+exact in every cycle. The sum is formed from flops, the count into the low
+three bits and their carry selecting between the upper bits and their
+increment, and it is also the next value of minstret. The increment is kept in
+flops of its own, so no carry chain runs from the pending count to the read
+data. It is formed from the sum rather than from the written value, so it is
+stale for one cycle after a write of minstret, in which the pending count is
+zero. An assertion checks it wherever the pending count is not zero. A write
+of minstret replaces the sum, which drops the pending count of the cycle
+before. That count belongs to older uops of the thread, because a CSR uop runs
+at its head, and an assertion checks that no CSR write meets a retirement of
+its thread. The commit counters of rks_regs count from ``commit_o`` and need
+no change.
 
 The partition of each thread is held in flops that load at the repartition,
 so the head windows, the offers and the commit select start from flops and
-not from a decode of the active set. An assertion checks the flops against
-the active set.
+not from a decode of the active set. The entries sit in four banks, and the
+row of each bank in a thread's head window is held in flops as well, loaded
+with the head, so the window read starts at the row muxes. Assertions check
+the partition flops against the active set and the row flops against the
+head.
 
 Traps start only at a head. At one head the priority is interrupt, exception,
 refetch, mret, then fence.i, and among threads the lowest-numbered thread with

@@ -52,34 +52,36 @@ module rks_rob
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  tmask_t                                    active_q;
-  logic                                      drain_q;
-  robid_t  [ NUM_THREADS-1:0]                head_q;
-  robid_t  [ NUM_THREADS-1:0]                head_out_q;
-  robid_t  [ NUM_THREADS-1:0]                tail_q;
-  logic    [ NUM_THREADS-1:0][ROB_CNT_W-1:0] count_q;
-  commit_t [COMMIT_WIDTH-1:0]                cmt_q;
-  logic    [ NUM_THREADS-1:0][          2:0] st_rel_q;
-  logic    [ NUM_THREADS-1:0][ROB_CNT_W-1:0] release_q;
-  logic    [ NUM_THREADS-1:0][  OUTST_W-1:0] outst_q;
-  logic    [ NUM_THREADS-1:0][          2:0] irq_q;
-  tid_t                                      rr_q;
+  tmask_t                                      active_q;
+  logic                                        drain_q;
+  robid_t    [ NUM_THREADS-1:0]                head_q;
+  robid_t    [ NUM_THREADS-1:0]                head_out_q;
+  rob_rows_t [ NUM_THREADS-1:0]                head_row_q;
+  robid_t    [ NUM_THREADS-1:0]                tail_q;
+  logic      [ NUM_THREADS-1:0][ROB_CNT_W-1:0] count_q;
+  commit_t   [COMMIT_WIDTH-1:0]                cmt_q;
+  logic      [ NUM_THREADS-1:0][          2:0] st_rel_q;
+  logic      [ NUM_THREADS-1:0][ROB_CNT_W-1:0] release_q;
+  logic      [ NUM_THREADS-1:0][  OUTST_W-1:0] outst_q;
+  logic      [ NUM_THREADS-1:0][          2:0] irq_q;
+  tid_t                                        rr_q;
 
-  tmask_t                                    active_d;
-  logic                                      drain_d;
-  robid_t  [ NUM_THREADS-1:0]                head_d;
-  robid_t  [ NUM_THREADS-1:0]                tail_d;
-  logic    [ NUM_THREADS-1:0][ROB_CNT_W-1:0] count_d;
-  commit_t [COMMIT_WIDTH-1:0]                cmt_d;
-  logic    [ NUM_THREADS-1:0][          2:0] st_rel_d;
-  logic    [ NUM_THREADS-1:0][ROB_CNT_W-1:0] release_d;
-  logic    [ NUM_THREADS-1:0][  OUTST_W-1:0] outst_d;
+  tmask_t                                      active_d;
+  logic                                        drain_d;
+  robid_t    [ NUM_THREADS-1:0]                head_d;
+  rob_rows_t [ NUM_THREADS-1:0]                head_row_d;
+  robid_t    [ NUM_THREADS-1:0]                tail_d;
+  logic      [ NUM_THREADS-1:0][ROB_CNT_W-1:0] count_d;
+  commit_t   [COMMIT_WIDTH-1:0]                cmt_d;
+  logic      [ NUM_THREADS-1:0][          2:0] st_rel_d;
+  logic      [ NUM_THREADS-1:0][ROB_CNT_W-1:0] release_d;
+  logic      [ NUM_THREADS-1:0][  OUTST_W-1:0] outst_d;
 
-  part_t   [ NUM_THREADS-1:0]                part_q;
-  part_t   [ NUM_THREADS-1:0]                part_next;
-  tmask_t                                    target;
-  squash_t                                   squash_q;
-  trap_t                                     trap_q;
+  part_t     [ NUM_THREADS-1:0]                part_q;
+  part_t     [ NUM_THREADS-1:0]                part_next;
+  tmask_t                                      target;
+  squash_t                                     squash_q;
+  trap_t                                       trap_q;
 
   // ---------------------------------------------------------------------------
   // Partitions
@@ -97,8 +99,8 @@ module rks_rob
   // ---------------------------------------------------------------------------
   // Entries and their four-entry windows at each head and at the walk
   // ---------------------------------------------------------------------------
-  robid_t      [NUM_READ-1:0]                 read_start;
-  robid_t      [NUM_READ-1:0]                 read_mask;
+  logic        [NUM_READ-1:0][      1:0]      read_bank;
+  rob_rows_t   [NUM_READ-1:0]                 read_row;
   rob_info_t   [NUM_READ-1:0][BANKS-1:0]      win_info;
   rob_status_t [NUM_READ-1:0][BANKS-1:0]      win_status;
   logic        [NUM_READ-1:0][BANKS-1:0][4:0] win_fflags;
@@ -107,13 +109,15 @@ module rks_rob
   tid_t                                       walk_read_tid;
   logic                                       rn1_live;
 
+  // Read the head windows at rows kept in flops, because the row arithmetic
+  // on the head and the partition would otherwise lead the commit select
   always_comb begin
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin
-      read_start[t] = head_q[t];
-      read_mask[t]  = part_q[t].mask;
+      read_bank[t] = head_q[t][1:0];
+      read_row[t]  = head_row_q[t];
     end
-    read_start[WALK_READ] = walk_read_pos;
-    read_mask[WALK_READ]  = part_q[walk_read_tid].mask;
+    read_bank[WALK_READ] = walk_read_pos[1:0];
+    read_row[WALK_READ]  = rob_rows(walk_read_pos, part_q[walk_read_tid].mask);
   end
 
   // FP instructions that trap at DS, from the thread's CSR flops
@@ -141,8 +145,8 @@ module rks_rob
       .ds_illegal_i (ds_illegal),
       .complete_i   (complete_i),
       .refetch_i    (refetch_i),
-      .read_start_i (read_start),
-      .read_mask_i  (read_mask),
+      .read_bank_i  (read_bank),
+      .read_row_i   (read_row),
       .win_info_o   (win_info),
       .win_status_o (win_status),
       .win_fflags_o (win_fflags),
@@ -197,6 +201,7 @@ module rks_rob
   logic        [NUM_THREADS-1:0][    BANKS-1:0][4:0] retire_fflags;
   robid_t      [NUM_THREADS-1:0][    BANKS-1:0]      retire_idx;
   logic        [NUM_THREADS-1:0][CMT_CNT_W-1:0]      retired;
+  logic        [NUM_THREADS-1:0][      BANKS:0][2:0] st_prefix;
   logic        [NUM_THREADS-1:0][          4:0]      fflags_acc;
   tmask_t                                            fp_dirty;
 
@@ -227,6 +232,7 @@ module rks_rob
       .cmt_o        (cmt_d),
       .retired_o    (retired),
       .st_release_o (st_rel_d),
+      .st_prefix_o  (st_prefix),
       .fflags_o     (fflags_acc),
       .fp_dirty_o   (fp_dirty)
   );
@@ -298,6 +304,7 @@ module rks_rob
 
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin
       logic [ROB_CNT_W-1:0] count_kept;
+      logic [  OUTST_W-1:0] outst_kept;
       tail_d[t]         = tail_q[t];
       squash_release[t] = '0;
 
@@ -325,26 +332,32 @@ module rks_rob
         count_kept = count_kept + ROB_CNT_W'(rn1_sum_i.count);
       end
 
-      // Step the head, count and release by every retire count, and let the
-      // retire count, which settles last, pick one
-      head_d[t]    = head_q[t];
-      count_d[t]   = count_kept;
-      release_d[t] = squash_release[t];
+      // Step the head, its rows, the count, the release and the outstanding
+      // stores by every retire count, and let the retire count, which settles
+      // last, pick one
+      outst_kept    = outst_q[t] - OUTST_W'(st_drain_i[t]);
+      head_d[t]     = head_q[t];
+      head_row_d[t] = head_row_q[t];
+      count_d[t]    = count_kept;
+      release_d[t]  = squash_release[t];
+      outst_d[t]    = outst_kept;
       for (int unsigned r = 1; r <= COMMIT_WIDTH; r++) begin
         if (retired[t] == CMT_CNT_W'(r)) begin
-          head_d[t]    = rob_step(head_q[t], robid_t'(r), part_q[t].mask);
-          count_d[t]   = count_kept - ROB_CNT_W'(r);
+          head_d[t] = rob_step(head_q[t], robid_t'(r), part_q[t].mask);
+          head_row_d[t] =
+              rob_rows(rob_step(head_q[t], robid_t'(r), part_q[t].mask), part_q[t].mask);
+          count_d[t] = count_kept - ROB_CNT_W'(r);
           release_d[t] = squash_release[t] + ROB_CNT_W'(r);
+          outst_d[t] = outst_kept + OUTST_W'(st_prefix[t][r]);
         end
       end
 
       if (repartition) begin
-        head_d[t]  = part_next[t].base;
-        tail_d[t]  = part_next[t].base;
-        count_d[t] = '0;
+        head_d[t]     = part_next[t].base;
+        head_row_d[t] = rob_rows(part_next[t].base, part_next[t].mask);
+        tail_d[t]     = part_next[t].base;
+        count_d[t]    = '0;
       end
-
-      outst_d[t] = outst_q[t] - OUTST_W'(st_drain_i[t]) + OUTST_W'(st_rel_d[t]);
     end
   end
 
@@ -379,6 +392,7 @@ module rks_rob
       for (int unsigned t = 0; t < NUM_THREADS; t++) begin
         head_q[t]     <= part_of('1, t).base;
         head_out_q[t] <= part_of('1, t).base;
+        head_row_q[t] <= rob_rows(part_of('1, t).base, part_of('1, t).mask);
         tail_q[t]     <= part_of('1, t).base;
         part_q[t]     <= part_of('1, t);
       end
@@ -395,6 +409,7 @@ module rks_rob
       drain_q     <= drain_d;
       head_q      <= head_d;
       head_out_q  <= head_d;
+      head_row_q  <= head_row_d;
       tail_q      <= tail_d;
       count_q     <= count_d;
       cmt_q       <= cmt_d;
@@ -532,6 +547,8 @@ module rks_rob
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert_thread
     // Check the partition flops against the active set
     `RKS_ASSERT_INV(a_part_matches, part_q[t] == part_of(active_q, t))
+    // Check the row flops against the head
+    `RKS_ASSERT_INV(a_head_rows, head_row_q[t] == rob_rows(head_q[t], part_q[t].mask))
     // Check heads, tails and counts against the partition
     `RKS_ASSERT_INV(a_head_in_part,
                     !active_q[t] || ((head_q[t] & ~part_q[t].mask) == part_q[t].base))

@@ -45,60 +45,71 @@ module rks_rob_csr
   localparam xlen_t MISA_INT = 64'h8000_0000_0000_1105;  // RV64 A C I M
   localparam xlen_t MISA = HAS_FP ? MISA_FULL : MISA_INT;
   localparam int unsigned INSTRET_LOW_W = CMT_CNT_W;
+  localparam int unsigned INSTRET_HIGH_W = XLEN - INSTRET_LOW_W;
 
-  logic                  mie_q;
-  logic                  mpie_q;
-  logic  [          1:0] fs_q;
-  xlen_t                 mtvec_q;
-  xlen_t                 mepc_q;
-  xlen_t                 mcause_q;
-  xlen_t                 mtval_q;
-  xlen_t                 mscratch_q;
-  logic  [          2:0] irq_en_q;  // MEIE, MSIE, MTIE
-  logic  [          4:0] fflags_q;
-  logic  [          2:0] frm_q;
-  xlen_t                 mcycle_q;
-  xlen_t                 minstret_q;
-  logic  [CMT_CNT_W-1:0] retire_q;
+  logic                       mie_q;
+  logic                       mpie_q;
+  logic  [               1:0] fs_q;
+  xlen_t                      mtvec_q;
+  xlen_t                      mepc_q;
+  xlen_t                      mcause_q;
+  xlen_t                      mtval_q;
+  xlen_t                      mscratch_q;
+  logic  [               2:0] irq_en_q;  // MEIE, MSIE, MTIE
+  logic  [               4:0] fflags_q;
+  logic  [               2:0] frm_q;
+  xlen_t                      mcycle_q;
+  xlen_t                      minstret_q;
+  logic  [     CMT_CNT_W-1:0] retire_q;
+  logic  [INSTRET_HIGH_W-1:0] instret_high_inc_q;
 
-  logic                  mie_d;
-  logic                  mpie_d;
-  logic  [          1:0] fs_d;
-  xlen_t                 mtvec_d;
-  xlen_t                 mepc_d;
-  xlen_t                 mcause_d;
-  xlen_t                 mtval_d;
-  xlen_t                 mscratch_d;
-  logic  [          2:0] irq_en_d;
-  logic  [          4:0] fflags_d;
-  logic  [          2:0] frm_d;
-  xlen_t                 mcycle_d;
-  xlen_t                 minstret_d;
+  logic                       mie_d;
+  logic                       mpie_d;
+  logic  [               1:0] fs_d;
+  xlen_t                      mtvec_d;
+  xlen_t                      mepc_d;
+  xlen_t                      mcause_d;
+  xlen_t                      mtval_d;
+  xlen_t                      mscratch_d;
+  logic  [               2:0] irq_en_d;
+  logic  [               4:0] fflags_d;
+  logic  [               2:0] frm_d;
+  xlen_t                      mcycle_d;
+  xlen_t                      minstret_d;
+  logic  [INSTRET_HIGH_W-1:0] instret_high_inc_d;
 
-  xlen_t                 mstatus;
-  xlen_t                 mip;
-  xlen_t                 mie;
-  logic                  fp_ok;
-  logic                  known;
-  logic                  read_only;
-  logic                  fp_csr;
-  xlen_t                 wdata;
-  logic                  do_write;
-  xlen_t                 instret_sum;
+  xlen_t                      mstatus;
+  xlen_t                      mip;
+  xlen_t                      mie;
+  logic                       fp_ok;
+  logic                       known;
+  logic                       read_only;
+  logic                       fp_csr;
+  xlen_t                      wdata;
+  logic                       do_write;
+  xlen_t                      instret_sum;
 
   // Count retirements a cycle late from a registered count, because the
   // count settles at the end of the commit select. Reads and the next value
-  // both take the pending count, so minstret reads exactly.
+  // both take the pending count, so minstret reads exactly. The pending count
+  // is added to the low bits only, and its carry selects the upper bits or
+  // their increment, which is kept in flops to leave no carry chain on the
+  // read path.
   always_comb begin
     logic [INSTRET_LOW_W:0] instret_low;
     instret_low = {1'b0, minstret_q[INSTRET_LOW_W-1:0]} + (INSTRET_LOW_W + 1)'(retire_q);
     instret_sum[INSTRET_LOW_W-1:0] = instret_low[INSTRET_LOW_W-1:0];
     if (instret_low[INSTRET_LOW_W]) begin
-      instret_sum[XLEN-1:INSTRET_LOW_W] = minstret_q[XLEN-1:INSTRET_LOW_W] + 1'b1;
+      instret_sum[XLEN-1:INSTRET_LOW_W] = instret_high_inc_q;
     end else begin
       instret_sum[XLEN-1:INSTRET_LOW_W] = minstret_q[XLEN-1:INSTRET_LOW_W];
     end
   end
+
+  // Increment the upper bits of the sum, not of minstret_d. After a write of
+  // minstret the increment is stale for one cycle, in which the pending
+  // count is zero because no retirement meets the write.
+  assign instret_high_inc_d = instret_sum[XLEN-1:INSTRET_LOW_W] + 1'b1;
 
   // Assemble composite CSRs
   always_comb begin
@@ -233,35 +244,37 @@ module rks_rob_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mie_q      <= 1'b0;
-      mpie_q     <= 1'b0;
-      fs_q       <= 2'b00;
-      mtvec_q    <= '0;
-      mepc_q     <= '0;
-      mcause_q   <= '0;
-      mtval_q    <= '0;
-      mscratch_q <= '0;
-      irq_en_q   <= '0;
-      fflags_q   <= '0;
-      frm_q      <= '0;
-      mcycle_q   <= '0;
-      minstret_q <= '0;
-      retire_q   <= '0;
+      mie_q              <= 1'b0;
+      mpie_q             <= 1'b0;
+      fs_q               <= 2'b00;
+      mtvec_q            <= '0;
+      mepc_q             <= '0;
+      mcause_q           <= '0;
+      mtval_q            <= '0;
+      mscratch_q         <= '0;
+      irq_en_q           <= '0;
+      fflags_q           <= '0;
+      frm_q              <= '0;
+      mcycle_q           <= '0;
+      minstret_q         <= '0;
+      retire_q           <= '0;
+      instret_high_inc_q <= INSTRET_HIGH_W'(1);
     end else begin
-      mie_q      <= mie_d;
-      mpie_q     <= mpie_d;
-      fs_q       <= fs_d;
-      mtvec_q    <= mtvec_d;
-      mepc_q     <= mepc_d;
-      mcause_q   <= mcause_d;
-      mtval_q    <= mtval_d;
-      mscratch_q <= mscratch_d;
-      irq_en_q   <= irq_en_d;
-      fflags_q   <= HAS_FP ? fflags_d : '0;
-      frm_q      <= HAS_FP ? frm_d : '0;
-      mcycle_q   <= mcycle_d;
-      minstret_q <= minstret_d;
-      retire_q   <= retire_i;
+      mie_q              <= mie_d;
+      mpie_q             <= mpie_d;
+      fs_q               <= fs_d;
+      mtvec_q            <= mtvec_d;
+      mepc_q             <= mepc_d;
+      mcause_q           <= mcause_d;
+      mtval_q            <= mtval_d;
+      mscratch_q         <= mscratch_d;
+      irq_en_q           <= irq_en_d;
+      fflags_q           <= HAS_FP ? fflags_d : '0;
+      frm_q              <= HAS_FP ? frm_d : '0;
+      mcycle_q           <= mcycle_d;
+      minstret_q         <= minstret_d;
+      retire_q           <= retire_i;
+      instret_high_inc_q <= instret_high_inc_d;
     end
   end
 
@@ -276,5 +289,9 @@ module rks_rob_csr
   // Check that a CSR write never meets a retirement of the thread, since the
   // write drops the pending count of the cycle before but not this one
   `RKS_ASSERT_INV(a_csr_write_no_retire, !(do_write && (retire_i != '0)))
+  // Check the kept increment wherever a pending count can carry into it
+  `RKS_ASSERT_INV(
+      a_instret_high_inc,
+      (retire_q == '0) || (instret_high_inc_q == minstret_q[XLEN-1:INSTRET_LOW_W] + 1'b1))
 
 endmodule

@@ -27,8 +27,8 @@ module rks_rob_entries
     input  complete_t   [   NUM_PORTS-1:0]           complete_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  refetch_t                                 refetch_i,
-    input  robid_t      [    NUM_READ-1:0]           read_start_i,
-    input  robid_t      [    NUM_READ-1:0]           read_mask_i,
+    input  logic        [    NUM_READ-1:0][1:0]      read_bank_i,
+    input  rob_rows_t   [    NUM_READ-1:0]           read_row_i,
     output rob_info_t   [    NUM_READ-1:0][3:0]      win_info_o,
     output rob_status_t [    NUM_READ-1:0][3:0]      win_status_o,
     output logic        [    NUM_READ-1:0][3:0][4:0] win_fflags_o,
@@ -36,7 +36,7 @@ module rks_rob_entries
 );
 
   localparam int unsigned BANKS = 4;
-  localparam int unsigned ROW_W = ROB_ID_W - 2;
+  localparam int unsigned ROW_W = ROB_ROW_W;
   localparam int unsigned FFLAGS_ENTRIES = HAS_FP ? ROB_SIZE : 1;
 
   rob_info_t                      info_q   [      ROB_SIZE];
@@ -169,16 +169,11 @@ module rks_rob_entries
   logic        [NUM_READ-1:0][BANKS-1:0][4:0] bank_fflags;
   robid_t      [NUM_READ-1:0][BANKS-1:0]      bank_idx;
 
-  // Four consecutive entries fall in four different banks, so each bank is
-  // read with one row mux
+  // Read each bank with one row mux, the row coming ready-made
   for (genvar r = 0; r < NUM_READ; r++) begin : g_read
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      logic [      1:0] offset;
       logic [ROW_W-1:0] row;
-      always_comb begin
-        offset = 2'(b) - read_start_i[r][1:0];
-        row    = ROW_W'(rob_step(read_start_i[r], robid_t'(offset), read_mask_i[r]) >> 2);
-      end
+      assign row               = read_row_i[r][b];
       assign bank_idx[r][b]    = {row, 2'(b)};
       assign bank_info[r][b]   = info_q[{row, 2'(b)}];
       assign bank_status[r][b] = status_q[{row, 2'(b)}];
@@ -190,7 +185,7 @@ module rks_rob_entries
     end
     for (genvar k = 0; k < BANKS; k++) begin : g_win
       logic [1:0] bank;
-      assign bank               = read_start_i[r][1:0] + 2'(k);
+      assign bank               = read_bank_i[r] + 2'(k);
       assign win_info_o[r][k]   = bank_info[r][bank];
       assign win_status_o[r][k] = bank_status[r][bank];
       assign win_fflags_o[r][k] = bank_fflags[r][bank];

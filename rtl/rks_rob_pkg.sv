@@ -5,6 +5,11 @@ package rks_rob_pkg;
 
   localparam int unsigned CMT_CNT_W = $clog2(COMMIT_WIDTH + 1);
   localparam int unsigned OUTST_W = $clog2(SQ_PER_THREAD + 1);
+  localparam int unsigned ROB_BANKS = 4;
+  localparam int unsigned ROB_ROW_W = ROB_ID_W - 2;
+
+  // Row of each entry bank in a four-entry window
+  typedef logic [ROB_BANKS-1:0][ROB_ROW_W-1:0] rob_rows_t;
 
   // Entry payload, written once at DS
   typedef struct packed {
@@ -96,6 +101,18 @@ package rks_rob_pkg;
   // Index k entries after idx, wrapping inside the partition
   function automatic robid_t rob_step(robid_t idx, robid_t k, robid_t mask);
     return (idx & ~mask) | ((idx + k) & mask);
+  endfunction
+
+  // Bank rows of the window that starts at start. Four consecutive entries
+  // fall in four different banks.
+  function automatic rob_rows_t rob_rows(robid_t start, robid_t mask);
+    rob_rows_t rows;
+    for (int unsigned b = 0; b < ROB_BANKS; b++) begin
+      logic [1:0] offset;
+      offset  = 2'(b) - start[1:0];
+      rows[b] = ROB_ROW_W'(rob_step(start, robid_t'(offset), mask) >> 2);
+    end
+    return rows;
   endfunction
 
 endpackage

@@ -27,6 +27,7 @@ module rks_rob_retire
     output commit_t     [COMMIT_WIDTH-1:0]                     cmt_o,
     output logic        [ NUM_THREADS-1:0][CMT_CNT_W-1:0]      retired_o,
     output logic        [ NUM_THREADS-1:0][          2:0]      st_release_o,
+    output logic        [ NUM_THREADS-1:0][      BANKS:0][2:0] st_prefix_o,
     output logic        [ NUM_THREADS-1:0][          4:0]      fflags_o,
     output tmask_t                                             fp_dirty_o
 );
@@ -131,10 +132,7 @@ module rks_rob_retire
   // Commit records
   // ---------------------------------------------------------------------------
   always_comb begin
-    cmt_o        = '0;
-    fflags_o     = '0;
-    fp_dirty_o   = '0;
-    st_release_o = '0;
+    cmt_o = '0;
     for (int unsigned s = 0; s < COMMIT_WIDTH; s++) begin
       tid_t       t;
       logic [1:0] k;
@@ -157,11 +155,46 @@ module rks_rob_retire
           cmt_o[s].load      = head_info_i[t][k].load;
           cmt_o[s].store     = head_info_i[t][k].store;
           cmt_o[s].serialize = head_info_i[t][k].serialize;
-          st_release_o[t]    = st_release_o[t] + 3'(head_info_i[t][k].store);
-          fflags_o[t]        = fflags_o[t] | head_fflags_i[t][k];
-          if (head_info_i[t][k].dst_valid && (head_info_i[t][k].rclass == RC_FP)) begin
-            fp_dirty_o[t] = 1'b1;
-          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stores, FP flags and FP writes of each retire count
+  // ---------------------------------------------------------------------------
+  // A thread retires a prefix of its head window, so form the store count,
+  // flags and FP write of every prefix from the window alone and let the
+  // retire count pick one. An mret or fence.i is neither a store nor an FP
+  // write, and a trap entry retires nothing.
+  logic [NUM_THREADS-1:0][BANKS:0][4:0] fflags_prefix;
+  logic [NUM_THREADS-1:0][BANKS:0]      fp_dirty_prefix;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_THREADS; t++) begin
+      st_prefix_o[t][0]     = '0;
+      fflags_prefix[t][0]   = '0;
+      fp_dirty_prefix[t][0] = 1'b0;
+      for (int unsigned k = 0; k < BANKS; k++) begin
+        st_prefix_o[t][k+1] = st_prefix_o[t][k] + 3'(head_info_i[t][k].store);
+        fflags_prefix[t][k+1] = fflags_prefix[t][k] | head_fflags_i[t][k];
+        fp_dirty_prefix[t][k+1] = fp_dirty_prefix[t][k] ||
+            (head_info_i[t][k].dst_valid && (head_info_i[t][k].rclass == RC_FP));
+      end
+    end
+  end
+
+  // Pick by the retire count
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_THREADS; t++) begin
+      st_release_o[t] = '0;
+      fflags_o[t]     = '0;
+      fp_dirty_o[t]   = 1'b0;
+      for (int unsigned r = 1; r <= BANKS; r++) begin
+        if (retired_o[t] == CMT_CNT_W'(r)) begin
+          st_release_o[t] = st_prefix_o[t][r];
+          fflags_o[t]     = fflags_prefix[t][r];
+          fp_dirty_o[t]   = fp_dirty_prefix[t][r];
         end
       end
     end
@@ -189,5 +222,25 @@ module rks_rob_retire
     // Check that the ready bit only lengthens an offer
     `RKS_ASSERT_INV(a_offer_ready_covers, offer_ready[t] >= offer_held[t])
   end
+
+`ifndef SYNTHESIS
+  // Count the stores of each thread in the commit records
+  logic [NUM_THREADS-1:0][2:0] record_stores;
+
+  always_comb begin
+    record_stores = '0;
+    for (int unsigned s = 0; s < COMMIT_WIDTH; s++) begin
+      if (cmt_o[s].valid && !cmt_o[s].trap && cmt_o[s].store) begin
+        record_stores[cmt_o[s].tid] = record_stores[cmt_o[s].tid] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert_prefix
+    // Check the store count picked by the retire count against the records
+    `RKS_ASSERT_INV(a_store_prefix, st_release_o[t] == record_stores[t])
+    `RKS_ASSERT_INV(a_retire_in_window, retired_o[t] <= CMT_CNT_W'(BANKS))
+  end
+`endif
 
 endmodule
