@@ -587,8 +587,9 @@ microarchitecture document.
 Commit path
 -----------
 
-The partitions and the retire counters were moved off the commit select after
-a unit synthesis of rks_rob failed its timing.
+The partitions, the retire counters, the head-window rows and the store counts
+were moved off the commit select after unit syntheses of rks_rob failed their
+timing. R9-2 and R9-3 are cases worked through for the second fix.
 
 .. list-table::
    :header-rows: 1
@@ -616,24 +617,63 @@ a unit synthesis of rks_rob failed its timing.
        retirement of its thread, because a CSR uop runs at the head. The
        commit select forms the first slot of every thread at once, and the
        retire count selects the precomputed head, count and release last.
-       The unit synthesis at full size shows that this is not enough. The
-       worst flop-to-flop path misses by 312 ps, from the partition flops
+       The unit synthesis at full size showed that this was not enough. The
+       worst flop-to-flop path missed by 312 ps, from the partition flops
        through the head-window reads, the commit select and the store release
-       count into the outstanding-store count. The commit records, the store
-       release, mstatus.FS and the ROB count also miss, by up to 107 ps. The
-       read of minstret plus the pending count leaves the unit 780 ps late
-       for its half of the cycle at ``csr_rsp_o``. The store counts must be
-       precomputed for each retire count, and the upper bits of minstret plus
-       one must be kept in flops, which is not done.
+       count into the outstanding-store count, and the read of minstret plus
+       the pending count left the unit 780 ps late for its half of the cycle
+       at ``csr_rsp_o``. The bank rows of each head window are now held in
+       flops that load with the head, so the window read starts at the row
+       muxes. The store count, FP flags and FP write of every prefix of the
+       head window are formed beside the commit select, and the retire count
+       picks one, as it picks the outstanding-store count. The upper bits of
+       minstret plus one are kept in flops, so the pending count adds into the
+       low three bits and its carry only selects the upper bits. The unit
+       synthesis at full size now meets flop to flop by 232 ps (commit
+       records), and every output that starts at a flop meets its half of
+       the cycle (worst ``walk_o``, +214 ps). The only failing paths, 65
+       endpoints of ``csr_rsp_o`` at -716 ps, run from ``csr_req_i`` through
+       the CSR read with no flop. The port budgets of a unit run leave such
+       a path -100 ps, so it is timed end to end in the linked run.
      - rks_rob unit test (minstret and instret read in the cycle after a
        four-wide retirement of the thread), assertions ``a_part_matches``
        and ``a_csr_write_no_retire``, top-level ``trap_alone``,
        ``irq_alone``, ``park_unpark``, ``ckpt_exceptions`` and ``mix_two``
        in both builds, ``mix_four``, ``walk_mispredicts``, ``susp_corner``
        and ``fair_alu_chase``, unit synthesis of rks_rob in both builds
-       (management build: +445 ps flop to flop). The top-level model takes
-       counter reads from the block, so the top-level tests cover the commit
-       path but not the counter values.
+       (management build: +761 ps flop to flop, +241 ps at the outputs that
+       start at a flop, -659 ps on the same pass-through). The top-level
+       model takes counter reads from the block, so the top-level tests
+       cover the commit path but not the counter values.
+   * - R9-2
+     - A write of minstret in cycle *T*, then a retirement of the thread in
+       *T* + 1 whose pending count carries out of the low bits in *T* + 2.
+       If the kept increment of the upper bits still belonged to the old
+       value, the read and the next value in *T* + 2 would take the old upper
+       bits plus one.
+     - high
+     - The increment is formed every cycle from the sum that minstret reads
+       as, not from the written value, so it is right again from *T* + 2. In
+       *T* + 1 it is stale but never selected, because the pending count is
+       zero when no retirement meets the write.
+     - rks_rob unit test (random minstret writes followed by retirements,
+       reads in the cycle after a four-wide retirement), assertions
+       ``a_csr_write_no_retire`` and ``a_instret_high_inc``
+   * - R9-3
+     - The store count taken as a prefix of the head window in a cycle with
+       a trap in slot 0. An exception or interrupt slot carries the head's
+       ROB id, and an mret or fence.i retires the head itself, so a count of
+       the first *n* entries could differ from the stores in the commit
+       records.
+     - medium
+     - The trap thread retires nothing else in the cycle of its trap. Its
+       retire count is zero for an exception or interrupt and one for an
+       mret or fence.i, which is not a store, so the prefix matches the
+       records in both cases. The FP flags and FP write follow the same
+       rule.
+     - rks_rob unit test (exceptions, interrupts, mret and fence.i among
+       stores), assertions ``a_trap_retire_alone`` and ``a_store_prefix``, top-level
+       ``trap_alone``, ``fp_trap_alone`` and ``release_backpressure``
 
 Read ports lent one cycle ahead
 -------------------------------
