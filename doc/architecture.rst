@@ -1431,7 +1431,19 @@ The layout build is still far above 40,000 cells, the size past which a
 block is laid out at reduced sizes or unit by unit. Most of its cells are read
 and write ports at 64 bits (the register file read muxes and bypass network,
 the rename maps, the ROB payload and the issue-queue payload), which shrink
-little with the entry counts. The README gives the count.
+little with the entry counts. It is therefore laid out unit by unit: every
+unit of ``RKS_UNITS`` is placed and routed alone, flat with its parts, from
+the same ``syn/config.mk`` and ``syn/rks.sdc``. ``rks_top`` itself is only
+wiring between the units and is not laid out. The README gives the counts.
+
+A unit run is timed with half of the period at every data port, as
+``syn/rks.sdc`` sets for any top other than ``rks_top``, and with the RN0
+pick and rename-buffer need splits at those ports. The budgets of the two
+units at a port add up to one period, so a unit that meets them also meets
+the cross-unit path in the linked top. Note that a path from an input port
+straight to an output port of the same unit has no budget left under this
+split, because both halves are given away to the neighbours. Such a path
+must start or end at a flop to pass.
 
 Running the layout
 ^^^^^^^^^^^^^^^^^^
@@ -1439,18 +1451,26 @@ Running the layout
 ``make pnr`` runs ``syn/pnr.sh``:
 
 #. ``syn/build.sh layout`` synthesizes the units, their parts and the top of
-   the layout build as ``make synth`` does, ``NUM_CORES`` unit runs at a time,
-   and ``syn/link.sh`` times them linked (``build/syn/layout/summary.txt``). A
-   flat Yosys run of the whole top needs more memory than the units
-   synthesized alone. The step is skipped when the netlists are newer than
-   every file in ``rtl/``.
-#. The stock flow takes the unit netlists (``SYNTH_NETLIST_FILES``) and runs
-   floorplan, placement, clock tree synthesis, global and detailed route and
-   the final report in ``build/pnr``, with ``syn/config.mk`` and
-   ``syn/rks.sdc`` at 400 MHz. ``NUM_CORES`` sets its threads (2 unless you
-   set it). Run ``make pnr`` again to resume after the last completed step.
-#. ``syn/pnr_figures.py`` reads the reports and prints the figures below. It
-   fails on a missing report, a missing figure or a line it cannot parse.
+   the layout build as ``make synth`` does, and ``syn/link.sh`` times them
+   linked (``build/syn/layout/summary.txt``). The step is skipped when the
+   netlists are newer than every file in ``rtl/``.
+#. The stock flow takes each unit from its netlists (the unit and its parts,
+   as listed in its ``netlists.txt``, given as ``SYNTH_NETLIST_FILES`` with
+   ``DESIGN_NAME`` set to the unit) through floorplan, placement, clock tree
+   synthesis, global and detailed route and the final report, in
+   ``build/pnr/rks_<unit>``. The units run smallest first, ``RKS_PNR_JOBS``
+   at a time (1 unless you set it) on ``NUM_CORES`` cores each (2 unless you
+   set it). Run ``make pnr`` again to resume every unit after its last
+   completed step.
+#. ``syn/pnr_figures.py`` reads the reports of every unit and prints one row
+   per unit to ``build/pnr/figures.txt``. It fails on a missing report, a
+   missing figure or a line it cannot parse, so a unit that did not finish
+   fails the run.
+
+You can name units on the command line (``syn/pnr.sh replay regs``) to lay
+out only those. ``RKS_PNR_SYN`` points the script at the unit netlists of
+another synthesis folder, laid out as ``build/syn``, and then nothing is
+synthesized. ``RKS_PNR_DIR`` moves the output from ``build/pnr``.
 
 The layout build sets three flow variables in ``syn/config.mk``:
 
@@ -1462,15 +1482,20 @@ The layout build sets three flow variables in ``syn/config.mk``:
      - Reason
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/pnr_corners.tcl``
-     - Writes the worst setup and hold slack of each corner and the number
-       of unrouted nets to ``6_corners.rpt``, from the final parasitics
+     - Writes the worst and total negative setup and hold slack of each
+       corner and the number of routed and unrouted nets to
+       ``6_corners.rpt``, from the final parasitics
    * - ``SKIP_INCREMENTAL_REPAIR``
      - 1
-     - Bounds the run time. Setup and hold are repaired after clock tree
-       synthesis.
+     - Bounds the run time. Setup and hold are repaired after placement and
+       clock tree synthesis.
    * - ``SKIP_LAST_GASP``
      - 1
      - Bounds the run time of the repair
+
+Every unit must meet every criterion of the table below, and the run fails
+when any unit misses one or did not finish, once the rows of all units are
+printed.
 
 .. list-table::
    :header-rows: 1
@@ -1483,9 +1508,9 @@ The layout build sets three flow variables in ``syn/config.mk``:
      - Reported only
    * - Worst setup and hold slack of corners WC and BC
      - ``6_corners.rpt``
-     - Setup at WC (slow) and hold at BC (fast) are 0 or more
-   * - Setup and hold TNS over both corners
-     - ``6_report.json``
+     - 0 or more at both corners
+   * - Setup and hold TNS of each corner
+     - ``6_corners.rpt``
      - Reported only
    * - Router DRC violations
      - ``5_route_drc.rpt``, checked against ``5_2_route.json``
@@ -1493,6 +1518,9 @@ The layout build sets three flow variables in ``syn/config.mk``:
    * - Routed and unrouted signal nets
      - ``6_corners.rpt``
      - No unrouted net, and at least one routed
+   * - Run time and peak memory
+     - Elapsed time and peak memory of every flow log
+     - Reported only
 
 No timing exception is set. The SDC gives every data port a minimum and a
 maximum delay, and the reset input is timed as a data input.

@@ -56,15 +56,15 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Layout, used by make pnr on reduced sizes or on one unit
+# Layout (make pnr): every unit of the layout build alone, flat with its parts
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT   = 100
 
-# Layout build (make pnr): the whole top in one flat run. The final report
-# also writes the slack of each corner and the unrouted nets. Repair after
-# global route is skipped to bound the run time, so setup and hold are
-# repaired after clock tree synthesis only.
+# The final report also writes the slack of each corner and the unrouted nets.
+# Repair after global route and the last-gasp repair are skipped to bound the
+# run time, so setup and hold are repaired after placement and clock tree
+# synthesis only.
 ifeq ($(RKS_BUILD),layout)
 export POST_FINAL_REPORT_TCL   = $(RKS_SYN_DIR)/pnr_corners.tcl
 export SKIP_INCREMENTAL_REPAIR = 1

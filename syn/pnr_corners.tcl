@@ -1,12 +1,14 @@
 # Rakvere-SMT slack per corner and unrouted nets
 
-# Write the worst setup and hold slack of every corner in picoseconds, from
-# the parasitics that the final report has just read
+# Write the worst slack and the total negative slack of every corner for setup
+# and hold in picoseconds, from the parasitics that the final report has just read
 set report [open [file join $::env(REPORTS_DIR) 6_corners.rpt] w]
 foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set slack [sta::worst_slack_scene $corner $delay]
-    puts $report [format "corner %s %s_ws_ps %.1f" $corner $check [expr {$slack * 1e12}]]
+  foreach {check delay} {setup -max hold -min} {
+    set worst [sta::worst_slack -scene $corner $delay]
+    set total [sta::total_negative_slack -scene $corner $delay]
+    puts $report [format "corner %s %s_ws_ps %.1f" $corner $check $worst]
+    puts $report [format "corner %s %s_tns_ps %.1f" $corner $check $total]
   }
 }
 

@@ -1,13 +1,17 @@
 #!/usr/bin/env python3
-# Layout figures of the Rakvere-SMT layout build
+# Layout figures of the Rakvere-SMT units
 
 import argparse
+import glob
 import json
 import os
 import re
 import sys
 
-CORNERS = {"WC": "slow", "BC": "fast"}
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
+                     r"Peak memory: (\d+)KB")
 
 
 class ReportError(Exception):
@@ -21,6 +25,13 @@ def read(path):
         return handle.read()
 
 
+def read_json(path):
+    try:
+        return json.loads(read(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"cannot parse {path}: {error}")
+
+
 def metric(metrics, key, path):
     if key not in metrics:
         raise ReportError(f"no {key} in {path}")
@@ -31,38 +42,34 @@ def metric(metrics, key, path):
 
 
 def final_metrics(logs):
-    """Cell count, area, utilization and total negative slack after the final report."""
+    """Cell count, area and utilization after the final report."""
     path = os.path.join(logs, "6_report.json")
-    try:
-        metrics = json.loads(read(path))
-    except json.JSONDecodeError as error:
-        raise ReportError(f"cannot parse {path}: {error}")
+    metrics = read_json(path)
     return {
         "cells": metric(metrics, "finish__design__instance__count__stdcell", path),
         "area": metric(metrics, "finish__design__instance__area__stdcell", path),
         "utilization": metric(metrics, "finish__design__instance__utilization", path),
-        "setup_tns": metric(metrics, "finish__timing__setup__tns", path),
-        "hold_tns": metric(metrics, "finish__timing__hold__tns", path),
     }
 
 
 def corner_slack(reports):
-    """Worst setup and hold slack per corner, and routed and unrouted nets."""
+    """Worst and total negative slack per corner and check, and routed and unrouted nets."""
     path = os.path.join(reports, "6_corners.rpt")
     figures = {}
     for number, line in enumerate(read(path).splitlines(), 1):
-        match = (re.fullmatch(r"corner (\w+) (setup|hold)_ws_ps (-?\d+\.\d+|-?[Ii]nf)", line) or
+        match = (re.fullmatch(r"corner (\w+) (setup|hold)_(ws|tns)_ps (-?\d+\.\d+|-?[Ii]nf)", line) or
                  re.fullmatch(r"(routed|unrouted)_nets (\d+)", line))
         if not match:
             raise ReportError(f"cannot parse line {number} of {path}: {line!r}")
         if line.startswith("corner"):
-            figures[(match.group(1), match.group(2))] = float(match.group(3))
+            figures[match.group(1, 2, 3)] = float(match.group(4))
         else:
             figures[match.group(1)] = int(match.group(2))
     for corner in CORNERS:
-        for check in ("setup", "hold"):
-            if (corner, check) not in figures:
-                raise ReportError(f"no {check} slack of corner {corner} in {path}")
+        for check in CHECKS:
+            for kind in ("ws", "tns"):
+                if (corner, check, kind) not in figures:
+                    raise ReportError(f"no {check} {kind} of corner {corner} in {path}")
     for key in ("routed", "unrouted"):
         if key not in figures:
             raise ReportError(f"no {key} net count in {path}")
@@ -74,70 +81,96 @@ def drc_count(reports, logs):
     path = os.path.join(reports, "5_route_drc.rpt")
     listed = len(re.findall(r"^\s*violation type:", read(path), re.M))
     metrics_path = os.path.join(logs, "5_2_route.json")
-    try:
-        metrics = json.loads(read(metrics_path))
-    except json.JSONDecodeError as error:
-        raise ReportError(f"cannot parse {metrics_path}: {error}")
-    counted = metric(metrics, "detailedroute__route__drc_errors", metrics_path)
+    counted = metric(read_json(metrics_path), "detailedroute__route__drc_errors", metrics_path)
     if counted != listed:
         raise ReportError(f"{path} lists {listed} violations, {metrics_path} counts {counted}")
     return listed
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--reports", required=True)
-    parser.add_argument("--logs", required=True)
-    args = parser.parse_args()
+def run_time(logs):
+    """Summed elapsed minutes and peak memory of the flow steps."""
+    minutes = 0.0
+    peak = 0
+    for path in sorted(glob.glob(os.path.join(logs, "*.log"))):
+        for line in read(path).splitlines():
+            match = ELAPSED.search(line)
+            if match:
+                hours, mins, secs, kilobytes = match.groups()
+                minutes += 60 * int(hours or 0) + int(mins) + float(secs) / 60
+                peak = max(peak, int(kilobytes))
+    if minutes == 0:
+        raise ReportError(f"no elapsed time in the logs of {logs}")
+    return minutes, peak / 1048576
 
-    try:
-        final = final_metrics(args.logs)
-        slack = corner_slack(args.reports)
-        drc = drc_count(args.reports, args.logs)
-    except ReportError as error:
-        print(f"pnr: FAIL: {error}")
-        return 1
 
-    rows = [
-        ("cells", f"{final['cells']}"),
-        ("cell area (um2)", f"{final['area']:.1f}"),
-        ("utilization", f"{100 * final['utilization']:.1f}%"),
-    ]
-    for corner, name in CORNERS.items():
-        rows.append((f"worst setup slack, {name} corner {corner} (ps)",
-                     f"{slack[(corner, 'setup')]:.1f}"))
-        rows.append((f"worst hold slack, {name} corner {corner} (ps)",
-                     f"{slack[(corner, 'hold')]:.1f}"))
-    rows += [
-        ("setup TNS (ps)", f"{final['setup_tns']:.1f}"),
-        ("hold TNS (ps)", f"{final['hold_tns']:.1f}"),
-        ("router DRC violations", f"{drc}"),
-        ("routed nets", f"{slack['routed']}"),
-        ("unrouted nets", f"{slack['unrouted']}"),
-    ]
-    for name, value in rows:
-        print(f"pnr: {name:<42} {value:>12}")
+def unit_row(out, unit):
+    design = f"layout_rks_{unit}"
+    reports = os.path.join(out, f"rks_{unit}", "reports", "asap7", design, "base")
+    logs = os.path.join(out, f"rks_{unit}", "logs", "asap7", design, "base")
+    row = final_metrics(logs)
+    row["slack"] = corner_slack(reports)
+    row["drc"] = drc_count(reports, logs)
+    row["minutes"], row["peak_gb"] = run_time(logs)
+    return row
 
-    # Judge the layout: setup at the slow corner, hold at the fast one
+
+def faults_of(row):
+    slack = row["slack"]
     faults = []
-    for corner, check in (("WC", "setup"), ("BC", "hold")):
-        if slack[(corner, check)] == float("inf"):
-            faults.append(f"no timed {check} path at corner {corner}")
-    if slack[("WC", "setup")] < 0:
-        faults.append("negative setup slack at the slow corner")
-    if slack[("BC", "hold")] < 0:
-        faults.append("negative hold slack at the fast corner")
-    if drc != 0:
-        faults.append(f"{drc} router DRC violations")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if slack[(corner, check, "ws")] == float("inf"):
+                faults.append(f"no timed {check} path at {corner}")
+            elif slack[(corner, check, "ws")] < 0:
+                faults.append(f"negative {check} slack at {corner}")
+    if row["drc"] != 0:
+        faults.append(f"{row['drc']} router DRC violations")
     if slack["unrouted"] != 0:
         faults.append(f"{slack['unrouted']} unrouted nets")
     if slack["routed"] == 0:
         faults.append("no routed net")
-    for fault in faults:
-        print(f"pnr: FAIL: {fault}")
-    if not faults:
-        print("pnr: PASS")
-    return 1 if faults else 0
+    return faults
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out", help="folder with one flow folder per unit (rks_UNIT)")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    # Print one row per unit: slack in ps, setup and hold at both corners
+    columns = ("unit", "cells", "area um2", "util %", "WC setup", "WC set TNS", "BC hold",
+               "BC hold TNS", "WC hold", "BC setup", "DRC", "unrouted", "min", "GB")
+    widths = (12, 8, 10, 7, 9, 12, 8, 11, 8, 9, 5, 9, 6, 5)
+    print("pnr: " + " ".join(f"{name:>{width}}" for name, width in zip(columns, widths)))
+    failed = []
+    for unit in args.units:
+        try:
+            row = unit_row(args.out, unit)
+        except ReportError as error:
+            print(f"pnr: FAIL rks_{unit}: {error}")
+            failed.append(unit)
+            continue
+        slack = row["slack"]
+        values = (f"rks_{unit}", row["cells"], f"{row['area']:.1f}",
+                  f"{100 * row['utilization']:.1f}",
+                  f"{slack[('WC', 'setup', 'ws')]:.1f}", f"{slack[('WC', 'setup', 'tns')]:.1f}",
+                  f"{slack[('BC', 'hold', 'ws')]:.1f}", f"{slack[('BC', 'hold', 'tns')]:.1f}",
+                  f"{slack[('WC', 'hold', 'ws')]:.1f}", f"{slack[('BC', 'setup', 'ws')]:.1f}",
+                  row["drc"], slack["unrouted"], f"{row['minutes']:.0f}",
+                  f"{row['peak_gb']:.1f}")
+        print("pnr: " + " ".join(f"{value:>{width}}" for value, width in zip(values, widths)))
+        for fault in faults_of(row):
+            print(f"pnr: FAIL rks_{unit}: {fault}")
+            failed.append(unit)
+
+    # Judge the build: every unit must finish and meet every criterion
+    failed = sorted(set(failed))
+    if failed:
+        print(f"pnr: {len(failed)} of {len(args.units)} units fail: {' '.join(failed)}")
+        return 1
+    print(f"pnr: all {len(args.units)} units pass")
+    return 0
 
 
 if __name__ == "__main__":
