@@ -1443,7 +1443,15 @@ units at a port add up to one period, so a unit that meets them also meets
 the cross-unit path in the linked top. Note that a path from an input port
 straight to an output port of the same unit has no budget left under this
 split, because both halves are given away to the neighbours. Such a path
-must start or end at a flop to pass.
+fails its unit run even where the linked path meets timing. A unit run can
+pass only when every path from an input port ends at a flop of the unit, or
+when its ports have a split of their own in the SDC, as the RN0 pick has.
+
+Hold at a unit input is timed from a launch at the ideal clock edge (20 ps
+after it), while the flops of the unit are clocked after the insertion delay
+of its own clock tree. The flow therefore adds about that delay in hold
+buffers to every path from an input port to a flop, although the launching
+flop of the neighbour sits behind a clock tree of its own in the linked top.
 
 Running the layout
 ^^^^^^^^^^^^^^^^^^

@@ -44,6 +44,8 @@ def metric(metrics, key, path):
 def final_metrics(logs):
     """Cell count, area and utilization after the final report."""
     path = os.path.join(logs, "6_report.json")
+    if not os.path.isfile(path):
+        raise ReportError(f"did not finish, no {path}")
     metrics = read_json(path)
     return {
         "cells": metric(metrics, "finish__design__instance__count__stdcell", path),
