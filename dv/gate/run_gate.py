@@ -2,6 +2,7 @@
 # Gate-level checks of the layout build
 
 import argparse
+import concurrent.futures
 import glob
 import os
 import re
@@ -23,6 +24,10 @@ TEST_NAME = "gate_two"
 TEST_PROGRAMS = ["ilp", "fp_kernels"]
 TEST_TIMEOUT = 4 * 3600
 
+# Liberty groups of the ASAP7 RVT cells at the typical corner. The cell functions are the
+# same at every corner.
+LIBERTY_GROUPS = ["AO", "INVBUF", "OA", "SIMPLE", "SEQ"]
+
 
 def say(text):
     top.say(text)
@@ -39,64 +44,194 @@ def cell_models(flow_home):
     return models + [empty]
 
 
-def synthesized_netlist(out):
-    """One file of the layout build's netlists from make pnr, the top's first."""
-    lists = [os.path.join(SYNTH, "layout", "netlists.txt")] + \
-        sorted(glob.glob(os.path.join(SYNTH, "layout_rks_*", "netlists.txt")))
+def liberty_files(flow_home):
+    """One typical-corner Liberty file of each ASAP7 RVT cell group."""
+    folder = os.path.join(flow_home, "platforms", "asap7", "lib", "NLDM")
+    files = []
+    for group in LIBERTY_GROUPS:
+        found = sorted(glob.glob(os.path.join(folder, f"asap7sc7p5t_{group}_RVT_TT_nldm_*.lib*")))
+        if len(found) != 1:
+            say(f"FAIL: {len(found)} typical RVT Liberty files of group {group} in {folder}")
+            return None
+        files.append(found[0])
+    return files
+
+
+def netlist_list(synth):
+    """Netlists of the layout build as make pnr leaves them, the top's first.
+
+    Each folder's netlists.txt names its files by absolute path. A name is read relative to
+    the folder of its list, so that a copied synthesis folder can be checked.
+    """
+    lists = [os.path.join(synth, "layout", "netlists.txt")] + \
+        sorted(glob.glob(os.path.join(synth, "layout_rks_*", "netlists.txt")))
     if not all(os.path.exists(path) for path in lists) or len(lists) == 1:
-        say(f"FAIL: no layout build netlists in {SYNTH}; run make pnr first")
+        say(f"FAIL: no layout build netlists in {synth}; run make pnr first")
         return None
     netlists = []
     for path in lists:
+        folder = os.path.dirname(path)
+        marker = f"/{os.path.basename(folder)}/"
         with open(path) as handle:
-            netlists += [line.strip() for line in handle if line.strip()]
+            for line in handle:
+                name = line.strip()
+                if not name:
+                    continue
+                if marker in name:
+                    name = os.path.join(folder, name.split(marker, 1)[1])
+                netlists.append(name)
     missing = [path for path in netlists if not os.path.exists(path)]
     if missing:
         say(f"FAIL: missing netlist {missing[0]}")
         return None
+    say(f"INFO: {len(netlists)} netlists of the layout build in {synth}")
+    return netlists
+
+
+def joined_netlist(netlists, out):
+    """All netlists in one file, for Icarus."""
     netlist = os.path.join(out, "rks_top_layout.v")
     with open(netlist, "w") as target:
         for path in netlists:
             with open(path) as source:
                 shutil.copyfileobj(source, target)
-    say(f"INFO: {len(netlists)} netlists of the layout build in {netlist}")
     return netlist
 
 
-def timed(cmd, log, timeout=None, cwd=None):
+def measured(cmd, log, timeout=None, cwd=None):
+    """Run a command under GNU time; returns the result, seconds and peak resident MB."""
+    peak_file = log + ".peak"
     start = time.time()
-    result = top.run(cmd, log=log, timeout=timeout, cwd=cwd)
-    return result, time.time() - start
+    result = top.run(["/usr/bin/time", "-f", "%M", "-o", peak_file] + cmd, log=log,
+                     timeout=timeout, cwd=cwd)
+    seconds = time.time() - start
+    peak = 0
+    try:
+        with open(peak_file) as handle:
+            peak = int(handle.read().split()[-1]) // 1024
+    except (OSError, ValueError, IndexError):
+        say(f"INFO: no peak memory figure in {peak_file}")
+    return result, seconds, peak
 
 
-def build_top(netlist, models, library, out, jobs):
-    """Verilator build of the top-level testbench around the netlist (or the RTL)."""
+def tail(result, lines=15):
+    return "\n".join(result.stdout.splitlines()[-lines:])
+
+
+def flat_netlist(netlist, libraries, out):
+    """One netlist file flattened down to the Liberty functions of its cells.
+
+    Yosys builds each cell from its Liberty function and flip-flop group, flattens the cells
+    into the unit, folds the tied set and reset inputs and removes the dead inverted output
+    of each flip-flop. Instances of other units and parts are kept, and every ASAP7 cell must
+    be gone. Returns the flat file, seconds, peak MB and the cell count before flattening.
+    """
+    with open(netlist) as handle:
+        match = re.search(r"^module\s+(\w+)", handle.read(), re.M)
+    if not match:
+        say(f"FAIL: no module in {netlist}")
+        return None
+    module = match.group(1)
+    folder = os.path.join(out, "flat")
+    flat = os.path.join(folder, f"{module}.v")
+    script = os.path.join(folder, f"{module}.ys")
+    log = os.path.join(folder, f"{module}.log")
+    text = "".join(f"read_liberty -ignore_miss_func {library}\n" for library in libraries) + \
+        "opt_clean\n" \
+        f"read_verilog {netlist}\n" \
+        f"hierarchy -top {module}\n" \
+        f"tee -q -o {flat}.cells select -count t:*_ASAP7_75t_R\n" \
+        "flatten -noscopeinfo\n" \
+        "opt_clean\n" \
+        "opt -fast -nodffe -nosdff\n" \
+        "opt_clean -purge\n" \
+        f"hierarchy -top {module}\n" \
+        "select -assert-none t:*_ASAP7_75t_R\n" \
+        f"write_verilog -noattr {flat}\n"
+
+    # Reuse a flat file written by the same script from the same netlist
+    seconds = 0.0
+    reuse = os.path.exists(script) and os.path.exists(flat) and \
+        os.path.getmtime(flat) > os.path.getmtime(netlist)
+    if reuse:
+        with open(script) as handle:
+            reuse = handle.read() == text
+    if not reuse:
+        with open(script, "w") as handle:
+            handle.write(text)
+        if os.path.exists(flat):
+            os.remove(flat)
+        env = dict(os.environ, TMPDIR="/tmp", TERM="xterm")
+        start = time.time()
+        result = subprocess.run(["/usr/bin/time", "-f", "%M", "-o", log + ".peak", "yosys",
+                                 "-q", "-l", log, "-s", script],
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                env=env)
+        seconds = time.time() - start
+        if result.returncode != 0 or not os.path.exists(flat):
+            say(f"FAIL: yosys on {module}:\n" + tail(result))
+            return None
+    try:
+        with open(flat + ".cells") as handle:
+            cells = int(re.search(r"(\d+) objects", handle.read()).group(1))
+        with open(log + ".peak") as handle:
+            peak = int(handle.read().split()[-1]) // 1024
+    except (OSError, ValueError, AttributeError, IndexError):
+        say(f"FAIL: no cell count or peak memory of {module}")
+        return None
+    return flat, seconds, peak, cells
+
+
+def flat_netlists(netlists, libraries, out, jobs):
+    """Every netlist file flattened in its own Yosys run, jobs at a time."""
+    os.makedirs(os.path.join(out, "flat"), exist_ok=True)
+    say(f"INFO: flattening {len(netlists)} netlists to their Liberty cell functions in Yosys")
+    start = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        results = list(pool.map(lambda path: flat_netlist(path, libraries, out), netlists))
+    if None in results:
+        return None
+    cells = sum(result[3] for result in results)
+    peak = max(result[2] for result in results)
+    say(f"INFO: flattened {cells} cells in {time.time() - start:.0f} s with {jobs} jobs, "
+        f"largest Yosys run {peak} MB")
+    return [result[0] for result in results]
+
+
+def build_top(netlists, library, out, jobs):
+    """Verilator build of the top-level testbench around the flat netlists (or the RTL)."""
     mdir = os.path.join(out, "obj_top")
     cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
            "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
-           "-CFLAGS", "-O1 -std=c++17", "--Mdir", mdir, "-o", "Vtb_top", "--top-module",
+           "-CFLAGS", "-std=c++17", "--Mdir", mdir, "-o", "Vtb_top", "--top-module",
            "tb_top", f"+define+{BUILD_DEFINE}", f"-I{os.path.join(ROOT, 'rtl')}",
            f"-I{top.TOP}"]
-    if netlist:
-        cmd += ["+define+RKS_GATE", os.path.join(ROOT, "rtl", "rks_pkg.sv"), netlist]
-        cmd += models
+    if netlists:
+        cmd += ["+define+RKS_GATE", os.path.join(ROOT, "rtl", "rks_pkg.sv")] + netlists
     else:
         cmd += ["-f", os.path.join(ROOT, "rtl", "rks_layout.f")]
     cmd += [os.path.join(top.TOP, source) for source in top.TB_SOURCES] + [library]
     if os.path.exists(mdir):
         shutil.rmtree(mdir)
-    say(f"INFO: verilating the testbench around {netlist or 'the RTL'}")
-    result, seconds = timed(cmd, os.path.join(out, "verilate.log"), cwd=ROOT)
+    say("INFO: verilating the testbench around " +
+        ("the flat netlists" if netlists else "the RTL"))
+    result, seconds, peak = measured(cmd, os.path.join(out, "verilate.log"), cwd=ROOT)
     if result.returncode != 0:
-        say("FAIL: verilator:\n" + "\n".join(result.stdout.splitlines()[-15:]))
+        say("FAIL: verilator:\n" + tail(result))
         return None
-    say(f"INFO: verilated in {seconds:.0f} s")
-    result, seconds = timed(["make", "-s", f"-j{jobs}", "-C", mdir, "-f", "Vtb_top.mk",
-                             "Vtb_top"], os.path.join(out, "compile.log"))
+    say(f"INFO: verilated in {seconds:.0f} s, peak {peak} MB")
+
+    # Compile the netlist's C++ without optimization. At -O1 gcc takes about five times as
+    # long over it, which the short simulation does not win back.
+    level = "-O0" if netlists else "-O1"
+    result, seconds, peak = measured(["make", "-s", f"-j{jobs}", "-C", mdir, "-f", "Vtb_top.mk",
+                                      f"OPT_FAST={level}", "Vtb_top"],
+                                     os.path.join(out, "compile.log"))
     if result.returncode != 0:
-        say("FAIL: C++ compile:\n" + "\n".join(result.stdout.splitlines()[-15:]))
+        say("FAIL: C++ compile:\n" + tail(result))
         return None
-    say(f"INFO: compiled in {seconds:.0f} s")
+    say(f"INFO: compiled at {level} in {seconds:.0f} s with {jobs} jobs, "
+        f"largest process {peak} MB")
     return os.path.join(mdir, "Vtb_top")
 
 
@@ -110,38 +245,46 @@ def run_top(binary, images, seed, out):
     say(f"INFO: running {TEST_NAME}: " + ", ".join(
         f"thread {t} {p}" for t, p in enumerate(TEST_PROGRAMS)))
     try:
-        result, seconds = timed(cmd, log, timeout=TEST_TIMEOUT)
+        result, seconds, peak = measured(cmd, log, timeout=TEST_TIMEOUT)
     except subprocess.TimeoutExpired:
         say(f"FAIL: {TEST_NAME}: wall-clock time-out after {TEST_TIMEOUT} s")
         return False
     lines = result.stdout.splitlines()
+    commits = 0
     for line in lines:
         if line.startswith(("INFO: thread", "ERROR")) or "Assertion failed" in line:
             say(f"  {line}")
+        match = re.match(r"INFO: thread \d+: (\d+) commits", line)
+        if match:
+            commits += int(match.group(1))
     verdict = [line for line in lines if line.startswith(("PASS:", "FAIL:"))]
-    say(f"INFO: {TEST_NAME} ran {seconds:.0f} s, log in {log}")
+    say(f"INFO: {TEST_NAME} ran {seconds:.0f} s, peak {peak} MB, {commits} commits compared "
+        f"with the reference model, log in {log}")
     if result.returncode != 0 or len(verdict) != 1:
         say(f"FAIL: {TEST_NAME}: no single verdict (exit code {result.returncode})")
+        return False
+    if commits == 0:
+        say(f"FAIL: {TEST_NAME}: no commit count in the log")
         return False
     say(f"{verdict[0].split(':')[0]}: {TEST_NAME}: {verdict[0].split(':', 1)[1].strip()}")
     return verdict[0].startswith("PASS")
 
 
 def reset_check(netlist, models, out):
-    """Icarus run of the netlist from unknown state through reset."""
+    """Icarus run of the netlist and the cell models from unknown state through reset."""
     binary = os.path.join(out, "reset_x.vvp")
     cmd = ["iverilog", "-g2012", f"-D{BUILD_DEFINE}", f"-I{os.path.join(ROOT, 'rtl')}",
            "-o", binary, os.path.join(ROOT, "rtl", "rks_pkg.sv"), netlist] + models + \
           [os.path.join(GATE, "tb_reset_x.sv")]
     say("INFO: compiling the reset check in Icarus")
-    result, seconds = timed(cmd, os.path.join(out, "reset_x_build.log"))
+    result, seconds, peak = measured(cmd, os.path.join(out, "reset_x_build.log"))
     if result.returncode != 0:
-        say("FAIL: iverilog:\n" + "\n".join(result.stdout.splitlines()[-15:]))
+        say("FAIL: iverilog:\n" + tail(result))
         return False
-    say(f"INFO: compiled in {seconds:.0f} s")
+    say(f"INFO: compiled in {seconds:.0f} s, peak {peak} MB")
     try:
-        result, seconds = timed(["vvp", "-n", binary], os.path.join(out, "reset_x.log"),
-                                timeout=3600)
+        result, seconds, peak = measured(["vvp", "-n", binary], os.path.join(out, "reset_x.log"),
+                                         timeout=3600)
     except subprocess.TimeoutExpired:
         say("FAIL: reset from X: wall-clock time-out")
         return False
@@ -153,37 +296,38 @@ def reset_check(netlist, models, out):
     if not verdict:
         say(f"FAIL: reset from X: no verdict (exit code {result.returncode})")
     ok = result.returncode == 0 and len(verdict) == 1 and verdict[0].startswith("PASS")
-    say(f"INFO: reset check ran {seconds:.0f} s")
+    say(f"INFO: reset check ran {seconds:.0f} s, peak {peak} MB")
     return ok
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--netlist",
-                        help="netlist to check instead of the synthesized layout build")
+    parser.add_argument("--synth", default=SYNTH,
+                        help="synthesis folder holding layout/ and layout_rks_*/ of make pnr")
     parser.add_argument("--rtl", action="store_true",
                         help="run the top-level test on the RTL instead of the netlist")
     parser.add_argument("--check", choices=["all", "top", "reset"], default="all")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "gate"))
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
 
     # Check the tools and inputs
     flow_home = os.environ.get("FLOW_HOME", "")
-    missing = [tool for tool in [top.CC, "gcc", "ar", "verilator", "iverilog", "vvp"]
-               if shutil.which(tool) is None]
+    missing = [tool for tool in [top.CC, "gcc", "ar", "make", "yosys", "verilator", "iverilog",
+                                 "vvp", "/usr/bin/time"] if shutil.which(tool) is None]
     for tool in missing:
         say(f"FAIL: missing tool {tool}")
-    if not os.path.isfile(os.path.join(flow_home, "Makefile")):
+    models = libraries = None
+    if os.path.isfile(os.path.join(flow_home, "Makefile")):
+        models = cell_models(flow_home)
+        libraries = liberty_files(flow_home)
+    else:
         say("FAIL: FLOW_HOME does not point at the OpenROAD flow scripts")
-    models = cell_models(flow_home) if flow_home else None
-    netlist = None
-    if not args.rtl:
-        netlist = os.path.abspath(args.netlist) if args.netlist else synthesized_netlist(out)
-    if missing or models is None or not (args.rtl or (netlist and os.path.exists(netlist))):
+    netlists = None if args.rtl else netlist_list(os.path.abspath(args.synth))
+    if missing or models is None or libraries is None or not (args.rtl or netlists):
         say("0 passed, 1 failed")
         return 1
 
@@ -192,7 +336,7 @@ def main():
         if args.rtl:
             say("FAIL: the reset check runs on the netlist only")
             failed += 1
-        elif reset_check(netlist, models, out):
+        elif reset_check(joined_netlist(netlists, out), models, out):
             passed += 1
         else:
             failed += 1
@@ -200,10 +344,14 @@ def main():
     if args.check in ("all", "top"):
         top.SLOTS = top.Slots(max(1, args.jobs))
         images = top.build_programs(os.path.join(out, "prog"))
-        models_lib = top.build_model(os.path.join(out, "lib"))
+        model = top.build_model(os.path.join(out, "lib"))
         binary = None
-        if images is not None and models_lib is not None:
-            binary = build_top(netlist, models, models_lib[0], out, args.jobs)
+        if images is not None and model is not None:
+            flat = None
+            if not args.rtl:
+                flat = flat_netlists(netlists, libraries, out, args.jobs)
+            if args.rtl or flat:
+                binary = build_top(flat, model[0], out, args.jobs)
         if binary and run_top(binary, images, args.seed, out):
             passed += 1
         else:

@@ -121,38 +121,42 @@ module tb_reset_x;
     return count;
   endfunction
 
-  // Report one control output that is not 0 or 1 in every bit
+  // Report one control output that is not 0 or 1 in every bit, or not 0 when
+  // it must be idle
   task automatic check(input string name, input logic [255:0] value, input int unsigned width,
-                       input string when);
+                       input string when, input bit idle);
     logic [255:0] mask;
     mask = (256'd1 << width) - 256'd1;
     checks++;
     if ($isunknown(value & mask)) begin
       errors++;
       $display("FAIL: %s: %s is unknown (%b)", when, name, value[63:0]);
+    end else if (idle && (value & mask) != '0) begin
+      errors++;
+      $display("FAIL: %s: %s is %0h, expected 0", when, name, value[63:0]);
     end
   endtask
 
   // Check every control output at the ports
-  task automatic check_controls(input string when);
-    check("dec_credit_o", 256'(dec_credit), $bits(dec_credit), when);
+  task automatic check_controls(input string when, input bit idle);
+    check("dec_credit_o", 256'(dec_credit), $bits(dec_credit), when, idle);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      check($sformatf("redirect_o[%0d].valid", t), 256'(redirect[t].valid), 1, when);
-      check($sformatf("st_release_o[%0d]", t), 256'(st_release[t]), 3, when);
+      check($sformatf("redirect_o[%0d].valid", t), 256'(redirect[t].valid), 1, when, idle);
+      check($sformatf("st_release_o[%0d]", t), 256'(st_release[t]), 3, when, idle);
     end
-    check("lsu_squash_o.valid", 256'(lsu_squash.valid), 1, when);
-    check("ld_valid_o", 256'(ld_valid), 1, when);
-    check("st_valid_o", 256'(st_valid), 1, when);
+    check("lsu_squash_o.valid", 256'(lsu_squash.valid), 1, when, idle);
+    check("ld_valid_o", 256'(ld_valid), 1, when, idle);
+    check("st_valid_o", 256'(st_valid), 1, when, idle);
 `ifdef RKS_FP
-    check("fp_valid_o", 256'(fp_valid), 2, when);
+    check("fp_valid_o", 256'(fp_valid), 2, when, idle);
 `endif
-    check("pready_o", 256'(pready), 1, when);
-    check("pslverr_o", 256'(pslverr), 1, when);
-    check("cmt_valid_o", 256'(cmt_valid), COMMIT_WIDTH, when);
+    check("pready_o", 256'(pready), 1, when, idle);
+    check("pslverr_o", 256'(pslverr), 1, when, idle);
+    check("cmt_valid_o", 256'(cmt_valid), COMMIT_WIDTH, when, idle);
     for (int w = 0; w < NUM_WB_TRACE; w++) begin
-      check($sformatf("wb_trace_o[%0d].valid", w), 256'(wb_trace[w].valid), 1, when);
+      check($sformatf("wb_trace_o[%0d].valid", w), 256'(wb_trace[w].valid), 1, when, idle);
     end
-    check("rename_trace_o.valid", 256'(rename_trace.valid), 1, when);
+    check("rename_trace_o.valid", 256'(rename_trace.valid), 1, when, idle);
   endtask
 
   // Clock
@@ -187,9 +191,15 @@ module tb_reset_x;
 
     // Hold reset with the clock running
     $display("INFO: reset asserted for %0d cycles, state starts unknown", ResetCycles);
-    repeat (ResetCycles) @(posedge clk);
+    repeat (ResetCycles - 2) @(posedge clk);
+
+    // Offer an APB read of ID in the last two reset cycles, which must not be taken
+    psel = 1'b1;
+    penable = 1'b1;
+    paddr = AddrId;
+    repeat (2) @(posedge clk);
     #0.2;
-    check_controls("in reset");
+    check_controls("in reset", 1'b1);
 
     // Show that the simulation did start from unknown state. Payload flops
     // have no reset, so some payload bits must still be unknown here.
@@ -200,33 +210,32 @@ module tb_reset_x;
       $display("FAIL: no payload bit is unknown in reset, so the state did not start unknown");
     end
 
-    // Release reset after an edge, as the integrator's synchronizer does
+    // Release reset after an edge, as the integrator's synchronizer does, and
+    // start an APB read of ID in the same cycle
     rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
     $display("INFO: reset released");
-
-    // Start an APB read of ID in the first cycle after reset
-    psel  = 1'b1;
-    paddr = AddrId;
-    @(posedge clk);
     #0.2;
-    check_controls("first cycle after reset");
-    penable = 1'b1;
+    check_controls("first cycle after reset", 1'b0);
 
     // Check every cycle until the read completes and a few beyond
-    for (int cycle = 2; cycle <= CheckCycles; cycle++) begin
+    for (int cycle = 1; cycle <= CheckCycles; cycle++) begin
       @(posedge clk);
       #0.2;
-      check_controls($sformatf("cycle %0d after reset", cycle));
+      check_controls($sformatf("cycle %0d after reset", cycle), 1'b0);
       if (psel && penable && pready === 1'b1) begin
         checks++;
         if (prdata !== IdValue || pslverr !== 1'b0) begin
           errors++;
           $display("FAIL: ID read gives 0x%h, error %b, expected 0x%h", prdata, pslverr, IdValue);
         end else begin
-          $display("INFO: ID read in cycle %0d gives 0x%h", cycle, prdata);
+          $display("INFO: ID read in cycle %0d after reset gives 0x%h", cycle, prdata);
         end
         psel = 1'b0;
         penable = 1'b0;
+      end else if (psel) begin
+        penable = 1'b1;
       end
     end
     if (psel) begin
