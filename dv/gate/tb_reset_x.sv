@@ -159,12 +159,14 @@ module tb_reset_x;
     check("rename_trace_o.valid", 256'(rename_trace.valid), 1, when, idle);
   endtask
 
-  // Clock
+  // Clock, held low until the first check in reset
+  logic clock_on;
   initial clk = 1'b0;
-  always #(HalfPeriod) clk = ~clk;
+  always #(HalfPeriod) clk = clock_on ? ~clk : 1'b0;
 
   initial begin
     // Hold every valid, request and interrupt input idle, payloads at zero
+    clock_on = 1'b0;
     rst_n = 1'b0;
     dec_valid = '0;
     dec_uop = '0;
@@ -189,8 +191,16 @@ module tb_reset_x;
     pwdata = '0;
     pstrb = '0;
 
+    // Check the outputs in reset before any clock edge. A control flop without
+    // an asynchronous reset is still unknown here, even if its input would be
+    // known by the first edge.
+    $display("INFO: reset asserted, state starts unknown, clock stopped");
+    #(4 * HalfPeriod);
+    check_controls("in reset before the first clock edge", 1'b1);
+
     // Hold reset with the clock running
-    $display("INFO: reset asserted for %0d cycles, state starts unknown", ResetCycles);
+    $display("INFO: clock started, reset held for %0d cycles", ResetCycles);
+    clock_on = 1'b1;
     repeat (ResetCycles - 2) @(posedge clk);
 
     // Offer an APB read of ID in the last two reset cycles, which must not be taken
