@@ -1501,24 +1501,9 @@ Gate-level checks
 ^^^^^^^^^^^^^^^^^
 
 ``make gate`` runs ``dv/gate/run_gate.py`` on the synthesized netlist of the
-layout build, once ``make pnr`` has synthesized it. The script joins the unit
-netlists into one file and simulates it with the ASAP7 cell models of the
-flow (``platforms/asap7/verilog/stdcell``, the RVT files and ``empty.v``).
-
-- The reset check (``dv/gate/tb_reset_x.sv``) runs in Icarus from unknown
-  state. It holds reset for eight cycles with every valid and request input
-  low, releases it after a clock edge and starts an APB read of ID in the
-  first cycle after reset. In reset and in each of the eight cycles after it,
-  every control output must be known: the decode credits, the redirect,
-  squash, issue and writeback-trace valids, the store releases, the commit
-  and rename valids, and the APB ready and error. The ID read must complete
-  with 0x524B0102. At least one payload bit (load, store, commit and
-  writeback traces, APB read data) must still be unknown in reset, to show
-  that the run did start from unknown state.
-- The top-level test builds the top-level testbench around the netlist in
-  Verilator and runs ``ilp`` on thread 0 and ``fp_kernels`` on thread 1,
-  checked commit by commit against the reference model. Add ``--rtl`` to run
-  the same test on the RTL of the layout build. The netlist has no unit
-  registers by name, so the testbench is built with ``RKS_GATE`` and leaves
-  the unit state counts that some test classes read at zero. ``gate_two``
-  does not read them.
+layout build, once ``make pnr`` has synthesized it. The reset check runs the
+unit netlists in Icarus with the ASAP7 cell models of the flow from unknown
+state, and every control output must be known in reset and after it. The
+top-level test ``gate_two`` runs in Verilator on the netlist flattened to the
+Liberty functions of its cells, checked commit by commit against the reference
+model. Verification, Gate-level checks, gives the procedure and figures.

@@ -1479,6 +1479,134 @@ are not counted. A JAL older than the thread's previous redirect is not
 counted either. The count is therefore a lower bound, unless the mispredict
 of another uop of the thread redirects to the same target.
 
+Gate-level checks
+-----------------
+
+``make gate`` checks the synthesized netlist of the layout build (two threads
+with FP), which ``make pnr`` writes to ``build/syn`` in its first step. It runs
+two checks outside CI. Both fail when a tool, the flow's cell libraries or a
+netlist named in a ``netlists.txt`` is missing. To check a copy of another
+synthesis folder, give it with ``dv/gate/run_gate.py --synth``. The netlist
+names in each ``netlists.txt`` are then read relative to the folder of the list.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset check (``dv/gate/tb_reset_x.sv``) joins the unit netlists and runs
+them in Icarus with the ASAP7 RVT cell models of the flow
+(``platforms/asap7/verilog/stdcell``, the RVT files and ``empty.v``), so every
+flop starts unknown. Reset is asserted with the clock stopped and every valid
+and request input low, and the outputs are checked before the first clock
+edge. A control flop without an asynchronous reset is still unknown there,
+even when its input would be known by the first edge. The clock then runs for
+eight cycles in reset. In the last two of them an APB read of ID is offered
+with ``psel_i`` and ``penable_i`` high, and it must not be taken. Reset is
+released after a clock edge, and an APB read of ID starts in the same cycle.
+
+Every control output is checked twice in reset (before the first clock edge
+and after the eight cycles), in the first cycle after reset and in each of the
+eight cycles after that:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - In reset
+     - After reset
+   * - ``dec_credit_o`` (every bit)
+     - 0
+     - Known
+   * - ``redirect_o[t].valid``, ``st_release_o[t]`` of every thread
+     - 0
+     - Known
+   * - ``lsu_squash_o.valid``, ``ld_valid_o``, ``st_valid_o``, ``fp_valid_o``
+     - 0
+     - Known
+   * - ``pready_o``, ``pslverr_o``
+     - 0
+     - Known
+   * - ``cmt_valid_o``, ``wb_trace_o[i].valid``, ``rename_trace_o.valid``
+     - 0
+     - Known
+
+These are every valid, ready, credit, release and error output at the ports.
+Payload outputs are not checked, because they are qualified by a valid. The ID
+read must complete with ``0x524B0102`` and no error within those cycles. At least one payload bit
+(load and store requests, commit and writeback traces, APB read data) must
+still be unknown in reset, to show that the run did start from unknown state.
+The check counts 232 comparisons. A copy of the netlist with the asynchronous
+reset of the ``pready_o`` flop tied off, a deliberate test fault, fails the
+check before the first clock edge and passes every later one.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level test ``gate_two`` runs ``ilp`` on thread 0 and ``fp_kernels`` on
+thread 1, from random initial state, checked commit by commit against the
+reference model as in ``make test``. The script prints the number of commits
+compared. On the netlist it ran 39,730 cycles and compared 20,712 commits
+(11,314 on thread 0 and 9,398 on thread 1), with the same commit and cycle
+counts of each thread as the RTL of the layout build.
+
+A Verilator build of the netlist with the timing-annotated cell models had not
+finished verilating after 27 minutes and 5.5 GB, so each netlist file is first
+flattened in its own Yosys run. Yosys reads the typical-corner Liberty files of
+the ASAP7 RVT cells (groups AO, INVBUF, OA, SIMPLE and SEQ) with ``read_liberty
+-ignore_miss_func``, which builds every cell from its Liberty function and
+flip-flop group. It then flattens the cells into the unit and simplifies the
+result with constant folding, merging of identical gates and removal of unused
+logic (``opt -fast`` without enable or synchronous-reset extraction). In these
+netlists that removes the never-active clear input of each set-reset flop and
+the unused inverted output of each flop. Instances of other units and of parts
+stay as they are. A cell with no Liberty function is left unflattened, and the
+run stops on it. A flat file is reused while its netlist and script are
+unchanged.
+
+Verilator builds the testbench around the flat files with ``RKS_GATE`` defined.
+The netlist has no unit registers by name, so ``tb_top`` then leaves the unit
+state counts at zero, and ``gate_two`` does not read them. The C++ of the
+netlist is compiled at ``-O0``, because gcc takes about five times as long at
+``-O1``. ``JOBS`` sets the parallel Yosys runs and C++ compile jobs, and each
+Yosys run takes up to 1.2 GB. Add ``--rtl`` to run the same test on the RTL of
+the layout build.
+
+Figures of one run on an eight-core machine shared with other jobs, with
+``JOBS=2``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - Flattening, 535,401 cells in 27 files
+     - 1,074 s
+     - 1.2 GB per Yosys run
+   * - Verilator
+     - 1,195 s
+     - 7.1 GB
+   * - C++ compile, 250 MB in 306 files
+     - 1,599 s
+     - 0.6 GB per compile job
+   * - ``gate_two``
+     - 417 s
+     - 48 MB
+   * - Reset check, Icarus compile
+     - 259 s
+     - 5.6 GB
+   * - Reset check, Icarus run
+     - 149 s
+     - 2.0 GB
+
+Limitations
+~~~~~~~~~~~
+
+Both checks run without delays. Verilator has two states, so unknown values
+are seen only in the reset check. The two checks take the cell functions from
+different sources (Liberty in Verilator, the Verilog cell models in Icarus),
+and the two sources are not compared with each other. The top-level test runs
+one pair of programs on one seed.
+
 Formal checks
 -------------
 
