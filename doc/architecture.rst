@@ -1501,9 +1501,11 @@ Gate-level checks
 ^^^^^^^^^^^^^^^^^
 
 ``make gate`` runs ``dv/gate/run_gate.py`` on the synthesized netlist of the
-layout build, once ``make pnr`` has synthesized it. The reset check runs the
-unit netlists in Icarus with the ASAP7 cell models of the flow from unknown
-state, and every control output must be known in reset and after it. The
-top-level test ``gate_two`` runs in Verilator on the netlist flattened to the
-Liberty functions of its cells, checked commit by commit against the reference
-model. Verification, Gate-level checks, gives the procedure and figures.
+layout build, once ``make pnr`` has synthesized it. A cell check compares the
+Liberty function of every cell type in the netlist with the flow's Verilog
+model of the cell. The reset check runs the unit netlists in Icarus with the
+ASAP7 cell models of the flow from unknown state, and every control output must
+be known in reset and after it. The top-level test ``gate_two`` runs in
+Verilator on the netlist flattened to the Liberty functions of its cells,
+checked commit by commit against the reference model. Verification, Gate-level
+checks, gives the procedure and figures.

@@ -1484,10 +1484,23 @@ Gate-level checks
 
 ``make gate`` checks the synthesized netlist of the layout build (two threads
 with FP), which ``make pnr`` writes to ``build/syn`` in its first step. It runs
-two checks outside CI. Both fail when a tool, the flow's cell libraries or a
+three checks outside CI. Each fails when a tool, the flow's cell libraries or a
 netlist named in a ``netlists.txt`` is missing. To check a copy of another
 synthesis folder, give it with ``dv/gate/run_gate.py --synth``. The netlist
 names in each ``netlists.txt`` are then read relative to the folder of the list.
+
+Cell functions
+~~~~~~~~~~~~~~
+
+The top-level test simulates the cells by their Liberty functions and the
+reset check by the flow's Verilog cell models, so the two descriptions are
+first compared. For every cell type used in the netlist (75 in this one), both
+are simulated side by side in Icarus: a combinational cell over every input
+combination, and a flip-flop over a fixed random sequence of 400 steps that
+changes one input at a time, its set and reset included. Every output must be
+equal, unknown values included. The check counts 1,808 comparisons. A copy of
+the Liberty flop with its data or its reset value inverted, a deliberate test
+fault, fails it.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1567,8 +1580,8 @@ The netlist has no unit registers by name, so ``tb_top`` then leaves the unit
 state counts at zero, and ``gate_two`` does not read them. The C++ of the
 netlist is compiled at ``-O0``, because gcc takes about five times as long at
 ``-O1``. ``JOBS`` sets the parallel Yosys runs and C++ compile jobs, and each
-Yosys run takes up to 1.2 GB. Add ``--rtl`` to run the same test on the RTL of
-the layout build.
+Yosys run takes up to 1.2 GB. Add ``--rtl --check top`` to run the same test on
+the RTL of the layout build.
 
 Figures of one run on an eight-core machine shared with other jobs, with
 ``JOBS=2``:
@@ -1601,11 +1614,10 @@ Figures of one run on an eight-core machine shared with other jobs, with
 Limitations
 ~~~~~~~~~~~
 
-Both checks run without delays. Verilator has two states, so unknown values
-are seen only in the reset check. The two checks take the cell functions from
-different sources (Liberty in Verilator, the Verilog cell models in Icarus),
-and the two sources are not compared with each other. The top-level test runs
-one pair of programs on one seed.
+Every check runs without delays. Verilator has two states, so unknown values
+are seen only in the reset check. The top-level test runs one pair of programs
+on one seed. The flop sequences of the cell check are random, so a difference
+in a rare order of set, reset and clock changes can be missed.
 
 Formal checks
 -------------

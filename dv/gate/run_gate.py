@@ -300,13 +300,101 @@ def reset_check(netlist, models, out):
     return ok
 
 
+def cell_check(netlists, libraries, models, out):
+    """Liberty function of every cell type in the netlist against the flow's cell model.
+
+    Both descriptions of each cell are simulated side by side in Icarus: a combinational
+    cell over every input combination, a flip-flop over a fixed random sequence that
+    changes one input at a time.
+    """
+    folder = os.path.join(out, "cells")
+    os.makedirs(folder, exist_ok=True)
+    types = set()
+    for path in netlists:
+        with open(path) as handle:
+            types |= set(re.findall(r"^\s+(\w+_ASAP7_75t_R)\s", handle.read(), re.M))
+    types = sorted(types)
+    say(f"INFO: comparing the Liberty functions of {len(types)} cell types with their models")
+
+    # Write the Liberty cells of the netlist under their own names
+    liberty_cells = os.path.join(folder, "liberty_cells.v")
+    script = "".join(f"read_liberty -ignore_miss_func {library}\n" for library in libraries)
+    script += "opt_clean\n" + "".join(f"rename {cell} liberty_{cell}\n" for cell in types)
+    script += f"select liberty_*\nwrite_verilog -noattr -selected {liberty_cells}\n"
+    with open(os.path.join(folder, "liberty_cells.ys"), "w") as handle:
+        handle.write(script)
+    result = top.run(["yosys", "-q", "-s", os.path.join(folder, "liberty_cells.ys")],
+                     log=os.path.join(folder, "yosys.log"))
+    if result.returncode != 0:
+        say("FAIL: yosys:\n" + tail(result))
+        return False
+    with open(liberty_cells) as handle:
+        text = handle.read()
+
+    # Instantiate both descriptions of each cell on one input vector
+    lines = ["`timescale 1ns / 10ps", "module tb_cells;", "  int unsigned checks = 0;",
+             "  int unsigned errors = 0;"]
+    tests = []
+    for index, cell in enumerate(types):
+        body = re.search(rf"^module liberty_{cell}\(.*?^endmodule", text, re.M | re.S)
+        if not body:
+            say(f"FAIL: no Liberty function of {cell}")
+            return False
+        inputs = re.findall(r"^\s+input (\w+);", body.group(0), re.M)
+        outputs = re.findall(r"^\s+output (\w+);", body.group(0), re.M)
+        width = max(1, len(inputs))
+        lines.append(f"  reg [{width - 1}:0] in_{index};")
+        pins = [f".{pin}(in_{index}[{bit}])" for bit, pin in enumerate(inputs)]
+        for side in ("model", "liberty"):
+            lines.append(f"  wire [{len(outputs) - 1}:0] {side}_{index};")
+            ports = pins + [f".{pin}({side}_{index}[{bit}])" for bit, pin in enumerate(outputs)]
+            name = cell if side == "model" else f"liberty_{cell}"
+            lines.append(f"  {name} u_{side}_{index} ({', '.join(ports)});")
+        compare = (f"checks++; if (model_{index} !== liberty_{index}) begin errors++; "
+                   f"$display(\"FAIL: {cell}: inputs %b, model %b, Liberty %b\", in_{index}, "
+                   f"model_{index}, liberty_{index}); end")
+        if "CLK" in inputs:
+            tests.append(f"    in_{index} = '0; #1; {compare}\n"
+                         f"    repeat (400) begin in_{index}[$urandom % {len(inputs)}] ^= 1'b1; "
+                         f"#1; {compare} end")
+        else:
+            tests.append(f"    for (int value = 0; value < {2 ** len(inputs)}; value++) begin "
+                         f"in_{index} = value; #1; {compare} end")
+    lines += ["  initial begin"] + tests + [
+        '    if (errors == 0) $display("PASS: cell functions: %0d checks", checks);',
+        '    else $display("FAIL: cell functions: %0d of %0d checks failed", errors, checks);',
+        "    $finish;", "  end", "endmodule"]
+    bench = os.path.join(folder, "tb_cells.sv")
+    with open(bench, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    # Run both descriptions in Icarus
+    binary = os.path.join(folder, "tb_cells.vvp")
+    result = top.run(["iverilog", "-g2012", "-o", binary, bench, liberty_cells] + models,
+                     log=os.path.join(folder, "build.log"))
+    if result.returncode != 0:
+        say("FAIL: iverilog:\n" + tail(result))
+        return False
+    result = top.run(["vvp", "-n", binary], log=os.path.join(folder, "run.log"))
+    lines = result.stdout.splitlines()
+    for line in lines[:20]:
+        if line.startswith("FAIL"):
+            say(line)
+    verdict = [line for line in lines if re.match(r"(PASS|FAIL): cell functions", line)]
+    if result.returncode != 0 or len(verdict) != 1:
+        say(f"FAIL: cell functions: no verdict (exit code {result.returncode})")
+        return False
+    say(verdict[0])
+    return verdict[0].startswith("PASS")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--synth", default=SYNTH,
                         help="synthesis folder holding layout/ and layout_rks_*/ of make pnr")
     parser.add_argument("--rtl", action="store_true",
                         help="run the top-level test on the RTL instead of the netlist")
-    parser.add_argument("--check", choices=["all", "top", "reset"], default="all")
+    parser.add_argument("--check", choices=["all", "cells", "top", "reset"], default="all")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "gate"))
     parser.add_argument("--jobs", type=int, default=2)
@@ -332,6 +420,15 @@ def main():
         return 1
 
     passed = failed = 0
+    if args.check in ("all", "cells"):
+        if args.rtl:
+            say("FAIL: the cell check runs on the netlist only")
+            failed += 1
+        elif cell_check(netlists, libraries, models, out):
+            passed += 1
+        else:
+            failed += 1
+
     if args.check in ("all", "reset"):
         if args.rtl:
             say("FAIL: the reset check runs on the netlist only")
