@@ -1447,22 +1447,28 @@ unit of ``RKS_UNITS`` is placed and routed alone, flat with its parts, from
 the same ``syn/config.mk`` and ``syn/rks.sdc``. ``rks_top`` itself is only
 wiring between the units and is not laid out. The README gives the counts.
 
-A unit run is timed with half of the period at every data port, as
-``syn/rks.sdc`` sets for any top other than ``rks_top``, and with the RN0
-pick and rename-buffer need splits at those ports. The budgets of the two
-units at a port add up to one period, so a unit that meets them also meets
-the cross-unit path in the linked top. Note that a path from an input port
-straight to an output port of the same unit has no budget left under this
-split, because both halves are given away to the neighbours. Such a path
-fails its unit run even where the linked path meets timing. A unit run can
-pass only when every path from an input port ends at a flop of the unit, or
-when its ports have a split of their own in the SDC, as the RN0 pick has.
+A unit run takes its port delays from the linked timing of the whole layout
+build. ``syn/budget.tcl`` links the synthesized netlists of the top, the units
+and their parts in OpenSTA, with the constraints of ``rks_top``, and writes
+one file a unit. Each input port gets the arrival of its net in the linked
+design as its maximum input delay, and each output port gets the period, less
+the setup uncertainty, less the required time of its net, as its maximum
+output delay. A unit run therefore sees at its ports the slack of the linked
+design, also on a path that passes through a unit with no flop on it (such as
+``squash_i`` to ``pick_o`` in rks_disp or ``ex_opnd_i`` to ``br_ex_o`` in
+rks_exu), which half of the period on each side would leave with no time. A
+delay is capped at half of the period, because before layout a net that fans
+out to thousands of flops has no buffer tree. A port with no timed path, such
+as an unused bit, keeps half of the period.
 
-Hold at a unit input is timed from a launch at the ideal clock edge (20 ps
-after it), while the flops of the unit are clocked after the insertion delay
-of its own clock tree. The flow therefore adds about that delay in hold
-buffers to every path from an input port to a flop, although the launching
-flop of the neighbour sits behind a clock tree of its own in the linked top.
+The ports of a unit run are timed from a virtual clock, ``port_clk``, with a
+source latency of 120 ps, a little below the clock tree insertion delay of
+the smaller units (130 to 160 ps). The flops of a neighbour sit behind a
+clock tree like the unit's own, so timing a port from the ideal clock edge
+would ask the flow for about the unit's insertion delay in hold buffers on
+every path from an input port to a flop. The minimum delays stay as in
+``make synth`` (20 ps into an input, -10 ps at an output), measured from that
+clock.
 
 Running the layout
 ^^^^^^^^^^^^^^^^^^
@@ -1473,9 +1479,13 @@ Running the layout
    the layout build as ``make synth`` does, and ``syn/link.sh`` times them
    linked (``build/syn/layout/summary.txt``). The step is skipped when the
    netlists are newer than every file in ``rtl/``.
+#. ``syn/budget.tcl`` writes the port delays of every unit from the linked
+   netlists to ``build/pnr/budgets``, unless they are newer than the
+   synthesis summary.
 #. The stock flow takes each unit from its netlists (the unit and its parts,
    as listed in its ``netlists.txt``, given as ``SYNTH_NETLIST_FILES`` with
-   ``DESIGN_NAME`` set to the unit) through floorplan, placement, clock tree
+   ``DESIGN_NAME`` set to the unit, and its budget file as
+   ``RKS_BUDGET_SDC``) through floorplan, placement, clock tree
    synthesis, global and detailed route and the final report, in
    ``build/pnr/rks_<unit>``. The units run smallest first, ``RKS_PNR_JOBS``
    at a time (1 unless you set it) on ``NUM_CORES`` cores each (2 unless you

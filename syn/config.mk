@@ -61,6 +61,9 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT   = 100
 
+# Port budgets of a unit layout run, written by make pnr (empty in make synth)
+export RKS_BUDGET_SDC ?=
+
 # The final report also writes the slack of each corner and the unrouted nets.
 # Repair after global route and the last-gasp repair are skipped to bound the
 # run time, so setup and hold are repaired after placement and clock tree

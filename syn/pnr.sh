@@ -59,6 +59,37 @@ for unit in $units; do
 done
 order=$(printf '%s\n' "${sized[@]}" | sort -n | awk '{ print $2 }')
 
+# Write each unit's port budgets from the linked timing of the whole layout
+# build, so that a unit run sees at its ports the slack of the linked design
+setting() {
+  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" RKS_BUILD=layout \
+    "print-$1" | sed -n "s/^$1: //p"
+}
+budgets=$out/budgets
+if [ ! -s "$budgets/done.txt" ] || [ "$syn/layout/summary.txt" -nt "$budgets/done.txt" ]; then
+  linked=()
+  for dir in "$syn/layout" $(printf "$syn/layout_rks_%s " $(setting RKS_UNITS)); do
+    [ -s "$dir/netlists.txt" ] || fail "no netlist list in $dir"
+    while read -r netlist; do
+      [ -s "$netlist" ] || fail "missing netlist $netlist"
+      linked+=("$netlist")
+    done <"$dir/netlists.txt"
+  done
+  echo "pnr: writing the port budgets from ${#linked[@]} linked netlists"
+  rm -rf "$budgets"
+  mkdir -p "$out"
+  RKS_BUDGETS=$budgets RKS_NETLISTS="${linked[*]}" RKS_SDC=$root/syn/rks.sdc \
+    RKS_WC_LIBS=$(setting WC_LIB_FILES) RKS_BC_LIBS=$(setting BC_LIB_FILES) \
+    sta -no_init -no_splash -exit "$root/syn/budget.tcl" >"$out/budgets.log" 2>&1 || {
+    tail -5 "$out/budgets.log"
+    fail "the port budgets could not be written, see $out/budgets.log"
+  }
+  date >"$budgets/done.txt"
+fi
+for unit in $units; do
+  [ -s "$budgets/rks_$unit.sdc" ] || fail "no port budgets for rks_$unit in $budgets"
+done
+
 # Lay out one unit from its netlists and its own copy of the sources
 layout() {
   local unit=$1 dir=$syn/layout_rks_$1 work=$out/rks_$1 began netlists
@@ -69,7 +100,7 @@ layout() {
   echo "pnr: start rks_$unit, log in $work/flow.log"
   if make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
     RKS_BUILD=layout RKS_TOP="rks_$unit" RKS_ROOT="$dir/src" NUM_CORES="$cores" \
-    SYNTH_NETLIST_FILES="$netlists" finish >>"$work/flow.log" 2>&1; then
+    RKS_BUDGET_SDC="$budgets/rks_$unit.sdc" SYNTH_NETLIST_FILES="$netlists" finish >>"$work/flow.log" 2>&1; then
     echo "pnr: done rks_$unit in $(( ($(date +%s) - began + 59) / 60 )) min"
   else
     echo "pnr: FAIL rks_$unit after $(( ($(date +%s) - began + 59) / 60 )) min, see $work/flow.log"
@@ -78,7 +109,7 @@ layout() {
   fi
 }
 export -f layout
-export root out syn cores FLOW_HOME
+export root out syn cores budgets FLOW_HOME
 
 # Run the units, smallest first
 mkdir -p "$out"
