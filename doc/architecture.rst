@@ -161,6 +161,17 @@ cycle its result will use, and a select whose cycle is taken is not made.
 Only one divide is in flight. rks_iq keeps the divider busy for the whole
 latency, also after a squash of the divide.
 
+A multiply selected in *n* claims the WB cycle that a single-cycle uop
+selected in *n* + 2 needs, so three dependent multiply chains, each selecting
+every third cycle, could take every cycle a single-cycle ALU2 uop needs. To
+avoid that starvation, INT1 selects no multiply in the cycle after one in
+which a ready single-cycle ALU2 uop found its write slot taken (the flop
+``mul_hold_q``). Such a uop is then refused at most four cycles in a row:
+three by multiplies selected before the hold acts and one by a divide. The
+assertion ``a_alu2_slot_wait_bounded`` checks this bound. The hold lasts only
+while the refusals go on, so multiplies are delayed by a few cycles and are
+never starved.
+
 .. list-table:: Memory and FP ports
    :header-rows: 1
 
@@ -576,7 +587,10 @@ load shadow.
 
 While ``fill_pending_i`` is high, rks_iq selects no load, so a load-issue cycle
 is empty four cycles after the input rises and the LSU can deliver its fill in
-the matching result cycle.
+the matching result cycle. The input arrives late in the cycle, so the memory
+queue applies it to the load port's grant after the age-matrix select and
+never to the requests. The other queues do not read it, and it has no path to
+the wakeups or to the ready bits and load-dependency vectors of any queue.
 
 Load-hit speculation and replay
 -------------------------------

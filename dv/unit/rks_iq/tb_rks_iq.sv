@@ -960,6 +960,43 @@ module tb_rks_iq;
     drain();
   endtask
 
+  // Three dependent multiply chains select on ALU2 in every cycle, so every
+  // write slot of a single-cycle ALU2 uop is claimed two cycles ahead. The
+  // uop must still reach RR within its bound of slot refusals.
+  task automatic case_alu2_three_chains();
+    localparam int ChainLength = 4;
+    localparam int Chains = 3;
+    // DS, four refusals, the select and RR
+    localparam int WaitMax = 6;
+    pr_t     chain [Chains][ChainLength];
+    pr_t     a;
+    tb_uop_c ua;
+    longint  waited;
+    $display("INFO: directed: single-cycle ALU2 uop beside three multiply chains");
+    for (int c = 0; c < Chains; c++) begin
+      for (int k = 0; k < ChainLength; k++) begin
+        chain[c][k] = alloc_reg(RC_INT);
+        plan_uops.push_back(plain(UC_MUL, PORT_ALU2, (k == 0) ? ready_reg() : chain[c][k-1], '0,
+                                  chain[c][k]));
+      end
+      dispatch(tid_t'((c + 1) % NUM_THREADS));
+    end
+    a = alloc_reg(RC_INT);
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU2, ready_reg(), ready_reg(), a));
+    dispatch(0);
+    ua = find(0, a);
+    repeat (3 * Chains * ChainLength) step();
+    if (ua == null || ua.issues == 0) begin
+      fail("single-cycle ALU2 uop beside three multiply chains was not selected");
+    end else begin
+      waited = ua.first_issue - ua.ds_cycle;
+      $display("INFO: single-cycle ALU2 uop reached RR %0d cycles after DS (bound %0d)", waited,
+               WaitMax);
+      if (waited > WaitMax) fail("single-cycle ALU2 uop waited too long beside multiply chains");
+    end
+    drain();
+  endtask
+
   // Nine uops woken in one cycle by an FP result need more integer read ports
   // than the ALU uops leave, so the load, store and FP parts are passed over
   // together, and busy ALU ports are lent to them
@@ -1027,6 +1064,7 @@ module tb_rks_iq;
     case_nonspec_waits();
     case_alu2_slots();
     case_alu2_gated_wait();
+    case_alu2_three_chains();
     case_port_contention();
     hold_ds = 1'b0;
 
