@@ -744,13 +744,20 @@ cases.
        ports do, and thread 0 stops renaming. This does not depend on the
        read-port rule.
      - high
-     - None in this change. A fix would select no multiply on ALU2 in the
-       cycle in which the oldest ready single-cycle ALU2 uop is refused its
-       write slot, or in the next one.
-     - None yet, listed in the README's known issues. The rks_iq unit
-       test's directed case with two multiply chains reports the wait of a
-       single-cycle ALU2 uop (11 cycles from DS to RR), because its free
-       write-slot cycles are those in which an older multiply is selected.
+     - Fixed. INT1 selects no multiply in the cycle after one in which a
+       ready single-cycle ALU2 uop found its write slot taken (flop
+       ``mul_hold_q``). The uop is refused at most four cycles in a row,
+       three times by multiplies selected before the hold acts and once by
+       a divide, and is then selected unless an older uop of its port
+       requests or it needs a lent read port.
+     - Assertion ``a_alu2_slot_wait_bounded`` (at most four refusals in a
+       row). The rks_iq unit test's directed case with three multiply
+       chains, which fails on the earlier RTL (the uop reached RR 14 cycles
+       after DS) and passes with the fix (4 cycles, bound 6). The
+       two-chain case now reports 5 cycles from DS to RR instead of 11.
+       Top-level ``alu_alone``, ``alumem_target``, ``ilp_alone`` and
+       ``random1_alone`` in both builds, ``mix_four`` and ``fair_alu_deps``,
+       with unchanged throughput figures
    * - R8-6
      - The pipeline model of the replay rules still allows one RR refusal per
        load, which no longer happens, and does not delay a load's select by
@@ -785,3 +792,41 @@ cases.
        budget. The worst paths overall run from ``ld_cancel_i`` (management
        build ``ld_clear_i``) to ``wakeup_o``, −1,358 ps (management build
        −1,354 ps), against the port budgets.
+   * - R8-8
+     - ``make synth`` at full size, with the units linked at ``rks_top``,
+       missed setup by 484 ps (management build 388 ps). Every one of the
+       ten worst paths ran from ``ld_fill_pending_i``, which the SDC gives
+       40% of the cycle, through the load gate of the requests. Synthesis
+       cannot tell that INT0, INT1 and FP hold no load, so the input also
+       entered their requests and ALU selects, and through ``wakeup_o`` it
+       reached the load-dependency vectors of all four queues and the ready
+       bits and vectors of rks_prf.
+     - high
+     - Fixed, with the bound of the LSU load port unchanged (``ld_valid_o``
+       low in *c* + 3 at the latest). The requests no longer read the
+       input. The memory queue clears the load port's grant after the
+       age-matrix select, which selects nothing in that cycle, exactly as
+       before. The other queues do not read it. A flop on the input would
+       have moved the bound to *c* + 4.
+     - Unit synthesis of rks_iq at full size: from ``fill_pending_i`` +154 ps
+       against the unit input budget, into the release count, with no path
+       to ``wakeup_o`` or to any queue's ready bits and vectors. Linked with
+       the rks_prf netlist of the last ``make synth``, the input meets by
+       404 ps, it has no path into rks_prf, and the ready bits and vectors
+       of rks_prf meet by 432 ps. Top-level ``fill_starve`` in both builds,
+       whose LSU model checks the *c* + 3 bound, rks_iq unit test
+       (fill-pending in random traffic, against the unit model)
+   * - R8-9
+     - After R8-5 and R8-8, rks_iq synthesized alone at full size meets
+       setup by 175 ps flop to flop, 66 ps less than before. The path runs
+       from the FP divider count through FP port 1's write-slot gate into
+       the requests and select of INT1, then through ``wakeup_o`` into
+       INT1's load-dependency vectors. Every queue decodes the gates of
+       every port from the entry's port field, so synthesis keeps gates that
+       a queue can never use. The worst path from flops to ``wakeup_o``
+       leaves the unit 243 ps late for its half of the cycle.
+     - low
+     - None in this change. A fix would decode each write-slot gate only in
+       the queue that holds its port, chosen by the queue's parameters, so
+       the FP divider count would reach only the FP queue.
+     - Unit synthesis of rks_iq at full size (above)
