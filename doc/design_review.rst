@@ -808,9 +808,10 @@ cases.
        age-matrix select, which selects nothing in that cycle, exactly as
        before. The other queues do not read it. A flop on the input would
        have moved the bound to *c* + 4.
-     - Unit synthesis of rks_iq at full size: from ``fill_pending_i`` +154 ps
-       against the unit input budget, into the release count, with no path
-       to ``wakeup_o`` or to any queue's ready bits and vectors. Linked with
+     - Unit synthesis of rks_iq: from ``fill_pending_i`` +154 ps at full
+       size (management build +226 ps) against the unit input budget, into
+       the release count, with no path to ``wakeup_o`` or to any queue's
+       ready bits and vectors. Linked with
        the rks_prf netlist of the last ``make synth``, the input meets by
        404 ps, it has no path into rks_prf, and the ready bits and vectors
        of rks_prf meet by 432 ps. Top-level ``fill_starve`` in both builds,
@@ -818,7 +819,8 @@ cases.
        (fill-pending in random traffic, against the unit model)
    * - R8-9
      - After R8-5 and R8-8, rks_iq synthesized alone at full size meets
-       setup by 175 ps flop to flop, 66 ps less than before. The path runs
+       setup by 175 ps flop to flop, 66 ps less than before (management
+       build +240 ps, 49 ps less, from the divider count). The path runs
        from the FP divider count through FP port 1's write-slot gate into
        the requests and select of INT1, then through ``wakeup_o`` into
        INT1's load-dependency vectors. Every queue decodes the gates of
