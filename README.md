@@ -65,7 +65,9 @@ These are built and covered by the tests below.
   thread park and unpark by drain.
 - Four 16-entry issue queues with age-matrix select and back-to-back
   single-cycle wakeup, load-hit speculation with selective replay of the
-  dependency tree, a shared ALU2 write port scheduled by reservation.
+  dependency tree, a shared ALU2 write port scheduled by reservation, with
+  multiplies held back for a cycle after a single-cycle uop is refused its
+  write slot.
 - RV64F and RV64D end to end in the full build: FP loads and stores with
   NaN-boxing, both FP ports with the resolved rounding mode (the field or
   frm), results to the FP or integer file, fflags accrued at commit,
@@ -208,23 +210,24 @@ revision: every unit and part synthesized alone at full size, `rks_top`
 synthesized with the units as black boxes, and `syn/link.sh` timing each
 build as one design. The units were run one by one and in parallel by hand,
 as `syn/build.sh` does, on a shared machine, and then linked with
-`syn/link.sh full` and `syn/link.sh mgmt`.
+`syn/link.sh full` and `syn/link.sh mgmt`. rks_iq and rks_rob were
+synthesized again after their last changes, and the netlists of the other
+units come from runs on RTL that has not changed since.
 
 | Figure | Full build | Management build |
 | --- | --- | --- |
-| Worst setup slack, slow corner | -484.4 ps (missed) | -388.3 ps (missed) |
-| Setup TNS, violating endpoints | -1,069,483 ps, 5,401 | -494,283 ps, 2,302 |
-| Worst setup path | `ld_fill_pending_i` into the MEM queue of rks_iq | `ld_fill_pending_i` into the INT1 queue of rks_iq |
-| Worst flop-to-flop setup slack | -312.5 ps (inside rks_rob, `head_o` to `outst_q`) | +157.5 ps |
+| Worst setup slack, slow corner | +49.5 ps (met) | +173.2 ps (met) |
+| Setup TNS, violating endpoints | 0 ps, none | 0 ps, none |
+| Worst setup path | `res_miss_q` of rks_replay into the INT1 load-dependency vectors of rks_iq | `res_miss_q` of rks_replay into the INT0 load-dependency vectors of rks_iq |
 | Worst hold slack, fast corner | -14.7 ps, 255 endpoints (inputs into flops) | -14.7 ps, 110 endpoints (inputs into flops) |
-| Total cells, area | 1,533,672 cells, 180,189 um2 | 638,949 cells, 77,169 um2 |
+| Total cells, area | 1,561,120 cells, 182,368 um2 | 647,731 cells, 77,904 um2 |
 | rks_alloc share of area | 0.36% (limit 3%) | 0.54% (the limit applies to the full build) |
 
 | Unit | Full cells | Full area (um2) | Management cells | Management area (um2) |
 | --- | --- | --- | --- | --- |
 | rks_prf | 523,932 | 59,580.4 | 167,571 | 18,634.6 |
-| rks_rob | 372,459 | 42,297.3 | 130,286 | 15,774.9 |
-| rks_iq | 222,876 | 29,108.6 | 149,342 | 19,733.9 |
+| rks_rob | 390,640 | 43,919.3 | 129,716 | 15,777.7 |
+| rks_iq | 232,143 | 29,665.3 | 158,694 | 20,466.6 |
 | rks_rename | 221,469 | 24,655.1 | 89,727 | 10,164.9 |
 | rks_ckpt | 111,562 | 14,571.6 | 40,885 | 5,325.7 |
 | rks_exu | 44,184 | 5,444.3 | 44,640 | 5,481.5 |
@@ -243,21 +246,23 @@ stock OpenROAD flow on ASAP7 at 400 MHz, from the same `syn/config.mk` and
 and FP, at the smallest sizes that keep two threads with 31 renamed integer
 registers each: 72 integer and 72 FP registers, a 16-entry ROB, four
 checkpoints, and four entries in every issue queue, rename buffer, LQ and SQ.
-Two threads keep the thread pick, the ROB partition and the reserve rule at
-work, and 31 registers let the netlist run compiled programs. Its synthesis
-still gives 534,689 cells (62,174 um2), far above 40,000, because most of them
-are in the four-wide 64-bit datapaths (register-file ports and bypass network,
-rename maps, issue-queue and ROB payload), which do not shrink with the entry
-counts. `rks_prf` alone is 247,689 cells. Smaller sizes would need one thread or
-fewer architectural registers and would leave the datapath width as it is, so
-the top is laid out whole at these sizes.
+Its synthesis still gives 535,401 cells (62,337 um2), far above 40,000,
+because most of them are in the four-wide 64-bit datapaths (register-file
+ports and bypass network, rename maps, issue-queue and ROB payload), which do
+not shrink with the entry counts. It is therefore laid out unit by unit: each
+unit is placed and routed alone, flat with its parts, and `rks_top` (60 cells
+of wiring) is not laid out.
 
-The script first synthesizes the layout build unit by unit as `make synth`
-does, then runs the flow from floorplan to the final report in `build/pnr`
-and prints its figures to `build/pnr/figures.txt`. `NUM_CORES` sets the cores
-of the whole run (2 unless you set it). The run fails on a failed step, a
-missing report or a figure it cannot read, and on any miss of the figures
-below.
+The script synthesizes the layout build unit by unit as `make synth` does and
+links it, then `syn/budget.tcl` writes each unit's port delays from the linked
+timing, so that a unit run sees at its ports the slack of the whole block, and
+the ports are timed from a clock that arrives after 120 ps, like the
+neighbours' flops behind their clock trees. The flow then runs each unit to
+its final report in `build/pnr/rks_<unit>`, `RKS_PNR_JOBS` units at a time on
+`NUM_CORES` cores each, smallest first, and `syn/pnr_figures.py` prints one row
+a unit to `build/pnr/figures.txt`. `doc/architecture.rst` (Layout) gives the
+details. The run fails on a failed step, a missing report or a figure it
+cannot read, and on any miss of the figures below in any unit.
 
 | Figure | Pass when |
 | --- | --- |
@@ -268,14 +273,18 @@ below.
 | Cells, area, utilization, TNS | reported only |
 
 `make gate` checks the synthesized netlist of the layout build, which
-`make pnr` writes in its first step, on the ASAP7 cell models of the flow. The
-top-level test `gate_two` runs `ilp` on thread 0 and `fp_kernels` on thread 1
-in Verilator, checked commit by commit against the reference model. The reset
-check starts the netlist from unknown state in Icarus and requires every
-control output (decode credits, redirect, squash, issue, commit, rename and
-writeback-trace valids, store releases, APB ready and error) to be known in
-reset and in each of the first eight cycles after it. `JOBS` sets the compile
-jobs. Both checks run outside CI.
+`make pnr` writes in its first step, in three steps. It compares the Liberty
+function of every cell type in the netlist with the flow's cell model in
+Icarus. It starts the netlist from unknown state in Icarus on the flow's cell
+models and requires every control output (decode credits, redirect, squash,
+issue, commit, rename and writeback-trace valids, store releases, APB ready
+and error) to be 0 in reset, before the first clock edge and after eight
+reset cycles, and known in the first cycle after reset and the eight after
+it. It runs `gate_two` (`ilp` on thread 0, `fp_kernels` on thread 1) in
+Verilator on the netlist flattened to the Liberty functions of its cells,
+checked commit by commit against the reference model. `JOBS` sets the compile
+jobs. On a shared eight-core machine with `JOBS=2` the three steps take about
+80 minutes, and Verilator peaks at 7.1 GB.
 
 ## Results
 
@@ -290,7 +299,8 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Top-level tests, full and management builds | all pass | all pass except the known failures below | `make top` |
 | One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.60 (management build 2.39, known issue) | `make top` (`alumem_target`) |
 | One thread alone, ALU-only work, for reference | none | 2.72 (management build 2.91) | `make top` (`alu_alone`) |
-| Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off | `make top` (`mispredict_latency`) |
+| Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off; 5 cycles in the 12 recoveries of `recovery_older_jump` whose older jump resolves in *R* + 3 (known issue) | `make top` (`mispredict_latency`, `recovery_older_jump`) |
+| Loads issued while the LSU holds a fill | load port empty by cycle *c* + 3 after `ld_fill_pending_i` is high in *c* | 101 rises while loads issue, the port empty in *c* + 3 after all 733 pending cycles, no violation | `make top` (`fill_pending_stream`) |
 | Rename cycles lost by other threads in a recovery, wrong path held | none | 0 lost in 799 judged recoveries (management build: 0 in 835) | `make top` (`recovery_rename_loss`) |
 | The same, wrong path presented | none | 0 lost in 810 judged recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
 | The same, free list at the reserve limit | none | 0 lost in 819 judged recoveries, free list at the reserve limit in 97.7% of samples | `make top` (`recovery_rename_loss_regs`) |
@@ -305,41 +315,35 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Formal checks at two threads and 48 registers | proofs | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit. Bounded: free conservation depth 6, free count depth 4, checkpoint counts depth 4 (6 over eight registers), ownership depth 7 (8 in `make formal-deep`), ROB commit rules depth 8, walk frees depth 7, progress depth 88 (136 in `make formal-deep`) | `make formal` |
 | Line and branch coverage of the RTL, both builds | 90% each | 100% of lines (684 of 684) and 99.4% of branches (1,109 of 1,116), with 20 points excluded by 17 rules, each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
 | Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); every RTL cover property hit except `c_replay_again` and `c_all_ports_lent` (known issue) | `make coverage` |
-| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +241 ps, rks_rob -312 ps, rks_disp +812 ps, rks_free +1,204 ps, rks_alloc +1,203 ps. Overall, with the unit port budgets: rks_alloc +75 ps, rks_regs +572 ps, rks_replay +739 ps, rks_ckpt -227 ps, rks_free -381 ps, rks_rename -564 ps, rks_rob -781 ps, rks_prf -907 ps, rks_disp -913 ps, rks_exu -1,248 ps, rks_iq -1,358 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget. Management build flop to flop: rks_iq +289 ps, rks_rob +445 ps | `syn/synth.sh full rks_<unit>` |
-| Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup -484.4 ps full, -388.3 ps management (both from the `ld_fill_pending_i` input into rks_iq), hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
-| rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 180,189 um2), linked | `make synth` |
+| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +175 ps, rks_rob +232 ps, rks_disp +812 ps, rks_free +1,204 ps, rks_alloc +1,203 ps. Overall, with the unit port budgets: rks_alloc +75 ps, rks_regs +572 ps, rks_replay +739 ps, rks_ckpt -227 ps, rks_free -381 ps, rks_rename -564 ps, rks_rob -716 ps, rks_prf -907 ps, rks_disp -913 ps, rks_exu -1,248 ps, rks_iq -1,400 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget. Management build flop to flop: rks_iq +240 ps, rks_rob +761 ps | `syn/synth.sh full rks_<unit>` |
+| Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup met: +49.5 ps full, +173.2 ps management (rks_replay miss flop into the load-dependency vectors of rks_iq); hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
+| rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,368 um2), linked | `make synth` |
 | Layout build placed and routed, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | not measured: the one run finished floorplan (522,082 cells, 45.4% utilization, 30 minutes) and was stopped in global placement (known issue) | `make pnr` |
 | Layout build synthesized and linked, before layout, RTL before the read-port loans of rks_iq | none of its own | 534,689 cells, 62,174 um2; setup -4,020 ps at the slow corner (all 176 failing endpoints in rks_iq), hold -14.7 ps at the fast corner (inputs into flops, left to the flow's hold repair) | `make pnr` (synthesis step) |
-| Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 190 checks passed, 80 payload bits still unknown in reset, APB ID read completes in the third cycle after reset | `make gate` |
-| Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | not measured: the Verilator build of the netlist had not finished (verilation alone took more than 27 minutes and 5.5 GB); the same test passes on the RTL of the layout build (`dv/gate/run_gate.py --rtl`), 11,314 and 9,398 commits | `make gate` |
+| Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of the RTL before this revision's rks_iq and rks_rob changes (535,401 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it; 80 payload bits still unknown in reset | `make gate` |
+| Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | passed on the same netlist: 20,712 commits compared in 39,730 cycles, the same counts as on the RTL; the netlist flattened to the Liberty functions of its cells, which match the flow's cell models for all 75 cell types (1,808 checks) | `make gate` |
 
 The suspension mixes, thresholds and the register-bound share are described
 in `doc/verification.rst`.
 
 ## Known issues
 
-- Timing is not closed at 400 MHz in either build. The linked `make synth`
-  of this revision misses setup by 484.4 ps in the full build and by 388.3 ps
-  in the management build. The worst paths run from the `ld_fill_pending_i`
-  input into the load-dependency vectors of the rks_iq queues, and the other
-  failing endpoints are in the same vectors, the ready and load vectors of
-  rks_prf, and the commit outputs of rks_rob. Flop to flop, the management
-  build meets by 157.5 ps, and the full build misses by 312.5 ps only inside
-  rks_rob.
-  rks_rob alone misses by 312 ps flop to flop in the full build, from the
-  partition flops through the head window, the commit select and the store
-  release count into `outst_q`, and its CSR read of minstret plus the
-  pending retire count leaves the unit 780 ps late for its half of the
-  cycle. Precomputing the store counts for each retire count and keeping the
-  upper bits of minstret plus one in flops would remove both, and is not
-  done. This is the second attempt at the clock. Hold misses by 14.7 ps at
-  top-level inputs that feed a flop directly (`irq_i` into rks_rob among
-  them). The SDC's minimum input delay is already below the library's
-  fastest clock-to-output, so these are left to hold repair in layout.
-- Review finding R8-5 is open: three dependent multiply chains on ALU2 can
-  take every write slot that a single-cycle ALU2 uop needs, so that uop is
-  never selected and its thread stops renaming. R8-2 is open (a loan decided
-  from the previous cycle's demand can leave a read port idle while an ALU
+- Hold is not met before layout: the linked `make synth` misses it by
+  14.7 ps in both builds at top-level inputs that feed a flop directly
+  (`irq_i` into rks_rob among them). The SDC's minimum input delay is already
+  below the library's fastest clock-to-output, so these are left to hold
+  repair in layout. Setup is met at 400 MHz in both builds (+49.5 ps full,
+  +173.2 ps management).
+- In the unit runs of `make synth`, which give every port half of the cycle,
+  every unit with a path through it that has no flop misses (rks_iq -1,400 ps
+  from `ld_cancel_i` to `wakeup_o`, rks_rob -716 ps from `csr_req_i` to
+  `csr_rsp_o`, and others in the results table). These paths are timed end
+  to end in the linked run, where they meet, and the unit layout runs take
+  their port budgets from it. The worst flop-to-flop path of rks_iq alone
+  starts at a divider count, because every queue decodes the write-slot gate
+  of every port (review finding R8-9, low, not fixed).
+- Review finding R8-2 is open (a loan decided from the previous cycle's
+  demand can leave a read port idle while an ALU
   uop that needs it waits), and R8-3 is fixed only for FP consumers with at
   most two FP sources. The rks_iq bench has a directed case of an ALU2 uop
   gated by multiply chains beside loads and stores, but it does not reach the
@@ -356,7 +360,10 @@ in `doc/verification.rst`.
   thread can rename, the younger mispredict's first correct-path group is
   renamed in *R* + 5, one cycle past the four-cycle target. Holding ALU0's
   select of the restored thread's branches and jumps in its restore cycle,
-  in rks_iq, would remove this. No test reaches this case.
+  in rks_iq, would remove this. `recovery_older_jump` reaches the case 12
+  times on seed 1 and fails on it: each of those recoveries renames in
+  *R* + 5 while another thread renames in *R* + 4, and its other 264
+  recoveries rename in *R* + 4.
 - `recovery_rename_loss_two_pending` fails in the management build on one
   recovery of seed 1 that renames in *R* + 5. The recovering thread holds
   more than its reserve, and both threads' integer limits are zero in
@@ -416,8 +423,10 @@ in `doc/verification.rst`.
 - Two RTL cover properties are never hit by the suite and are listed as
   known misses in `scripts/coverage.py`, which reports them without failing:
   `c_replay_again` (an entry that a miss cancel already returned to waiting
-  cancelled again), because no test program sets it up and a directed program
-  is not written, and `c_all_ports_lent` (all six integer read ports lent at
+  cancelled again), which no top-level test can reach, because such an entry
+  is selected again two cycles after the cancel at the earliest, once its
+  load's fill wakes it, and every other load bit it carried has resolved by
+  then (`replay_pairs` runs the closest case and leaves it at zero), and `c_all_ports_lent` (all six integer read ports lent at
   once), which needs an AMO, a store with an integer data source and an
   integer source on each FP port waiting in the same cycle. Seven branches of
   1,116 are missed, in rks_iq (3), rks_rob (2) and rks_regs (2), and are
@@ -472,7 +481,9 @@ in `doc/verification.rst`.
   the 176 failing endpoints in rks_iq. The layout build has not been
   synthesized from the RTL with the loans. Laying the block out unit by unit,
   which the requirements allow past 40,000 cells, is not done.
-- The gate-level top-level test has not run on the netlist, because its
-  Verilator build had not finished when it was stopped (more than 27 minutes
-  and 5.5 GB for verilation alone). It passes on the RTL of the layout
-  build. The reset check from unknown state passes on the netlist.
+- The gate-level checks ran on the netlist of the layout build synthesized
+  from the RTL before this revision's rks_iq and rks_rob changes, not on this
+  revision's RTL. They run without delays, Verilator has two states, so
+  unknown values are seen only in the reset check, and `gate_two` is one
+  program pair on one seed. The three checks were run one at a time with
+  `dv/gate/run_gate.py --synth`, not as one `make gate` call.
