@@ -163,14 +163,8 @@ latency, also after a squash of the divide.
 
 A multiply selected in *n* claims the WB cycle that a single-cycle uop
 selected in *n* + 2 needs, so three dependent multiply chains, each selecting
-every third cycle, could take every cycle a single-cycle ALU2 uop needs. To
-avoid that starvation, INT1 selects no multiply in the cycle after one in
-which a ready single-cycle ALU2 uop found its write slot taken (the flop
-``mul_hold_q``). Such a uop is then refused at most four cycles in a row:
-three by multiplies selected before the hold acts and one by a divide. The
-assertion ``a_alu2_slot_wait_bounded`` checks this bound. The hold lasts only
-while the refusals go on, so multiplies are delayed by a few cycles and are
-never starved.
+every third cycle, can take every cycle a single-cycle ALU2 uop needs. That
+uop then waits until the chains end (Design review, R8-5, open).
 
 .. list-table:: Memory and FP ports
    :header-rows: 1

@@ -790,20 +790,18 @@ cases.
        ports do, and thread 0 stops renaming. This does not depend on the
        read-port rule.
      - high
-     - Fixed. INT1 selects no multiply in the cycle after one in which a
-       ready single-cycle ALU2 uop found its write slot taken (flop
-       ``mul_hold_q``). The uop is refused at most four cycles in a row,
-       three times by multiplies selected before the hold acts and once by
-       a divide, and is then selected unless an older uop of its port
-       requests or it needs a lent read port.
-     - Assertion ``a_alu2_slot_wait_bounded`` (at most four refusals in a
-       row). The rks_iq unit test's directed case with three multiply
-       chains, which fails on the earlier RTL (the uop reached RR 14 cycles
-       after DS) and passes with the fix (4 cycles, bound 6). The
-       two-chain case now reports 5 cycles from DS to RR instead of 11.
-       Top-level ``alu_alone``, ``alumem_target``, ``ilp_alone`` and
-       ``random1_alone`` in both builds, ``mix_four`` and ``fair_alu_deps``,
-       with unchanged throughput figures
+     - Open. A fix was tried in which INT1 selects no multiply in the cycle
+       after one in which a ready single-cycle ALU2 uop found its write slot
+       taken (flop ``mul_hold_q``). It bounded the uop's wait (4 cycles from
+       DS to RR in the unit test, bound 6), but it broke the bound of two
+       pass-overs of an ALU uop that needs a lent read port:
+       ``a_alu_lend_wait_bounded`` fired in INT1 in the top-level
+       ``walk_mispredicts``. It was taken out, and a fix must keep both
+       bounds.
+     - The rks_iq unit test's directed case with three multiply chains
+       reports the wait as a known failure (14 cycles from DS to RR, bound
+       6). Top-level ``review_mul_chains`` fails on it, listed as a known
+       failure (thread 3 commits nothing for 2,993 cycles on seed 1)
    * - R8-6
      - The pipeline model of the replay rules still allows one RR refusal per
        load, which no longer happens, and does not delay a load's select by
@@ -864,7 +862,8 @@ cases.
        whose LSU model checks the *c* + 3 bound, rks_iq unit test
        (fill-pending in random traffic, against the unit model)
    * - R8-9
-     - After R8-5 and R8-8, rks_iq synthesized alone at full size meets
+     - After R8-8 and the R8-5 multiply hold (since taken out), rks_iq
+       synthesized alone at full size meets
        setup by 175 ps flop to flop, 66 ps less than before (management
        build +240 ps, 49 ps less, from the divider count). The path runs
        from the FP divider count through FP port 1's write-slot gate into

@@ -771,9 +771,9 @@ Where requests meet
      - Never in one cycle, for the same reason. Every accrual of an older uop
        is seen by the CSR uop
    * - A single-cycle ALU2 uop and multiplies claim ALU2's write port
-     - The multiply selected first keeps its cycle. In the cycle after a
-       ready single-cycle uop is refused its cycle, no multiply is selected,
-       so the uop is refused at most four cycles in a row
+     - The multiply selected first keeps its cycle. Dependent multiply
+       chains can refuse a single-cycle uop its cycle until they end
+       (Design review, R8-5)
    * - A 2-cycle result and a divide or square root result on FP port 1
      - Never in one cycle (the block reserves port 1's result cycles at
        select)

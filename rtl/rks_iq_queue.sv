@@ -71,7 +71,6 @@ module rks_iq_queue
 
   localparam int unsigned NumSrc = 3;
   localparam bit HasLoad = PORT0 == PORT_LOAD;
-  localparam bit HasAlu2 = PORT0 == PORT_ALU2;
 
   // Entry state
   logic   [     IQ_SIZE-1:0]              valid_q;
@@ -123,9 +122,6 @@ module rks_iq_queue
   logic   [  NUM_QPORTS-1:0][IQ_SIZE-1:0] age_grant;
   logic   [  NUM_QPORTS-1:0][IQ_SIZE-1:0] grant;
   logic   [  NUM_QPORTS-1:0]              fill_block;
-  logic   [     IQ_SIZE-1:0]              alu2_single;
-  logic                                   alu2_refused;
-  logic                                   mul_hold_q;
   logic   [     IQ_SIZE-1:0]              grant_a;
   logic   [     IQ_SIZE-1:0]              grant_b;
   logic   [     IQ_SIZE-1:0]              leave_now;
@@ -230,7 +226,7 @@ module rks_iq_queue
       unique case (uop_q[i].port)
         PORT_ALU2: begin
           if (uop_q[i].uclass == UC_MUL) begin
-            gate = alu2_free_i[1] && !mul_hold_q;
+            gate = alu2_free_i[1];
           end else if (uop_q[i].uclass == UC_DIV) begin
             gate = alu2_free_i[2];
           end else begin
@@ -247,25 +243,6 @@ module rks_iq_queue
       a_raw[i] = a_ready[i] && gate;
       b_raw[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
                  src_ok[i][1] && (src_vec[i][1] == '0);
-    end
-  end
-
-  // Hold back multiplies for one cycle after a ready single-cycle ALU2 uop
-  // found its write slot taken. Without it, three dependent multiply chains
-  // can claim every slot and starve that uop.
-  always_comb begin
-    for (int i = 0; i < IQ_SIZE; i++) begin
-      alu2_single[i] = a_ready[i] && !kill[i] && (uop_q[i].port == PORT_ALU2) &&
-                       (uop_q[i].uclass != UC_MUL) && (uop_q[i].uclass != UC_DIV);
-    end
-    alu2_refused = HasAlu2 && !alu2_free_i[0] && (alu2_single != '0);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mul_hold_q <= 1'b0;
-    end else begin
-      mul_hold_q <= alu2_refused;
     end
   end
 
@@ -605,33 +582,7 @@ module rks_iq_queue
   // An ALU uop is passed over at most twice in a row for a lent port
   localparam int unsigned AluLendWaitMax = 2;
 
-  // Count the cycles in a row in which a ready single-cycle ALU2 uop finds
-  // its write slot taken. Three multiplies selected before the hold and one
-  // divide can take four slots in a row.
-  localparam int unsigned Alu2SlotWaitMax = 4;
-
-  logic [2:0] slot_wait_q[IQ_SIZE];
-  logic [IQ_SIZE-1:0] slot_refused;
-
-  assign slot_refused = (HasAlu2 && !alu2_free_i[0]) ? alu2_single : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_wait_q <= '{default: '0};
-    end else begin
-      for (int i = 0; i < IQ_SIZE; i++) begin
-        if (!slot_refused[i]) begin
-          slot_wait_q[i] <= '0;
-        end else if (slot_wait_q[i] != '1) begin
-          slot_wait_q[i] <= slot_wait_q[i] + 1'b1;
-        end
-      end
-    end
-  end
-
   for (genvar i = 0; i < IQ_SIZE; i++) begin : g_wait_assert
-    `RKS_ASSERT_INV(a_alu2_slot_wait_bounded,
-                    !slot_refused[i] || (32'(slot_wait_q[i]) < Alu2SlotWaitMax))
     `RKS_ASSERT_INV(a_read_port_wait_bounded,
                     !valid_q[i] || is_alu_port[i] || (32'(passed_q[i]) <= RR_REFUSE_MAX))
     `RKS_ASSERT_INV(a_alu_lend_wait_bounded,

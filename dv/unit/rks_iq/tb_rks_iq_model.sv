@@ -71,7 +71,6 @@ package tb_rks_iq_model;
     longint   next_seq;
     longint   cycle;
     bit       alu2_claim[longint];
-    bit       mul_hold;
     bit       fp1_claim[longint];
     longint   div_free_at;
     longint   fpdiv_free_at;
@@ -111,7 +110,6 @@ package tb_rks_iq_model;
       pend.delete();
       alu2_claim.delete();
       fp1_claim.delete();
-      mul_hold      = 1'b0;
       next_seq      = 0;
       cycle         = 0;
       div_free_at   = 0;
@@ -294,7 +292,6 @@ package tb_rks_iq_model;
       case (e.uop.port)
         PORT_ALU2: begin
           if (alu2_claim.exists(cycle + alu2_latency(e.uop.uclass))) return 1'b0;
-          if (e.uop.uclass == UC_MUL && mul_hold) return 1'b0;
           if (e.uop.uclass == UC_DIV && cycle < div_free_at) return 1'b0;
         end
         PORT_FP1: begin
@@ -418,26 +415,12 @@ package tb_rks_iq_model;
       return hit;
     endfunction
 
-    // A ready single-cycle ALU2 uop whose write slot is taken
-    function bit alu2_refused(in_t in);
-      if (!alu2_claim.exists(cycle + alu2_latency(UC_ALU))) return 1'b0;
-      foreach (entries[i]) begin
-        entry_c e = entries[i];
-        if (e.uop.port != PORT_ALU2 || e.uop.uclass == UC_MUL || e.uop.uclass == UC_DIV) continue;
-        if (squash_hit(in.squash, e.uop.tid, e.uop.robid)) continue;
-        if (raw_request(e, 0, in, 1'b1)) return 1'b1;
-      end
-      return 1'b0;
-    endfunction
-
     // End of the cycle
     function void advance(in_t in);
-      int     freed    [   NUM_IQ] [NUM_THREADS];
-      entry_c keep     [        $];
-      bit     sel_kill [NUM_PORTS];
-      bit     hold_next;
+      int     freed   [   NUM_IQ] [NUM_THREADS];
+      entry_c keep    [        $];
+      bit     sel_kill[NUM_PORTS];
       foreach (freed[q, t]) freed[q][t] = 0;
-      hold_next = alu2_refused(in);
       left.delete();
       foreach (sel[p])
       sel_kill[p] = sel[p] != null && squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid);
@@ -635,9 +618,6 @@ package tb_rks_iq_model;
         end
       end
       foreach (release_reg[q, t]) release_reg[q][t] = freed[q][t];
-
-      // A refused single-cycle uop holds multiplies back in the next cycle
-      mul_hold = hold_next;
 
       // Forget claims in the past
       foreach (alu2_claim[c]) if (c <= cycle) alu2_claim.delete(c);

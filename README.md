@@ -65,9 +65,7 @@ These are built and covered by the tests below.
   thread park and unpark by drain.
 - Four 16-entry issue queues with age-matrix select and back-to-back
   single-cycle wakeup, load-hit speculation with selective replay of the
-  dependency tree, a shared ALU2 write port scheduled by reservation, with
-  multiplies held back for a cycle after a single-cycle uop is refused its
-  write slot.
+  dependency tree, a shared ALU2 write port scheduled by reservation.
 - RV64F and RV64D end to end in the full build: FP loads and stores with
   NaN-boxing, both FP ports with the resolved rounding mode (the field or
   frm), results to the FP or integer file, fflags accrued at commit,
@@ -319,7 +317,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup met: +49.5 ps full, +173.2 ps management (rks_replay miss flop into the load-dependency vectors of rks_iq); hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,368 um2), linked | `make synth` |
 | Layout build placed and routed, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | not measured: the one run finished floorplan (522,082 cells, 45.4% utilization, 30 minutes) and was stopped in global placement (known issue) | `make pnr` |
-| Layout build synthesized and linked, before layout, RTL before the read-port loans of rks_iq | none of its own | 534,689 cells, 62,174 um2; setup -4,020 ps at the slow corner (all 176 failing endpoints in rks_iq), hold -14.7 ps at the fast corner (inputs into flops, left to the flow's hold repair) | `make pnr` (synthesis step) |
+| Layout build synthesized and linked, before layout, RTL before this revision's rks_iq and rks_rob changes | none of its own | 535,401 cells, 62,337 um2; setup -51.8 ps at the slow corner (from `ld_fill_pending_i` into rks_iq, fixed in this revision), hold -14.7 ps at the fast corner (inputs into flops) | `make pnr` (synthesis step) |
 | Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of the RTL before this revision's rks_iq and rks_rob changes (535,401 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it; 80 payload bits still unknown in reset | `make gate` |
 | Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | passed on the same netlist: 20,712 commits compared in 39,730 cycles, the same counts as on the RTL; the netlist flattened to the Liberty functions of its cells, which match the flow's cell models for all 75 cell types (1,808 checks) | `make gate` |
 
@@ -333,7 +331,10 @@ in `doc/verification.rst`.
   (`irq_i` into rks_rob among them). The SDC's minimum input delay is already
   below the library's fastest clock-to-output, so these are left to hold
   repair in layout. Setup is met at 400 MHz in both builds (+49.5 ps full,
-  +173.2 ps management).
+  +173.2 ps management). The rks_iq netlists of these runs still had the
+  R8-5 multiply hold, which was taken out afterwards. Taking it out removes
+  one flop and one term of the multiply's write-slot gate, and rks_iq has not
+  been synthesized again without it.
 - In the unit runs of `make synth`, which give every port half of the cycle,
   every unit with a path through it that has no flop misses (rks_iq -1,400 ps
   from `ld_cancel_i` to `wakeup_o`, rks_rob -716 ps from `csr_req_i` to
@@ -342,6 +343,15 @@ in `doc/verification.rst`.
   their port budgets from it. The worst flop-to-flop path of rks_iq alone
   starts at a divider count, because every queue decodes the write-slot gate
   of every port (review finding R8-9, low, not fixed).
+- Review finding R8-5 is open: three dependent multiply chains on ALU2 can
+  take every write slot that a single-cycle ALU2 uop needs, so that uop
+  waits until the chains end and its thread stops renaming.
+  `review_mul_chains` fails on it (thread 3 commits nothing for 2,993 cycles
+  on seed 1, against a bound of 80), and the rks_iq unit test's case with
+  three chains reports it as a known failure. A fix that held back
+  multiplies for a cycle after a refused single-cycle uop bounded that wait,
+  but broke the bound of two pass-overs of an ALU uop for a lent read port
+  (`a_alu_lend_wait_bounded` fired in `walk_mispredicts`), and was taken out.
 - Review finding R8-2 is open (a loan decided from the previous cycle's
   demand can leave a read port idle while an ALU
   uop that needs it waits), and R8-3 is fixed only for FP consumers with at
@@ -470,17 +480,26 @@ in `doc/verification.rst`.
   eight cores. The whole run took 21 minutes against its aim of 30. The
   two-core figure is an estimate from CPU seconds, not a measured run of
   this revision.
-- `make pnr` has not completed. The layout build is 534,689 cells, far above
-  the 40,000 that one layout run is meant to hold, and its whole-top run on
-  two cores took 110 minutes to synthesize and 30 minutes to floorplan. It
-  was stopped in global placement, because placement and routing at this
-  size would take many hours. That run was synthesized from the RTL before
-  the read-port loans of rks_iq, on which the layout could not pass setup:
-  before layout its linked netlist missed by 4,020 ps from the
-  `ld_fill_pending_i` input and by 3,413 ps flop to flop, with every one of
-  the 176 failing endpoints in rks_iq. The layout build has not been
-  synthesized from the RTL with the loans. Laying the block out unit by unit,
-  which the requirements allow past 40,000 cells, is not done.
+- `make pnr` does not pass, after two attempts. The layout build was
+  synthesized from the RTL before this revision's rks_iq and rks_rob
+  changes and laid out unit by unit, on a shared eight-core machine, six
+  units at a time on two cores each, from `RKS_PNR_SYN` (the figures are in
+  the results table). With the port budgets from the linked timing, every
+  unit that finished routes with no DRC violation or unrouted net and meets
+  setup at both corners, and misses hold at the fast corner by a few
+  picoseconds. The virtual port clock has the same 120 ps insertion delay at
+  both corners, while a unit's own tree is about 45 ps at BC, so the outputs
+  must hold about 75 ps longer than in the whole block, and the repair after
+  global route that would take up the remaining few picoseconds is skipped
+  to bound the run time. A port latency for each corner, or that repair,
+  would remove the misses; neither was tried. Before the budgets, the same
+  flow passed every criterion on rks_replay, rks_regs and rks_alloc and
+  missed setup on rks_disp (-654 ps) and rks_free (-317 ps), on paths that
+  pass through the unit with no flop, and rks_ckpt stopped in clock tree
+  synthesis at the flow's hold-buffer limit. rks_exu, rks_iq, rks_rob,
+  rks_rename (85,968 cells) and rks_prf (247,689 cells) were not laid out,
+  because each would take hours on the shared machine: rks_exu (44,307
+  cells) had reached only global route after two hours.
 - The gate-level checks ran on the netlist of the layout build synthesized
   from the RTL before this revision's rks_iq and rks_rob changes, not on this
   revision's RTL. They run without delays, Verilator has two states, so
