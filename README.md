@@ -134,7 +134,15 @@ changes.
 
 The figures below are from one clean-copy run of `.ci/run` with an empty
 HOME on an eight-core machine with nothing else running, on the RTL, tests
-and scripts of this revision. The packages were already installed, so the
+and scripts of an earlier revision, before the rks_iq and rks_rob changes and
+the new tests of this one. A clean-copy run of this revision with the R8-5
+multiply hold still in rks_iq, on the same machine while six layout runs
+went on beside it, took 54 minutes: formal and mutants passed (29 killed,
+M34 waived), and the test stage failed on `walk_mispredicts` alone (224
+passed, 1 failed), which the hold broke and which passes since it was taken
+out. The whole `.ci/run` has not been repeated after that change; the unit
+bench of rks_iq, `walk_mispredicts`, `review_mul_chains` and `mix_four` were
+run on it. The packages were already installed, so the
 install time is not a fresh-machine figure. The two-core figures are
 estimates from the CPU seconds of the same run (8,260 s in all): no whole
 two-core run of this revision was made. An earlier two-core run
@@ -316,7 +324,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +175 ps, rks_rob +232 ps, rks_disp +812 ps, rks_free +1,204 ps, rks_alloc +1,203 ps. Overall, with the unit port budgets: rks_alloc +75 ps, rks_regs +572 ps, rks_replay +739 ps, rks_ckpt -227 ps, rks_free -381 ps, rks_rename -564 ps, rks_rob -716 ps, rks_prf -907 ps, rks_disp -913 ps, rks_exu -1,248 ps, rks_iq -1,400 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget. Management build flop to flop: rks_iq +240 ps, rks_rob +761 ps | `syn/synth.sh full rks_<unit>` |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup met: +49.5 ps full, +173.2 ps management (rks_replay miss flop into the load-dependency vectors of rks_iq); hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,368 um2), linked | `make synth` |
-| Layout build placed and routed, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | not measured: the one run finished floorplan (522,082 cells, 45.4% utilization, 30 minutes) and was stopped in global placement (known issue) | `make pnr` |
+| Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast corner (BC), in every unit | not met (known issue). With the port budgets from the linked timing: rks_replay 859 cells, setup +779.8 ps WC, hold -6.3 ps BC; rks_alloc 3,657 cells, +913.0 ps, -15.6 ps; rks_regs 3,628 cells, +558.5 ps, -8.8 ps BC and -8.2 ps WC; rks_disp 4,979 cells, +344.8 ps, -15.4 ps; each with no DRC violation and no unrouted net. rks_free and rks_ckpt were in detailed route when the figures were taken, and rks_exu, rks_iq, rks_rob, rks_rename and rks_prf were not laid out | `make pnr` |
 | Layout build synthesized and linked, before layout, RTL before this revision's rks_iq and rks_rob changes | none of its own | 535,401 cells, 62,337 um2; setup -51.8 ps at the slow corner (from `ld_fill_pending_i` into rks_iq, fixed in this revision), hold -14.7 ps at the fast corner (inputs into flops) | `make pnr` (synthesis step) |
 | Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of the RTL before this revision's rks_iq and rks_rob changes (535,401 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it; 80 payload bits still unknown in reset | `make gate` |
 | Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | passed on the same netlist: 20,712 commits compared in 39,730 cycles, the same counts as on the RTL; the netlist flattened to the Liberty functions of its cells, which match the flow's cell models for all 75 cell types (1,808 checks) | `make gate` |
