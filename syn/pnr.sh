@@ -33,9 +33,15 @@ done
 export TMPDIR=/tmp
 [ "${TERM:-dumb}" != dumb ] || export TERM=xterm
 
-units=${*:-$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  RKS_BUILD=layout print-RKS_UNITS | sed -n 's/^RKS_UNITS: //p')}
-[ -n "$units" ] || fail "no unit list in the config"
+# Read a variable of the layout build's flow configuration
+setting() {
+  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" RKS_BUILD=layout \
+    "print-$1" | sed -n "s/^$1: //p"
+}
+
+all_units=$(setting RKS_UNITS)
+[ -n "$all_units" ] || fail "no unit list in the config"
+units=${*:-$all_units}
 
 # Synthesize the layout build unit by unit as make synth does, unless its
 # netlists are newer than every RTL file or come from another folder
@@ -61,14 +67,10 @@ order=$(printf '%s\n' "${sized[@]}" | sort -n | awk '{ print $2 }')
 
 # Write each unit's port budgets from the linked timing of the whole layout
 # build, so that a unit run sees at its ports the slack of the linked design
-setting() {
-  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" RKS_BUILD=layout \
-    "print-$1" | sed -n "s/^$1: //p"
-}
 budgets=$out/budgets
 if [ ! -s "$budgets/done.txt" ] || [ "$syn/layout/summary.txt" -nt "$budgets/done.txt" ]; then
   linked=()
-  for dir in "$syn/layout" $(printf "$syn/layout_rks_%s " $(setting RKS_UNITS)); do
+  for dir in "$syn/layout" $(printf "$syn/layout_rks_%s " $all_units); do
     [ -s "$dir/netlists.txt" ] || fail "no netlist list in $dir"
     while read -r netlist; do
       [ -s "$netlist" ] || fail "missing netlist $netlist"
