@@ -28,17 +28,18 @@ module rks_ckpt_formal
   end
 
   rks_ckpt u_ckpt (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .avail_o  (avail),
-      .next_id_o(next_id),
-      .take_i   (take_i),
-      .alloc_i  (alloc_i),
-      .br_ex_i  (br_ex_i),
-      .br_res_i (br_res_q),
-      .squash_i (squash_i),
-      .walk_i   (walk_i),
-      .restore_o(restore)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .avail_o       (avail),
+      .next_id_o     (next_id),
+      .take_i        (take_i),
+      .alloc_i       (alloc_i),
+      .br_ex_i       (br_ex_i),
+      .br_res_i      (br_res_q),
+      .squash_i      (squash_i),
+      .walk_i        (walk_i),
+      .restore_o     (restore),
+      .restore_mask_o()
   );
 
   // Hold reset for the first cycle only

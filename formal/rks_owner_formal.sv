@@ -133,17 +133,18 @@ module rks_owner_formal
   );
 
   rks_ckpt u_ckpt (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .avail_o  (ckpt_avail),
-      .next_id_o(ckpt_next_id),
-      .take_i   (take),
-      .alloc_i  (alloc),
-      .br_ex_i  (br_ex_i),
-      .br_res_i (br_res_q),
-      .squash_i (squash),
-      .walk_i   (walk),
-      .restore_o(restore)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .avail_o       (ckpt_avail),
+      .next_id_o     (ckpt_next_id),
+      .take_i        (take),
+      .alloc_i       (alloc),
+      .br_ex_i       (br_ex_i),
+      .br_res_i      (br_res_q),
+      .squash_i      (squash),
+      .walk_i        (walk),
+      .restore_o     (restore),
+      .restore_mask_o()
   );
 
   logic [ROB_SIZE-1:0] live;

@@ -23,7 +23,8 @@ module rks_ckpt
     input  squash_t                        squash_i,
     input  walk_t       [  WALK_WIDTH-1:0] walk_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output restore_t                       restore_o
+    output restore_t                       restore_o,
+    output tmask_t                         restore_mask_o
 );
 
   localparam int unsigned HELD_W = $clog2(NUM_CKPT + 1);
@@ -255,6 +256,29 @@ module rks_ckpt
     restore_o.fp_count  = fp_restore_count;
   end
 
+  // Register the thread whose restore comes in the next cycle. rks_iq holds
+  // that thread's branches and jumps from ALU0's select in its restore cycle,
+  // so that no older one resolves in R + 3, when the restore mark would pick
+  // the thread's first correct-path group.
+  logic   ex_killed;
+  logic   restore_next;
+  tmask_t restore_mask_q;
+  tmask_t restore_mask_d;
+
+  assign ex_killed = squash_hit(squash_i, br_ex_i.tid, br_ex_i.robid);
+  assign restore_next = br_ex_i.valid && br_ex_i.mispredict && br_ex_i.ckpt_valid && !ex_killed;
+  assign restore_mask_d = restore_next ? (tmask_t'(1) << br_ex_i.tid) : tmask_t'(0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_mask_q <= '0;
+    end else begin
+      restore_mask_q <= restore_mask_d;
+    end
+  end
+
+  assign restore_mask_o = restore_mask_q;
+
   // FP map and vectors
   if (HAS_FP) begin : g_fp
     fp_map_t [NUM_CKPT-1:0] fp_map_q;
@@ -362,6 +386,8 @@ module rks_ckpt
       a_restore_squash,
       !restore_valid || (squash_i.valid && (squash_i.tid == br_res_i.tid) && (squash_i.kind == SQ_RESTORE)))
   `RKS_ASSERT_INV(a_no_walk_on_restore, !walk_on_restore)
+  `RKS_ASSERT(a_restore_mask,
+              restore_mask_q == (restore_valid ? (tmask_t'(1) << br_res_i.tid) : tmask_t'(0)))
   `RKS_ASSERT_INV(a_next_id_free, !(|avail_q) || !valid_q[next_id_q])
 `endif
 

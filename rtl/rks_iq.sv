@@ -24,6 +24,7 @@ module rks_iq
     input  ldvec_t                                                           ld_clear_i,
     input  ldvec_t                                                           ld_cancel_i,
     input  logic                                                             fill_pending_i,
+    input  tmask_t                                                           restore_mask_i,
     output logic          [       NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_release_o
 );
 
@@ -164,6 +165,7 @@ module rks_iq
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
       .fill_pending_i(fill_pending_i),
+      .br_hold_i     (restore_mask_i),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
       .alu_lent_i    (alu_lent[PORT_ALU1:PORT_ALU0]),
@@ -201,6 +203,7 @@ module rks_iq
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
       .fill_pending_i(fill_pending_i),
+      .br_hold_i     ('0),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
       .alu_lent_i    (alu_lent[PORT_ALU2]),
@@ -240,6 +243,7 @@ module rks_iq
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
       .fill_pending_i(fill_pending_i),
+      .br_hold_i     ('0),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
       .alu_lent_i    (alu_lent[PORT_STORE:PORT_LOAD]),
@@ -278,6 +282,7 @@ module rks_iq
         .ld_clear_i    (ld_clear_i),
         .ld_cancel_i   (ld_cancel_i),
         .fill_pending_i(fill_pending_i),
+        .br_hold_i     ('0),
         .alu2_free_i   (alu2_free),
         .fp1_free_i    (fp1_free),
         .alu_lent_i    (alu_lent[NUM_PORTS-1:NUM_PORTS-2]),

@@ -30,6 +30,8 @@ module rks_iq_queue
     input ldvec_t                    ld_clear_i,
     input ldvec_t                    ld_cancel_i,
     input logic                      fill_pending_i,
+    // Threads in their restore cycle, whose branches and jumps wait
+    input tmask_t                    br_hold_i,
 
     // Write-slot gates: ALU2 single-cycle, multiply, divide; FP1 short, divide
     input logic [2:0] alu2_free_i,
@@ -117,6 +119,7 @@ module rks_iq_queue
   logic   [     IQ_SIZE-1:0][ NumSrc-1:0] need_b;
   logic   [     IQ_SIZE-1:0]              st_block;
   logic   [     IQ_SIZE-1:0]              st_pending;
+  logic   [     IQ_SIZE-1:0]              br_held;
   logic   [  NUM_QPORTS-1:0][IQ_SIZE-1:0] req;
   logic   [  NUM_QPORTS-1:0][IQ_SIZE-1:0] req_addr;
   logic   [  NUM_QPORTS-1:0][IQ_SIZE-1:0] age_grant;
@@ -212,6 +215,13 @@ module rks_iq_queue
     end
   end
 
+  // Hold branches and jumps of a restoring thread for one cycle
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      br_held[i] = br_hold_i[uop_q[i].tid] && (uop_q[i].uclass inside {UC_BRANCH, UC_JAL, UC_JALR});
+    end
+  end
+
   // Requests apart from the read ports
   always_comb begin
     for (int i = 0; i < IQ_SIZE; i++) begin
@@ -240,7 +250,7 @@ module rks_iq_queue
       a_ready[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
                    (spec_ok || (a_vec[i] == '0)) && head_ok &&
                    ((uop_q[i].port != PORT_LOAD) || !st_block[i]);
-      a_raw[i] = a_ready[i] && gate;
+      a_raw[i] = a_ready[i] && gate && !br_held[i];
       b_raw[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
                  src_ok[i][1] && (src_vec[i][1] == '0);
     end

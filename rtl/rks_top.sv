@@ -100,6 +100,7 @@ module rks_top
   ckpt_id_t                                                          ckpt_next_id;
   ckpt_take_t                                                        ckpt_take;
   restore_t                                                          restore;
+  tmask_t                                                            restore_mask;
 
   lq_idx_t       [  NUM_THREADS-1:0]                                 lq_tail;
   sq_idx_t       [  NUM_THREADS-1:0]                                 sq_tail;
@@ -199,17 +200,18 @@ module rks_top
   );
 
   rks_ckpt u_ckpt (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .avail_o  (ckpt_avail),
-      .next_id_o(ckpt_next_id),
-      .take_i   (ckpt_take),
-      .alloc_i  (rn1_alloc),
-      .br_ex_i  (br_ex),
-      .br_res_i (br_res),
-      .squash_i (squash),
-      .walk_i   (walk),
-      .restore_o(restore)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .avail_o       (ckpt_avail),
+      .next_id_o     (ckpt_next_id),
+      .take_i        (ckpt_take),
+      .alloc_i       (rn1_alloc),
+      .br_ex_i       (br_ex),
+      .br_res_i      (br_res),
+      .squash_i      (squash),
+      .walk_i        (walk),
+      .restore_o     (restore),
+      .restore_mask_o(restore_mask)
   );
 
   // ---------------------------------------------------------------------------
@@ -289,6 +291,7 @@ module rks_top
       .ld_clear_i    (ld_clear),
       .ld_cancel_i   (ld_cancel),
       .fill_pending_i(ld_fill_pending_i),
+      .restore_mask_i(restore_mask),
       .iq_release_o  (iq_release)
   );
 
