@@ -35,6 +35,7 @@ module tb_rks_ckpt;
   squash_t                        squash;
   walk_t       [  WALK_WIDTH-1:0] walk;
   restore_t                       restore;
+  tmask_t                         restore_mask;
 
   rks_ckpt dut (
       .clk_i    (clk),
@@ -47,7 +48,8 @@ module tb_rks_ckpt;
       .br_res_i (br_res),
       .squash_i (squash),
       .walk_i   (walk),
-      .restore_o(restore)
+      .restore_o(restore),
+      .restore_mask_o(restore_mask)
   );
 
   initial clk = 1'b0;
@@ -104,6 +106,7 @@ module tb_rks_ckpt;
   int        n_six;
   int        n_ghost;
   int        n_ghost_take;
+  int        n_killed_ex;
 
   function automatic void fail(string msg);
     errors++;
@@ -289,12 +292,16 @@ module tb_rks_ckpt;
       br_ex.mispredict = next_res_misp;
       br_ex.ckpt_valid = (b.ckpt >= 0);
       br_ex.ckpt_id    = ckpt_id_t'((b.ckpt >= 0) ? b.ckpt : 0);
-    end else if (random_on && rand_range(0, 99) < 20) begin
+    end else if (random_on && squash.valid && rand_range(0, 99) < 60) begin
+      // A wrong-path branch that this cycle's squash kills, so that it never resolves
       br_ex.valid      = 1'b1;
-      br_ex.tid        = tid_t'(rand_range(0, NUM_THREADS - 1));
+      br_ex.tid        = squash.tid;
+      br_ex.robid      = squash.first;
       br_ex.mispredict = 1'b1;
       br_ex.ckpt_valid = 1'b1;
       br_ex.ckpt_id    = ckpt_id_t'(rand_range(0, NUM_CKPT - 1));
+      if (!squash_hit(squash, br_ex.tid, br_ex.robid)) br_ex = '0;
+      else n_killed_ex++;
     end
   endfunction
 
@@ -535,8 +542,12 @@ module tb_rks_ckpt;
       end
     end
 
-    // Check the restore against the model, then apply it
+    // Check the restore mask, then the restore against the model, and apply it
     #1;
+    if (restore_mask != ((restore_id >= 0) ? (tmask_t'(1) << res_tid) : tmask_t'(0))) begin
+      fail($sformatf("restore mask %b, restoring thread %0d", restore_mask,
+                     (restore_id >= 0) ? res_tid : -1));
+    end
     if (restore_id >= 0) begin
       check_restore(restore_id, res_tid, restore_index);
       model.restore(restore_id, int'(squash.stop), PART_MASK);
@@ -645,8 +656,11 @@ module tb_rks_ckpt;
         name, n_trap, n_cancel, n_restore_with_take, n_no_ckpt, n_full, n_six);
     $display("INFO totals after %s: squashed RN1 groups %0d with a take %0d", name, n_ghost,
              n_ghost_take);
+    $display("INFO totals after %s: mispredicting branches in EX killed by the squash %0d", name,
+             n_killed_ex);
     if (n_restore == 0 || n_walk_squash == 0 || n_trap == 0 || n_cancel == 0 ||
-        n_restore_with_take == 0 || n_no_ckpt == 0 || n_ghost == 0 || n_ghost_take == 0) begin
+        n_restore_with_take == 0 || n_no_ckpt == 0 || n_ghost == 0 || n_ghost_take == 0 ||
+        n_killed_ex == 0) begin
       fail($sformatf("%s: an event class was never exercised", name));
     end
   endtask
