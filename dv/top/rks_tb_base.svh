@@ -35,6 +35,8 @@ class rks_tb_cfg;
   int     min_recoveries = 0;
   int     two_pending = 0;
   int     min_pending = 0;
+  int     min_late_older = 0;
+  int     aside_no_register = 0;
   int     free_sample = 0;
   string  programs[NUM_THREADS];
 
@@ -83,6 +85,8 @@ class rks_tb_cfg;
     min_recoveries = knob("min_recoveries", min_recoveries);
     two_pending = knob("two_pending", two_pending);
     min_pending = knob("min_pending", min_pending);
+    min_late_older = knob("min_late_older", min_late_older);
+    aside_no_register = knob("aside_no_register", aside_no_register);
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!$value$plusargs($sformatf("prog%0d=%%s", t), programs[t])) programs[t] = "";
     end

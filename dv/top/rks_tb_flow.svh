@@ -48,6 +48,17 @@ typedef struct {
   int        offset;
 } rks_tb_flow_idle_t;
 
+// A recovery past the target, waiting for its thread's commits to show whether
+// a register was free for its first correct-path uop at RN0 cycle R + 3
+typedef struct {
+  int     thread;
+  int     latency;
+  longint first_uop;
+  longint oldest;
+  longint others;
+  longint reserves;
+} rks_tb_flow_reg_check_t;
+
 // A recovery window, finished when it is closed and its idle cycles are judged
 typedef struct {
   int     thread;
@@ -84,6 +95,7 @@ class rks_tb_flow;
   localparam bit [15:0] FLOW_ALU0 = 16'd256;
   localparam bit [15:0] FLOW_ALU2 = 16'd512;
   localparam bit [15:0] FLOW_FP_QUEUE = 16'd1024;
+  localparam bit [15:0] FLOW_KILLED = 16'd2048;
 
   // Queues of the room check, and the uop queue when not one of them
   localparam int Q_INT0 = 0;
@@ -124,6 +136,11 @@ class rks_tb_flow;
   int                 write_port[MAX_PREG];
   longint             load_cycle[NUM_THREADS][ROB_SIZE];
   longint             store_cycle[NUM_THREADS][ROB_SIZE][2];
+
+  // Recoveries past the target waiting for the register check, and their results
+  rks_tb_flow_reg_check_t reg_checks[$];
+  longint             aside_no_register;
+  longint             aside_judged_late;
 
   // Idle cycles waiting for their queue-room judgment, and the recovery windows
   rks_tb_flow_idle_t   idle_queue[$];
@@ -209,6 +226,7 @@ class rks_tb_flow;
     end
     idle_queue.delete();
     windows.delete();
+    reg_checks.delete();
   endfunction
 
   function void present(int t, dec_uop_t u, bit injected, bit [63:0] target);
@@ -389,12 +407,14 @@ class rks_tb_flow;
       for (longint k = seq; k < fence_at[t][found]; k++) begin
         leave(t, k);
         uop_left[t][int'(k % FLOW_RING)] = fence_cycle[t][found] + 2;
+        uop_flags[t][int'(k % FLOW_RING)] |= FLOW_KILLED;
       end
       seq = fence_at[t][found];
     end
     leave(t, seq);
     retire(t, seq, c);
     next_uop[t] = seq + 1;
+    finish_register_checks(t);
 
     // Drop the fences now behind the oldest uop
     kept = 0;
@@ -406,6 +426,83 @@ class rks_tb_flow;
     end
     fence_count[t] = kept;
     now[t].unsure = kept > 0;
+  endfunction
+
+  // Keep a recovery past the target for the register check, with the counts
+  // that admission saw at RN0 cycle P = R + 3: groups picked up to P - 1 and
+  // commits seen up to P - 2. Every other thread's counts must be sure, and the
+  // first correct-path uop must have an integer destination. The thread's own
+  // destinations in flight at P are found once its commits pass that uop.
+  function bit defer_register_check(int t, int latency);
+    rks_tb_flow_reg_check_t check;
+    longint                 p;
+    longint                 held;
+    if (cfg.aside_no_register == 0 || !exact[t]) return 1'b0;
+    p = stats.redirect_cycle[t] + 2;
+    check.thread = t;
+    check.latency = latency;
+    check.first_uop = at(p + 1, t).renamed;
+    check.oldest = at(p - 2, t).committed;
+    if (check.first_uop >= at(p + 1, t).presented ||
+        (uop_flags[t][int'(check.first_uop % FLOW_RING)] & FLOW_DST) == 0) begin
+      return 1'b0;
+    end
+    check.others = 0;
+    check.reserves = 0;
+    for (int v = 0; v < cfg.threads; v++) begin
+      if (v == t) continue;
+      if (!exact[v]) return 1'b0;
+      for (longint c = p - 2; c <= p + 1; c++) begin
+        if (at(c, v).unsure) return 1'b0;
+      end
+      held = at(p + 1, v).renamed_dst - at(p - 2, v).committed_dst;
+      check.others += held;
+      check.reserves += held < 4 ? 4 - held : 0;
+    end
+    reg_checks.push_back(check);
+    return 1'b1;
+  endfunction
+
+  // Judge the checks of thread t whose first correct-path uop has left. The
+  // thread's uops from the oldest one not committed by P - 2 up to that uop
+  // held their registers at P unless a squash killed them. Counting every
+  // killed one as released can only raise the free count, so a recovery is set
+  // aside only when no register was free for certain.
+  function void finish_register_checks(int t);
+    longint own;
+    longint free;
+    for (int i = reg_checks.size() - 1; i >= 0; i--) begin
+      if (reg_checks[i].thread != t || next_uop[t] <= reg_checks[i].first_uop) continue;
+      own = 0;
+      for (longint k = reg_checks[i].oldest; k < reg_checks[i].first_uop; k++) begin
+        if ((uop_flags[t][int'(k % FLOW_RING)] & (FLOW_DST | FLOW_KILLED)) == FLOW_DST) own++;
+      end
+      free = cfg.shared_regs - reg_checks[i].others - own;
+      if (free - 1 < reg_checks[i].reserves) begin
+        aside_no_register++;
+        if (aside_no_register <= 5) begin
+          $display("INFO: thread %0d: a recovery of %0d cycles set aside, because in R + 3 the shared registers less %0d in flight left none for its first correct-path uop beyond the other threads' reserves of %0d",
+                   t, reg_checks[i].latency, reg_checks[i].others + own, reg_checks[i].reserves);
+        end
+      end else begin
+        aside_judged_late++;
+        stats.count_latency(reg_checks[i].latency);
+      end
+      reg_checks.delete(i);
+    end
+  endfunction
+
+  // Count the checks still open at the end as late recoveries
+  function void flush_register_checks();
+    foreach (reg_checks[i]) begin
+      aside_judged_late++;
+      stats.count_latency(reg_checks[i].latency);
+    end
+    reg_checks.delete();
+    if (cfg.aside_no_register != 0) begin
+      $display("INFO: target: %0d recoveries past four cycles set aside because no register was free for the first correct-path uop in R + 3, %0d past four cycles with one free or undecided",
+               aside_no_register, aside_judged_late);
+    end
   endfunction
 
   function void snapshot();
@@ -807,7 +904,8 @@ class rks_tb_flow;
   // Verdict: judged recovery windows lose no rename cycle and leave none undecided.
   // Idle cycles still waiting for their uops at the end count as undecided.
   function bit failed();
-    string text;
+    string  text;
+    longint late_older;
     if (cfg.loss_check == 0) return 1'b0;
     judge_resolved();
     while (idle_queue.size() > 0) begin
@@ -842,9 +940,18 @@ class rks_tb_flow;
       $display("%s", text);
       $display("INFO: target: two pending mispredicts: %0d lost and %0d undecided rename cycles in those recoveries, target none lost",
                nested_lost, nested_undecided);
+      late_older = 0;
+      for (int k = 4; k < 8; k++) late_older += nested_by_gap[k];
+      $display("INFO: target: two pending mispredicts: %0d judged recoveries with the older redirect four or more cycles after the younger one, required at least %0d",
+               late_older, cfg.min_late_older);
       if (nested_pending < cfg.min_pending) begin
         $display("ERROR: %0d recoveries judged with the restore mark pending, fewer than %0d",
                  nested_pending, cfg.min_pending);
+        return 1'b1;
+      end
+      if (late_older < cfg.min_late_older) begin
+        $display("ERROR: %0d recoveries judged with the older redirect four or more cycles after the younger one, fewer than %0d",
+                 late_older, cfg.min_late_older);
         return 1'b1;
       end
     end

@@ -133,12 +133,17 @@ class rks_tb_older;
     end
   endfunction
 
-  // Recoveries by the cycle of the older jump's resolution, and the cases at R + 3
+  // Recoveries by the cycle of the older jump's resolution. ALU0 selects no
+  // branch or jump of the thread in its squash cycle R + 1, so no older jump
+  // resolves in R + 3, and one that was ready then resolves in R + 4.
   function void report();
     string text;
     longint reached;
     longint late;
+    longint held_cycle;
     if (!enabled()) return;
+    held_cycle = 0;
+    for (int i = 0; i < redirect_cycle.size(); i++) held_cycle += longint'(older_offset[i] == 3);
     for (int i = 0; i < redirect_cycle.size(); i++) begin
       if (latency[i] < 0 || !on_time[i]) continue;
       by_offset[older_offset[i]][latency[i] < MAX_LATENCY ? latency[i] : MAX_LATENCY]++;
@@ -160,13 +165,18 @@ class rks_tb_older;
     reached = 0;
     late = 0;
     for (int l = 0; l <= MAX_LATENCY; l++) begin
-      reached += by_offset[3][l];
-      if (l > 4) late += by_offset[3][l];
+      reached += by_offset[4][l];
+      if (l > 4) late += by_offset[4][l];
     end
-    $display("INFO: target: %0d recoveries with an older jump resolving correctly in R + 3, %0d of them renamed after R + 4, required at least %0d",
+    $display("INFO: target: %0d older jumps resolving in R + 3, required none",
+             held_cycle);
+    $display("INFO: target: %0d recoveries with an older jump resolving correctly in R + 4, %0d of them renamed after R + 4, required at least %0d",
              reached, late, cfg.min_older_jumps);
+    if (held_cycle != 0) begin
+      log.error("an older jump resolved in R + 3, so ALU0 selected it in the squash cycle");
+    end
     if (reached < cfg.min_older_jumps) begin
-      log.error("too few recoveries with an older jump resolving in R + 3, so the test did not reach its state");
+      log.error("too few recoveries with an older jump resolving in R + 4, so the test did not reach its state");
     end
   endfunction
 endclass

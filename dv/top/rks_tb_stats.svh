@@ -90,11 +90,11 @@ class rks_tb_stats;
           flow.close(t, flow.judge[t] && flow.exact[t] && presented_on_time[t]);
         end
         if (presented_on_time[t]) begin
-          latency_hist[latency < 15 ? latency : 15]++;
           if (latency > 4 && latency_hist_over++ < 5) begin
             $display("INFO: cycle %0d: thread %0d renamed its correct path %0d cycles after the mispredict resolved (redirect to 0x%0h)",
                      log.cycle, t, latency, redirect_pc[t]);
           end
+          if (latency <= 4 || !flow.defer_register_check(t, latency)) count_latency(latency);
         end else begin
           recoveries_fe_late++;
         end
@@ -139,6 +139,10 @@ class rks_tb_stats;
     for (int t = 0; t < cfg.threads; t++) buffered_prev[t] = cfg.rb_depth - fe.credits[t];
   endfunction
 
+  function void count_latency(int latency);
+    latency_hist[latency < 15 ? latency : 15]++;
+  endfunction
+
   function int recoveries_over(int limit);
     int over = 0;
     for (int i = limit + 1; i < 16; i++) over += int'(latency_hist[i]);
@@ -159,6 +163,7 @@ class rks_tb_stats;
     longint on_target;
     longint measured;
     if (mispredicts == 0) return;
+    flow.flush_register_checks();
     on_target = 0;
     measured = 0;
     text = "INFO: mispredict recovery, resolution to first correct-path rename:";

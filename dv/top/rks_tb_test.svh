@@ -20,7 +20,8 @@ class rks_tb_test;
                                   "ctrl", "window", "th_o", "th_ih", "susp_watch",
                                   "min_coincidences", "progress_check", "poll", "poll_every",
                                   "free_sample", "loss_check", "min_recoveries",
-                                  "two_pending", "min_pending", "fp_chain_extra",
+                                  "two_pending", "min_pending", "min_late_older",
+                                  "aside_no_register", "fp_chain_extra",
                                   "fp_chain_extra_three", "min_pairs", "min_starved_mispredicts",
                                   "min_reserve_full", "wait_thread", "wait_bound"};
 
@@ -287,7 +288,7 @@ class rks_tb_test_recovery extends rks_tb_test;
   virtual function bit reads(string knob);
     return knob inside {"target_recovery", "icount_off", "ctrl_addr", "ctrl_value", "loss_check",
                         "min_recoveries", "free_sample", "two_pending", "min_pending",
-                        "min_starved_mispredicts"};
+                        "min_late_older", "aside_no_register", "min_starved_mispredicts"};
   endfunction
 
   // Write 0 to CTRL in the first cycle to switch ICOUNT off when asked

@@ -142,15 +142,18 @@ TESTS = [
      ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
       "+min_recoveries=200", "+min_starved_mispredicts=1",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
-    # An older mispredict resolving while the thread's restore mark from a younger one is
-    # still pending: every branch of thread 0 is injected, so each never-taken branch behind a
-    # multiply chain sends the front end to a shadow branch that resolves first
+    # An older mispredict resolving after a younger one's restore: every branch of thread 0 is
+    # injected, so each never-taken branch behind a multiply chain sends the front end to a
+    # shadow branch that resolves first. The test fails unless 50 recoveries have the older
+    # redirect four or more cycles after the younger one, because ALU0 holds the older branch
+    # in the younger one's squash cycle. A recovery past four cycles is set aside when no
+    # register was free for its first correct-path uop in R + 3.
     ("recovery_rename_loss_two_pending", ["full", "mgmt"],
      ["two_pending", "alumem_steady", "alumem_steady", "alumem_steady"],
      ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
-      "+two_pending=1", "+min_pending=50", "+min_recoveries=200", "+turnaround=0",
+      "+two_pending=1", "+min_late_older=50", "+min_recoveries=200", "+turnaround=0",
       "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2",
-      "+target_recovery=4"]),
+      "+target_recovery=4", "+aside_no_register=1"]),
     # Dependent FP uops on both ports, one FP uop ready at a time, judged against the select
     # distance of the microarchitecture document
     ("fp_dependent_latency", ["full"], ["fp_dep_chain"],
@@ -213,11 +216,12 @@ TESTS += [
     ("fill_pending_stream", ["full"], ["load_stream"] * 4,
      ["+miss=5", "+miss_latency=40", "+mispredict=0", "+slot_empty=0", "+release_block=0",
       "+min_fill_pending=50"]),
-    # A jump of thread 0 resolving correctly in R + 3 of a younger mispredict, while three
+    # A jump of thread 0 ready in the squash cycle R + 1 of a younger mispredict, while the
     # other threads have groups to rename (Design review, R6-4). Every conditional branch of
-    # thread 0 is injected and no jump is. The test fails unless it reaches the case at least
-    # once, and on any recovery past the four-cycle target.
-    ("recovery_older_jump", ["full"],
+    # thread 0 is injected and no jump is. ALU0 holds the jump in R + 1, so it resolves in
+    # R + 4. The test fails on an older jump resolving in R + 3, unless it reaches an older
+    # jump resolving in R + 4 at least once, and on any recovery past the four-cycle target.
+    ("recovery_older_jump", ["full", "mgmt"],
      ["older_jump", "older_jump_peer", "older_jump_peer", "older_jump_peer"],
      ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+turnaround=0",
       "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2", "+target_recovery=4",
@@ -292,15 +296,9 @@ KNOWN_FAILING = {
     "susp_gain_mixed_full": "this mix is not register-bound, and suspension gains little in it",
     "susp_bound_one_full": "beside one chase the three other threads already keep the three"
                            " ALUs busy, so suspending the chase gains nothing",
-    "recovery_rename_loss_two_pending_mgmt": "one recovery renames in R + 5, because the thread"
-                                             " holds more than its reserve and no integer register"
-                                             " can be admitted in R + 3",
     "review_mul_chains_full": "three multiply chains take every ALU2 write slot, so thread 3's"
                               " single-cycle ALU2 uops are never selected until the chains end"
                               " (Design review, R8-5)",
-    "recovery_older_jump_full": "a recovery whose thread has an older jump resolving correctly in"
-                                " R + 3 renames in R + 5 while another thread renames in R + 4"
-                                " (review finding R6-4)",
 }
 
 
