@@ -461,6 +461,17 @@ cycle the same squash register selects the register limits and queue rooms
 formed without that group (see `Resource accounting`_), so its loss at RN1
 costs nobody a rename cycle or a register.
 
+That demotion must not fall on the restore mark's own pick in *R* + 3, which
+it would whenever an older branch or jump of the thread is selected for ALU0
+in *R* + 1. rks_iq therefore selects no branch, JAL or JALR of a thread in that
+thread's restore cycle *R* + 1. It reads ``restore_mask_o``, which rks_ckpt
+registers in *R* from ``br_ex_i`` and the squash of *R*, and which equals the
+thread of ``restore_o`` in *R* + 1. The mask is applied to the INT0 queue's
+requests before the age-matrix select, so ALU0 takes the oldest other ready
+uop in that cycle, of any thread, and the held uops request again in
+*R* + 2. No older branch or jump of the restored thread resolves in *R* + 3,
+and one that was ready in *R* + 1 resolves in *R* + 4.
+
 Every path between units starts or ends at a flop. Besides the RN0 pick, the
 five paths below pass through a unit with no flop on them. Each starts and
 ends at flops of the neighbouring units, so the cycle must hold all three
@@ -567,7 +578,9 @@ selected only when every older store of its thread has had its address part
 selected, so a load reaches the LSU only after every older address part of its
 thread.
 Serializing uops (CSR, fence, fence.i, AMO, mret, ecall, ebreak, wfi) issue
-only at their thread's ROB head (``rob_head_i``).
+only at their thread's ROB head (``rob_head_i``). Branches, JAL and JALR of a
+thread are not selected in its restore cycle (``restore_mask_i``, see
+`Recovery and squash`_).
 
 The load, store and FP ports have no read ports of their own. rks_iq lends
 them integer read ports of the ALU ports and the four FP read ports one cycle
@@ -932,6 +945,11 @@ the branch in its own group enter the new checkpoint's vector. A walk frees
 only registers allocated after every live checkpoint of its thread, so each
 walk free clears one bit and lowers the count of every live checkpoint of that
 thread by one. rks_rob sends no walk free for a thread in its restore cycle.
+``restore_mask_o`` is a flop with one bit per thread. It is set for the thread
+of the branch in EX in the resolution cycle when that branch mispredicts, has
+a checkpoint and is not killed by the squash of that cycle, so it names the
+thread of ``restore_o`` in exactly the restore cycle. The assertion
+``a_restore_mask`` checks that.
 
 Issue queues (rks_iq)
 ~~~~~~~~~~~~~~~~~~~~~

@@ -449,31 +449,41 @@ sections of the microarchitecture document.
        thread whose older branch is resolving can win the pick with a group
        that is then discarded.
      - low
-     - Fixed, with a cost. rks_alloc registers the threads that it puts
-       last for resolving (``resolving_o``) with the order, and a restore
-       mark lifts a thread over the order only in a cycle in which it is not
-       among them. If the older branch then resolves correctly, the younger
-       mispredict's first correct-path rename comes a cycle late whenever
-       another thread can take that cycle, which misses the four-cycle target
-       when the older branch resolves in *R* + 3. Holding ALU0's select of
-       the restored thread's branches and jumps in its restore cycle, in
-       rks_iq, would keep such a branch out of *R* + 3. Listed in the
-       README's known issues.
-     - ``recovery_rename_loss_two_pending`` (full build on seed 1: no cycle
-       lost or undecided in 2,678 judged recoveries, 102 of them with the
-       restore mark pending when the older branch resolved; management build: none lost or undecided in 3,633,
-       450 with the mark pending, but the test still fails on one recovery
-       of a younger branch in *R* + 5, because the thread is above its
-       reserve and both integer limits are zero in *R* + 3, so its first
-       correct-path uop waits a cycle for a register), rks_disp unit test (a
-       restored thread resolving in its first admissible cycle is held back
-       and wins the next one), rks_alloc unit test (``resolving_o`` against
-       its model), assertion ``a_pick_resolving_last``. The test injects
-       every branch, so no older branch resolves correctly there.
-       ``recovery_older_jump`` reaches the cost (full build on seed 1: 12
-       recoveries with an older jump resolving correctly in *R* + 3, each
-       renamed in *R* + 5 while another thread renamed in *R* + 4) and fails
-       on it
+     - Fixed. rks_alloc registers the threads that it puts last for
+       resolving (``resolving_o``) with the order, and a restore mark lifts
+       a thread over the order only in a cycle in which it is not among
+       them. That left a cost: when an older branch or jump resolved
+       correctly in *R* + 3 and another thread could rename, the younger
+       mispredict's first correct-path group was renamed in *R* + 5. rks_iq
+       now holds ALU0's select of the restored thread's branches and jumps
+       in its restore cycle *R* + 1, from ``restore_mask_o``, a flop of
+       rks_ckpt, so none of them resolves in *R* + 3. The mask acts on the
+       requests before the age-matrix select, so ALU0 takes the oldest other
+       ready uop in that cycle. The management build's two late recoveries
+       of ``recovery_rename_loss_two_pending`` on seed 1 were traced in the
+       RTL. Both restores freed no register, because the wrong path had
+       allocated none. In *R* + 3 (cycles 18,758 and 25,282) the free list
+       held two registers and one, each either promised to the other
+       thread's group picked in *R* + 2 or freed by a commit in *R* + 2,
+       which admission counts from *R* + 4. The pool was empty rather than
+       counted late, so the recoveries renamed in *R* + 5 and *R* + 6. The
+       Interface page now states that the four-cycle bound applies when a
+       register is free for the first correct-path uop in *R* + 3, and the
+       test sets other late recoveries aside and counts them.
+     - ``recovery_older_jump`` in both builds (full build on seed 1: 276
+       recoveries, all renamed in *R* + 4, 26 with an older jump resolving
+       in *R* + 4 and none in *R* + 3; management build: 272, 92 and none),
+       ``recovery_rename_loss_two_pending`` (older redirect four or more
+       cycles after the younger one in 310 judged recoveries of the full
+       build and 876 of the management build, none lost), rks_iq unit test
+       (a restore holding a branch, a JAL and a JALR while ALU0 selects
+       another thread's uop or an older ALU uop of the same thread, and
+       restores under random traffic against its model), rks_ckpt unit test
+       (the mask against every restore, and mispredicting branches that the
+       squash kills), rks_disp unit test (a restored thread resolving in its
+       first admissible cycle is held back and wins the next one), rks_alloc
+       unit test (``resolving_o`` against its model), assertions
+       ``a_pick_resolving_last`` and ``a_restore_mask``
    * - R6-5
      - The larger reserve stays raised through a squash, a walk or a block
        behind a serializing uop, and a wrong-path group in the squash cycle

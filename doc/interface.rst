@@ -162,15 +162,26 @@ fence.i) and ``RDR_REFETCH`` (the load named by a memory-order violation). At
 most one thread is redirected a cycle.
 
 A mispredicted branch resolves in cycle *R* and the redirect is valid in
-*R* + 1. A front end that presents correct-path uops in *R* + 2 gets them renamed
-in *R* + 4 if the thread has a free checkpoint, the first uop's registers and
-entries can be admitted in *R* + 3, and no older branch or jump of the thread
-resolves in *R* + 3. A thread that holds more than its reserve of registers
-waits for a release when the pool is empty, as in Rename progress. If one does, the group is renamed in *R* + 4
-only when no other thread can rename in *R* + 3, because a group picked in the
-resolution cycle of a branch of its own thread is discarded if that branch
-mispredicts. Each later cycle in which an older branch or jump of the thread
-resolves can delay it in the same way. Other threads lose no rename cycle and
+*R* + 1. A front end that presents correct-path uops in *R* + 2 gets them
+renamed in *R* + 4 if the thread has a free checkpoint and the first uop's
+registers and entries can be admitted in *R* + 3. A register can be admitted
+for it in *R* + 3 when the registers released up to *R* + 1 (by commits shown
+on the commit trace up to *R* + 1 and by the restore itself), less those taken
+by groups picked up to *R* + 2, leave at least one beyond the reserves that
+the other enabled threads still lack (four less each one's destinations in
+flight, when positive). The four-cycle bound applies when the first uop has
+no destination or such a register is free. With the pool empty, a thread that
+holds more than its reserve waits for a release, as in Rename progress, and a
+register released in cycle *c* can be admitted from *c* + 2.
+
+In the squash cycle *R* + 1 of a restore, ALU0 selects no branch, JAL or JALR
+of the thread and takes the oldest other ready uop of any thread instead. The
+held uops can be selected again in *R* + 2, so no older branch or jump of the
+thread resolves in *R* + 3. When the first correct-path group is admitted only
+after *R* + 3, each cycle in which an older branch or jump of the thread
+resolves can delay it by a cycle while another thread can rename, because a
+group picked in the resolution cycle of a branch of its own thread is
+discarded if that branch mispredicts. Other threads lose no rename cycle and
 no register to a group of the mispredicting thread that the squash discards.
 
 A trap is chosen at the thread's ROB head in cycle *T*, and its redirect is

@@ -900,10 +900,10 @@ Tests
        after 40 cycles. Fails unless ``ld_fill_pending_i`` rises at least
        50 times in a cycle that issued a load (``+min_fill_pending=50``)
    * - ``recovery_older_jump``
-     - full
+     - full, management
      - ``older_jump``, then ``older_jump_peer`` on every other thread
-     - Recovery target when an older jump of the thread resolves correctly
-       in *R* + 3 while other threads have groups to rename (Design review,
+     - Recovery target when an older jump of the thread is ready in the
+       squash cycle while other threads have groups to rename (Design review,
        section Review of the steering and reserve rules, R6-4). See `Older
        jumps in a recovery`_
 
@@ -1046,12 +1046,13 @@ branch compares x0 with itself. That younger branch is ready at DS and is
 selected ahead of the older one, which waits on a multiply and one to eight
 ALU uops, so the younger one resolves first and its checkpoint is restored.
 Its restore mark then wins the first pick in which its new group is
-admissible, the cycle *R* + 3 after that resolution at the earliest, unless
-an older branch of the thread resolves in that cycle. When the older branch
-resolves in or after *R* + 3, the mark must therefore not lift the thread over
-the others in its resolution cycle (Design review, R6-4), or the pick takes a
-group that the older branch's squash discards and another thread loses that
-rename cycle.
+admissible, the cycle *R* + 3 after that resolution at the earliest. ALU0
+holds the older branch in the squash cycle *R* + 1, so it resolves in *R* + 4
+at the earliest once it was ready then. When the new group is admitted only
+after *R* + 3 and the older branch resolves while the mark is pending, the
+mark must not lift the thread over the others in that resolution cycle
+(Design review, R6-4), or the pick takes a group that the older branch's
+squash discards and another thread loses that rename cycle.
 
 With ``+two_pending`` the testbench keeps every injected branch that was
 renamed and not yet resolved. A redirect resolves the oldest of them whose
@@ -1064,7 +1065,20 @@ trace of the same cycle shows no group of the thread. The test prints those
 recoveries by the cycles between the two redirects, and it fails on a lost or
 undecided cycle, on a recovery longer than four cycles (taken from the last
 redirect), when fewer than 200 recoveries are judged and when fewer than 50
-are judged with the restore mark pending.
+are judged with the older redirect four or more cycles after the younger one.
+The count with the restore mark pending is printed and not required (see the
+README's known issues).
+
+A recovery longer than four cycles is set aside (``+aside_no_register``) when
+no register could be admitted for its first correct-path uop in *R* + 3
+(Interface page, section Redirect). The testbench decides this once the
+thread's commits reach that uop. It counts the destinations in flight at *R* + 3
+from the groups shown on the rename trace up to *R* + 4 and the commits shown
+up to *R* + 1, and takes every uop that a squash killed as released. That can
+only raise the free count, so a recovery is set aside only when no register
+was free for certain. The other threads' counts must be exact. A recovery
+that is still undecided at the end counts as late. The test prints how many
+recoveries it set aside.
 
 ``recovery_rename_loss_regs`` runs the same check with the wrong path
 presented beside two ``div_hold`` threads, which keep most of the shared
@@ -1086,10 +1100,11 @@ wrong path is presented. No JALR of the program is injected, and the front end
 predicts each one to fall through, which it does. Its base waits on a
 multiply and a chain of ALU uops, so the branch behind it, which needs no
 operand, is selected first and mispredicts in *R*, and the JALR resolves
-correctly a few cycles later. The Interface page (section Redirect) lets the
-first correct-path group wait a cycle when an older jump resolves in *R* + 3
-and another thread can rename in that cycle, which would miss the four-cycle
-target.
+correctly a few cycles later. ALU0 selects no branch or jump of the thread in
+its squash cycle *R* + 1 (Interface page, section Redirect), so no older jump
+resolves in *R* + 3, and one that was ready then resolves in *R* + 4, after the
+first correct-path group was picked in *R* + 3. In the management build the
+program runs beside one ``older_jump_peer`` thread.
 
 The watcher takes a jump's resolution cycle from its link write on ALU0's
 write port, which the writeback trace shows in the cycle after EX
@@ -1100,8 +1115,9 @@ resolves in *R* + 8 at the earliest, so a match within six cycles of *R* is a
 jump older than the mispredicted branch. Each recovery is measured as in
 ``mispredict_latency`` and printed by the cycle after *R* in which its older
 jump resolved, with the count of recoveries in which another thread renamed
-in *R* + 4. The test fails on any recovery longer than four cycles and when no
-recovery has an older jump resolving in *R* + 3.
+in *R* + 4. The test fails on any recovery longer than four cycles, on any
+older jump resolving in *R* + 3, and when no recovery has an older jump
+resolving in *R* + 4.
 
 Fairness
 --------

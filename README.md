@@ -58,7 +58,8 @@ These are built and covered by the tests below.
   for every active thread (raised to four, as far as the free entries allow,
   for 16 cycles after a thread's group was cut by a queue's room), steering by the thread's own queue rooms when the queues
   are short, a thread with a branch in ALU0's register read ordered last in
-  the pick (its restore mark does not lift it over that order), admission
+  the pick (its restore mark does not lift it over that order), ALU0's select
+  of a restoring thread's branches and jumps held in its restore cycle, admission
   that sets aside the limits and rooms promised to an RN1 group squashed in
   the same cycle, all 16 LQ and SQ entries of a thread usable, ROB
   partitions of 32, 64 or 128 entries by the number of active threads, and
@@ -305,7 +306,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Top-level tests, full and management builds | all pass | all pass except the known failures below | `make top` |
 | One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.60 (management build 2.39, known issue) | `make top` (`alumem_target`) |
 | One thread alone, ALU-only work, for reference | none | 2.72 (management build 2.91) | `make top` (`alu_alone`) |
-| Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off; 5 cycles in the 12 recoveries of `recovery_older_jump` whose older jump resolves in *R* + 3 (known issue) | `make top` (`mispredict_latency`, `recovery_older_jump`) |
+| Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off; `recovery_older_jump` 4 cycles in all 276 recoveries (management build: 272), none with an older jump resolving in *R* + 3 | `make top` (`mispredict_latency`, `recovery_older_jump`) |
 | Loads issued while the LSU holds a fill | load port empty by cycle *c* + 3 after `ld_fill_pending_i` is high in *c* | 101 rises while loads issue, the port empty in *c* + 3 after all 733 pending cycles, no violation | `make top` (`fill_pending_stream`) |
 | Rename cycles lost by other threads in a recovery, wrong path held | none | 0 lost in 799 judged recoveries (management build: 0 in 835) | `make top` (`recovery_rename_loss`) |
 | The same, wrong path presented | none | 0 lost in 810 judged recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
@@ -372,22 +373,20 @@ in `doc/verification.rst`.
   allow). R6-5 is reduced: a raised queue reserve outlives a squash, walk or
   serializing block by at most 16 cycles. R6-6 is checked by the rks_disp
   unit bench, not by formal.
-- Review finding R6-4 is fixed at a cost. A restored thread whose older
-  branch or jump resolves in a cycle is not lifted over the other threads in
-  that cycle, so when that branch resolves correctly in *R* + 3 and another
-  thread can rename, the younger mispredict's first correct-path group is
-  renamed in *R* + 5, one cycle past the four-cycle target. Holding ALU0's
-  select of the restored thread's branches and jumps in its restore cycle,
-  in rks_iq, would remove this. `recovery_older_jump` reaches the case 12
-  times on seed 1 and fails on it: each of those recoveries renames in
-  *R* + 5 while another thread renames in *R* + 4, and its other 264
-  recoveries rename in *R* + 4.
-- `recovery_rename_loss_two_pending` fails in the management build on one
-  recovery of seed 1 that renames in *R* + 5. The recovering thread holds
-  more than its reserve, and both threads' integer limits are zero in
-  *R* + 2 and *R* + 3 because the 34 shared registers are held or promised,
-  so its first correct-path uop, which has a destination, waits a cycle for
-  a register. The four-cycle target is missed there.
+- `recovery_rename_loss_two_pending` no longer reaches a restore mark that is
+  still pending when the older branch resolves (none on seed 1 in either
+  build, against 102 and 450 before). ALU0 now holds the older branch in the
+  younger mispredict's squash cycle, so it resolves in *R* + 4 at the
+  earliest, after the mark's pick in *R* + 3. The test now requires 50
+  recoveries with the older redirect four or more cycles after the younger
+  one instead, and the rule that a pending mark does not lift a resolving
+  thread is exercised only by the rks_disp unit bench.
+- The four-cycle recovery bound applies only when a register is free for the
+  first correct-path uop in *R* + 3 (Interface page, section Redirect). In the
+  management build `recovery_rename_loss_two_pending` sets aside two
+  recoveries of seed 1, renamed in *R* + 5 and *R* + 6, because the 34 shared
+  registers were all held, promised to the other thread or freed too late for
+  *R* + 3.
 - `review_starved_recovery` reaches its state (a starved thread resolving a
   mispredict in the pick cycle) only twice on seed 1, and its minimum is
   one. Program variants that aimed at it more often reached it less.
