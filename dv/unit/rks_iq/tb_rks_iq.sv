@@ -45,6 +45,7 @@ module tb_rks_iq;
   ldvec_t                                                           ld_clear;
   ldvec_t                                                           ld_cancel;
   logic                                                             fill_pending;
+  tmask_t                                                           restore_mask;
   logic          [       NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_release;
   fp_csr_t       [  NUM_THREADS-1:0]                                fp_csr;
 
@@ -64,6 +65,7 @@ module tb_rks_iq;
       .ld_clear_i    (ld_clear),
       .ld_cancel_i   (ld_cancel),
       .fill_pending_i(fill_pending),
+      .restore_mask_i(restore_mask),
       .iq_release_o  (iq_release)
   );
 
@@ -114,6 +116,8 @@ module tb_rks_iq;
   bit           force_miss;
   bit           force_hit;
   bit           hold_ds;
+  tb_uop_c      plan_restore;
+  robid_t       plan_first;
 
   // Coverage counters
   int           n_sel              [  NUM_PORTS];
@@ -123,6 +127,7 @@ module tb_rks_iq;
   int           n_squash;
   int           n_killed_sel;
   int           n_hold;
+  int           n_br_held;
   int           n_store_data_first;
 
   function automatic void fail(string msg);
@@ -294,6 +299,26 @@ module tb_rks_iq;
       end
     end
 
+    // Restore of a directed case, in the first cycle in which its branch requests
+    in.restore_mask = '0;
+    if (plan_restore != null) begin
+      foreach (model.entries[i]) begin
+        entry_c e;
+        e = model.entries[i];
+        if (e.uop.tid == plan_restore.uop.tid && e.uop.robid == plan_restore.uop.robid &&
+            model.raw_request(e, 0, in)) begin
+          t = int'(e.uop.tid);
+          in.squash = squash_make(SQ_RESTORE, tid_t'(t), 1'b0, plan_first, head_of(t));
+          plan_restore = null;
+          n_squash++;
+          break;
+        end
+      end
+    end
+
+    // Hold the branches and jumps of the restoring thread, as rks_ckpt's flop shows it
+    if (in.squash.valid && in.squash.kind == SQ_RESTORE) in.restore_mask[in.squash.tid] = 1'b1;
+
     // FP state of the threads, changed now and then
     if ($urandom_range(0, 99) == 0) begin
       t = $urandom_range(0, NUM_THREADS - 1);
@@ -412,6 +437,7 @@ module tb_rks_iq;
     ld_clear     = in.clear;
     ld_cancel    = in.cancel;
     fill_pending = in.fill_pending;
+    restore_mask = in.restore_mask;
     for (int t = 0; t < NUM_THREADS; t++) fp_csr[t] = in.fp_csr[t];
   endtask
 
@@ -448,6 +474,20 @@ module tb_rks_iq;
   wakeup_t       seen_wake   [ NUM_WAKE];
   shadow_alloc_t seen_alloc;
   int            seen_release[   NUM_IQ] [NUM_THREADS];
+
+  // Count the branch and jump requests that a restore holds in this cycle
+  function automatic void count_held();
+    in_t open_in;
+    if (in.restore_mask == '0) return;
+    open_in = in;
+    open_in.restore_mask = '0;
+    foreach (model.entries[i]) begin
+      if (model.raw_request(model.entries[i], 0, open_in) &&
+          !model.raw_request(model.entries[i], 0, in)) begin
+        n_br_held++;
+      end
+    end
+  endfunction
 
   task automatic compare();
     for (int p = 0; p < NUM_PORTS; p++) seen_iss[p] = iss[p];
@@ -686,6 +726,7 @@ module tb_rks_iq;
     drive_inputs();
     #1;
     model.evaluate(in, exp_out);
+    count_held();
     compare();
     @(posedge clk);
     #1;
@@ -705,6 +746,7 @@ module tb_rks_iq;
     ld_clear     = '0;
     ld_cancel    = '0;
     fill_pending = 1'b0;
+    restore_mask = '0;
     repeat (3) @(posedge clk);
     #1;
     model.reset();
@@ -1035,6 +1077,64 @@ module tb_rks_iq;
     drain();
   endtask
 
+  // A restore holds its thread's branches and jumps from ALU0 for one cycle.
+  // ALU0 then takes the oldest other request, an ALU uop of the same thread
+  // older than the mispredict or another thread's uop, and the held branch
+  // goes in the next cycle. Every source waits on a two-multiply chain, so
+  // that all of them become ready in one cycle.
+  task automatic case_restore_hold(uop_class_e cti, bit own_alu);
+    pr_t     m1;
+    pr_t     m2;
+    pr_t     z;
+    pr_t     y;
+    pr_t     x;
+    tb_uop_c ub;
+    tb_uop_c uz;
+    tb_uop_c ux;
+    int      n;
+    $display("INFO: directed: restore holds class %0d from ALU0, %s", cti,
+             own_alu ? "own ALU uop selected" : "other thread selected");
+    m1 = alloc_reg(RC_INT);
+    m2 = alloc_reg(RC_INT);
+    z  = alloc_reg(RC_INT);
+    y  = alloc_reg(RC_INT);
+    x  = alloc_reg(RC_INT);
+    plan_uops.push_back(plain(UC_MUL, PORT_ALU2, ready_reg(), '0, m1));
+    plan_uops.push_back(plain(UC_MUL, PORT_ALU2, m1, '0, m2));
+    dispatch(tid_t'(2 % NUM_THREADS));
+
+    // Older branch, an optional ALU uop, then the uop after the mispredict
+    plan_uops.push_back(plain(cti, PORT_ALU0, m2, '0, '0));
+    if (own_alu) plan_uops.push_back(plain(UC_ALU, PORT_ALU0, m2, '0, z));
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU1, m2, '0, y));
+    dispatch(0);
+    n  = open[0].size();
+    ub = open[0][n-(own_alu ? 3 : 2)];
+    uz = own_alu ? open[0][n-2] : null;
+    plan_restore = ub;
+    plan_first = open[0][n-1].uop.robid;
+
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU0, m2, '0, x));
+    dispatch(1);
+    ux = find(1, x);
+    repeat (20) step();
+
+    if (plan_restore != null) begin
+      fail("restore case: the branch never requested");
+      plan_restore = null;
+    end else if (ub.issues == 0 || ux == null || ux.issues == 0 || (own_alu && uz.issues == 0)) begin
+      fail("restore case: a uop was not selected");
+    end else if (own_alu && !(uz.first_issue + 1 == ub.first_issue &&
+                              ub.first_issue + 1 == ux.first_issue)) begin
+      fail($sformatf("restore case: RR cycles own ALU %0d, branch %0d, other %0d, expected consecutive",
+                     uz.first_issue, ub.first_issue, ux.first_issue));
+    end else if (!own_alu && ux.first_issue + 1 != ub.first_issue) begin
+      fail($sformatf("restore case: RR cycles other %0d, branch %0d, expected the branch next",
+                     ux.first_issue, ub.first_issue));
+    end
+    drain();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1055,6 +1155,7 @@ module tb_rks_iq;
     force_miss     = 1'b0;
     force_hit      = 1'b0;
     hold_ds        = 1'b0;
+    plan_restore   = null;
     foreach (in.fp_csr[t]) in.fp_csr[t] = '0;
 
     do_reset();
@@ -1069,6 +1170,9 @@ module tb_rks_iq;
     case_alu2_gated_wait();
     case_alu2_three_chains();
     case_port_contention();
+    case_restore_hold(UC_BRANCH, 1'b0);
+    case_restore_hold(UC_JALR, 1'b1);
+    case_restore_hold(UC_JAL, 1'b0);
     hold_ds = 1'b0;
 
     $display("INFO: random dispatch and wakeup traffic");
@@ -1107,13 +1211,14 @@ module tb_rks_iq;
     $display("INFO: %0d selects of killed entries, %0d cycles with a busy ALU port lent, %0d ALU uops passed over",
              n_killed_sel, model.arb.n_busy_lent, model.n_alu_passed);
     $display("INFO: %0d ALU port cycles held", n_hold);
+    $display("INFO: %0d branch and jump requests held in restore cycles", n_br_held);
     $display("INFO: at most %0d cycles in a row passed over (bound %0d), ALU uops %0d (bound 2)",
              model.max_passed, RR_REFUSE_MAX, model.max_alu_passed);
     if (model.max_passed > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
     if (model.max_alu_passed > 2) fail("ALU wait for a lent port exceeds its bound");
     $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
     if (n_spec_sel == 0 || model.n_passed == 0 || n_squash == 0 || n_store_data_first == 0 ||
-        n_killed_sel == 0 || model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 ||
+        n_killed_sel == 0 || model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 || n_br_held == 0 ||
         (HAS_FP && (n_fp_illegal == 0))) begin
       fail("a case class was never reached");
     end

@@ -24,6 +24,7 @@ package tb_rks_iq_model;
     ldvec_t       cancel;
     bit           fill_pending;
     fp_csr_t      fp_csr[NUM_THREADS];
+    tmask_t       restore_mask;
   } in_t;
 
   // Expected outputs of one cycle
@@ -288,6 +289,10 @@ package tb_rks_iq_model;
       if (no_gates) begin
         if (e.uop.port == PORT_LOAD) foreach (entries[j]) if (store_blocks(e, entries[j])) return 1'b0;
         return 1'b1;
+      end
+      // A restoring thread's branches and jumps wait for one cycle
+      if (in.restore_mask[e.uop.tid] && (e.uop.uclass inside {UC_BRANCH, UC_JAL, UC_JALR})) begin
+        return 1'b0;
       end
       case (e.uop.port)
         PORT_ALU2: begin
