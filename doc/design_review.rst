@@ -475,7 +475,9 @@ sections of the microarchitecture document.
        in *R* + 4 and none in *R* + 3; management build: 272, 92 and none),
        ``recovery_rename_loss_two_pending`` (older redirect four or more
        cycles after the younger one in 310 judged recoveries of the full
-       build and 876 of the management build, none lost), rks_iq unit test
+       build and 876 of the management build, none lost, and none with the
+       restore mark still pending, which is listed in the README's known
+       issues), rks_iq unit test
        (a restore holding a branch, a JAL and a JALR while ALU0 selects
        another thread's uop or an older ALU uop of the same thread, and
        restores under random traffic against its model), rks_ckpt unit test

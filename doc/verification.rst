@@ -124,7 +124,8 @@ targets:
      - ``rks_tb_test_recovery``
      - ``+icount_off``, ``+free_sample``, ``+min_starved_mispredicts`` and
        the targets ``+target_recovery`` and ``+loss_check`` with
-       ``+min_recoveries``, ``+two_pending`` and ``+min_pending``
+       ``+min_recoveries``, ``+two_pending``, ``+min_pending``,
+       ``+min_late_older`` and ``+aside_no_register``
    * - ``policy``
      - ``rks_tb_test_policy``
      - The suspension options, ``+poll``, ``+poll_every``, ``+free_sample``,
@@ -718,12 +719,18 @@ Options
      - 0, 0
      - Count the rename cycles lost during recoveries, and fail unless N
        recoveries are judged
-   * - ``+two_pending=1``, ``+min_pending=N``
-     - 0, 0
+   * - ``+two_pending=1``, ``+min_pending=N``, ``+min_late_older=N``
+     - 0, 0, 0
      - Judge a redirect of any injected branch still in flight, join the
-       recovery windows of two pending mispredicts, and fail unless N of them
-       are judged with the restore mark pending (see `Rename loss in
-       recoveries`_)
+       recovery windows of two pending mispredicts, and fail unless
+       ``min_pending`` of them are judged with the restore mark pending and
+       ``min_late_older`` with the older redirect four or more cycles after
+       the younger one (see `Rename loss in recoveries`_)
+   * - ``+aside_no_register=1``
+     - 0
+     - With ``+loss_check``, set aside a recovery past four cycles when no
+       register was free for its first correct-path uop in *R* + 3, and count
+       it apart
    * - ``+fp_chain_extra=N``, ``+fp_chain_extra_three=N``, ``+min_pairs=N``
      - none, none, 1
      - Cycles from a producer's FP select to its dependent's select beyond the
@@ -747,8 +754,8 @@ Options
    * - ``+min_older_jumps=N``
      - none
      - Watch older jumps in recoveries (see `Older jumps in a recovery`_),
-       and fail unless N recoveries have an older jump resolving correctly in
-       *R* + 3
+       fail on an older jump resolving in *R* + 3, and fail unless N
+       recoveries have an older jump resolving correctly in *R* + 4
    * - ``+watchdog=N``, ``+max_cycles=N``
      - 20,000, 2,000,000
      - Cycles without a commit, and cycles in all, before the test fails
@@ -1631,8 +1638,9 @@ loads. ``fill_starve`` raises ``ld_fill_pending_i`` rarely (33 rises in about
 136,000 cycles on seed 1, five of them in a cycle that issued a load), so
 ``fill_pending_stream`` is the test that exercises the rule. The older-jump
 watcher sees only jumps that write a link register, because a branch leaves
-no write at the ports, and ``recovery_older_jump`` reaches its case only while
-an older jump can resolve in *R* + 3.
+no write at the ports, and ``recovery_older_jump`` sees the held jumps only
+as older jumps resolving in *R* + 4, among those that were selected in
+*R* + 2 anyway.
 
 The walk count that ``+min_walks`` judges covers only the mispredicts that
 the ports show must be walks: a mispredict redirect to the target of an

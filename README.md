@@ -311,7 +311,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Rename cycles lost by other threads in a recovery, wrong path held | none | 0 lost in 799 judged recoveries (management build: 0 in 835) | `make top` (`recovery_rename_loss`) |
 | The same, wrong path presented | none | 0 lost in 810 judged recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
 | The same, free list at the reserve limit | none | 0 lost in 819 judged recoveries, free list at the reserve limit in 97.7% of samples | `make top` (`recovery_rename_loss_regs`) |
-| The same, two mispredicts of one thread pending | none | 0 lost in 2,678 recoveries, 102 of them with the restore mark pending (management build: 0 lost, one recovery in five cycles, known issue) | `make top` (`recovery_rename_loss_two_pending`) |
+| The same, two mispredicts of one thread pending | none | 0 lost in 2,709 recoveries, 310 of them with the older redirect four or more cycles after the younger one (management build: 0 lost in 3,965, 876 such, and two recoveries past four cycles set aside with no free register in *R* + 3) | `make top` (`recovery_rename_loss_two_pending`) |
 | The same, a starved thread resolving in the pick cycle | none | 0 lost in 841 recoveries, the state reached twice | `make top` (`review_starved_recovery`) |
 | Dependent FP uops alone on one port, select to select | the specification's *L* + 5 | 9 cycles on FP0 (10 into a fused multiply-add), 7 on FP1 (8), 25 between divides, in every pair | `make top` (`fp_dependent_latency`) |
 | ALU stream beside three missing chases, against the same stream alone | at least half | 68.8% beside `ptrchase`, 54.8% beside `chase_deps`, the same with suspension on | `make top` (`fair_alu_*`) |
