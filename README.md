@@ -309,12 +309,12 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off; `recovery_older_jump` 4 cycles in all 276 recoveries (management build: 272), none with an older jump resolving in *R* + 3 | `make top` (`mispredict_latency`, `recovery_older_jump`) |
 | Loads issued while the LSU holds a fill | load port empty by cycle *c* + 3 after `ld_fill_pending_i` is high in *c* | 101 rises while loads issue, the port empty in *c* + 3 after all 733 pending cycles, no violation | `make top` (`fill_pending_stream`) |
 | Rename cycles lost by other threads in a recovery, wrong path held | none | 0 lost in 799 judged recoveries (management build: 0 in 835) | `make top` (`recovery_rename_loss`) |
-| The same, wrong path presented | none | 0 lost in 810 judged recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
-| The same, free list at the reserve limit | none | 0 lost in 819 judged recoveries, free list at the reserve limit in 97.7% of samples | `make top` (`recovery_rename_loss_regs`) |
+| The same, wrong path presented | none | 0 lost in 828 judged recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
+| The same, free list at the reserve limit | none | 0 lost in 778 judged recoveries, free list at the reserve limit in 98.2% of samples | `make top` (`recovery_rename_loss_regs`) |
 | The same, two mispredicts of one thread pending | none | 0 lost in 2,709 recoveries, 310 of them with the older redirect four or more cycles after the younger one (management build: 0 lost in 3,965, 876 such, and two recoveries past four cycles set aside with no free register in *R* + 3) | `make top` (`recovery_rename_loss_two_pending`) |
 | The same, a starved thread resolving in the pick cycle | none | 0 lost in 841 recoveries, the state reached twice | `make top` (`review_starved_recovery`) |
 | Dependent FP uops alone on one port, select to select | the specification's *L* + 5 | 9 cycles on FP0 (10 into a fused multiply-add), 7 on FP1 (8), 25 between divides, in every pair | `make top` (`fp_dependent_latency`) |
-| ALU stream beside three missing chases, against the same stream alone | at least half | 68.8% beside `ptrchase`, 54.8% beside `chase_deps`, the same with suspension on | `make top` (`fair_alu_*`) |
+| ALU stream beside three missing chases, against the same stream alone | at least half | 68.8% beside `ptrchase`, 54.6% beside `chase_deps`, the same with suspension on | `make top` (`fair_alu_*`) |
 | Suspension on against off, register-bound mixes, window 1,024, TH_IH 103 | summed IPC at least +10%, harmonic no lower | seed 1: `susp_bound_two` +42.9% summed and +0.8% harmonic, `susp_bound_mixed` +39.6% and +0.9%; `susp_bound_one` fails (known issue). Seeds 1 to 3, before this revision: +43.1% and +0.8%, +40.2% and +0.9% at the smallest | `make top` (`susp_bound_*`), `make sweep` |
 | The same at the reset thresholds, for reference | none | +0.0% on every mix and seed 1 to 3 (no thread suspended), measured before this revision | `make sweep` |
 | Suspension on against off, earlier mixes at TH_IH 0 | summed IPC at least +10%, harmonic no lower | +1.3%, +1.3%, +2.5% summed, with harmonic IPC lower (known issue) | `make top` (`susp_gain_*`) |
