@@ -470,7 +470,7 @@ thread of ``restore_o`` in *R* + 1. The mask is applied to the INT0 queue's
 requests before the age-matrix select, so ALU0 takes the oldest other ready
 uop in that cycle, of any thread, and the held uops request again in
 *R* + 2. No older branch or jump of the restored thread resolves in *R* + 3,
-and one that was ready in *R* + 1 resolves in *R* + 4.
+and one that was ready in *R* + 1 resolves in *R* + 4 at the earliest.
 
 Every path between units starts or ends at a flop. Besides the RN0 pick, the
 five paths below pass through a unit with no flop on them. Each starts and
