@@ -99,11 +99,15 @@ module rks_iq
         early    = 1'b0;
         wake_vec = '0;
         for (int w = 0; w < NumWakeIn; w++) begin
-          if (wake_all[w].valid && ((wake_all[w].ldvec & ld_cancel_i) == '0) &&
-              (wake_all[w].rclass == src.rclass) && (wake_all[w].preg == src.preg)) begin
-            woken    = 1'b1;
-            early    = early || (w < NUM_WAKE);
-            wake_vec = wake_vec | (wake_all[w].ldvec & ~ld_clear_i);
+          if (wake_all[w].valid && (wake_all[w].rclass == src.rclass) &&
+              (wake_all[w].preg == src.preg)) begin
+            if (w >= NUM_WAKE) begin
+              woken = 1'b1;
+            end else if ((wake_all[w].ldvec & ld_cancel_i) == '0) begin
+              woken    = 1'b1;
+              early    = 1'b1;
+              wake_vec = wake_vec | wake_all[w].ldvec;
+            end
           end
         end
         wr_early[k][s] = src.valid && !ds_uop_i[k].src_in_group[s] && early;
@@ -381,6 +385,15 @@ module rks_iq
 `ifndef SYNTHESIS
   `RKS_ASSERT_INV(a_no_spec_select, !sel_valid[PORT_LOAD] || (sel_uop[PORT_LOAD].ldvec == '0))
   `RKS_ASSERT_INV(a_no_load_in_fill_gap, !fill_pending_i || !sel_valid[PORT_LOAD])
+
+  // The queues merge wakeup vectors without the clear, and late vectors not at all
+  for (genvar w = 0; w < NUM_WAKE; w++) begin : g_wake_assert
+    `RKS_ASSERT_INV(a_wake_vec_cleared,
+                    !wakeup_o[w].valid || ((wakeup_o[w].ldvec & ld_clear_i) == '0))
+  end
+  for (genvar w = 0; w < NUM_LATE_WAKE; w++) begin : g_late_assert
+    `RKS_ASSERT_INV(a_late_wake_no_vec, !late_wakeup_i[w].valid || (late_wakeup_i[w].ldvec == '0))
+  end
 `endif
 
   // ---------------------------------------------------------------------------

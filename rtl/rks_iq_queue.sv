@@ -212,7 +212,9 @@ module rks_iq_queue
     end
   end
 
-  // Requests apart from the read ports
+  // Requests apart from the read ports. The cancel stays out of them: a part
+  // that needs an empty vector cannot hold a cancelled bit, and a speculative
+  // uop selected with one is dropped after the select.
   always_comb begin
     for (int i = 0; i < IQ_SIZE; i++) begin
       logic spec_ok;
@@ -221,7 +223,7 @@ module rks_iq_queue
       logic srcs_a;
       spec_ok = (uop_q[i].uclass == UC_ALU) || (uop_q[i].uclass == UC_MUL);
       head_ok = !serialize_q[i] || (uop_q[i].robid == rob_head_i[uop_q[i].tid]);
-      srcs_a  = is_store[i] ? src_ok[i][0] : (&src_ok[i]);
+      srcs_a  = is_store[i] ? rdy_q[i][0] : (&rdy_q[i]);
 
       unique case (uop_q[i].port)
         PORT_ALU2: begin
@@ -242,7 +244,7 @@ module rks_iq_queue
                    ((uop_q[i].port != PORT_LOAD) || !st_block[i]);
       a_raw[i] = a_ready[i] && gate;
       b_raw[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
-                 src_ok[i][1] && (src_vec[i][1] == '0);
+                 rdy_q[i][1] && (src_vec[i][1] == '0);
     end
   end
 
@@ -327,7 +329,8 @@ module rks_iq_queue
   end
 
   // Payload of the selected uops. A killed entry may be selected in the squash
-  // cycle, and sel_kill_o lets the stage registers behind the select drop it.
+  // cycle, and a speculative uop in the cycle that cancels one of its bits.
+  // sel_kill_o lets the stage registers behind the select drop both.
   always_comb begin
     for (int p = 0; p < NUM_QPORTS; p++) begin
       sel_valid_o[p] = grant[p] != '0;
@@ -343,6 +346,7 @@ module rks_iq_queue
         end
       end
       sel_uop_o[p].valid = sel_valid_o[p];
+      sel_kill_o[p]      = sel_kill_o[p] || ((sel_uop_o[p].ldvec & ld_cancel_i) != '0);
     end
   end
 
@@ -385,7 +389,10 @@ module rks_iq_queue
     byp2_d      = byp1_q;
 
     for (int i = 0; i < IQ_SIZE; i++) begin
-      // Apply the masks of this cycle, then the wakeups
+      // Apply the masks of this cycle, then the wakeups. An early wakeup
+      // with a cancelled bit wakes nothing. No wakeup carries a bit of this
+      // cycle's clear, and late wakeups carry no vector, so the merge is a
+      // single AND-OR of the early vectors.
       for (int s = 0; s < NumSrc; s++) begin
         logic   woken;
         logic   early;
@@ -394,12 +401,15 @@ module rks_iq_queue
         early    = 1'b0;
         wake_vec = '0;
         for (int w = 0; w < NUM_WAKE_IN; w++) begin
-          if (wakeup_i[w].valid && ((wakeup_i[w].ldvec & ld_cancel_i) == '0) &&
-              (wakeup_i[w].rclass == src_pr[i][s].rclass) &&
+          if (wakeup_i[w].valid && (wakeup_i[w].rclass == src_pr[i][s].rclass) &&
               (wakeup_i[w].preg == src_pr[i][s].preg)) begin
-            woken    = 1'b1;
-            early    = early || (w < NUM_WAKE);
-            wake_vec = wake_vec | (wakeup_i[w].ldvec & ~ld_clear_i);
+            if (w >= NUM_WAKE) begin
+              woken = 1'b1;
+            end else if ((wakeup_i[w].ldvec & ld_cancel_i) == '0) begin
+              woken    = 1'b1;
+              early    = 1'b1;
+              wake_vec = wake_vec | wakeup_i[w].ldvec;
+            end
           end
         end
         if (!src_ok[i][s]) begin
@@ -411,10 +421,11 @@ module rks_iq_queue
         end
       end
 
-      // Part A: the whole uop, or the store address
+      // Part A: the whole uop, or the store address. A uop selected with a
+      // cancelled bit was dropped behind the select and waits again.
       unique case (part_a_q[i])
         PART_WAIT: begin
-          if (grant_a[i]) begin
+          if (grant_a[i] && ((a_vec_raw[i] & ld_cancel_i) == '0)) begin
             if (is_alu_port[i]) begin
               part_a_d[i] = (a_vec[i] != '0) ? PART_HELD : PART_DONE;
             end else begin
@@ -594,7 +605,8 @@ module rks_iq_queue
   always_comb begin
     shadow_vec_o = '0;
     for (int i = 0; i < IQ_SIZE; i++) begin
-      replay_o[i] = valid_q[i] && !kill[i] && (part_a_q[i] == PART_HELD) &&
+      replay_o[i] = valid_q[i] && !kill[i] &&
+                    ((part_a_q[i] == PART_HELD) || grant_a[i]) &&
                     ((a_vec_raw[i] & ld_cancel_i) != '0);
       if (valid_q[i]) begin
         shadow_vec_o = shadow_vec_o | vec_q[i][0] | vec_q[i][1] | vec_q[i][2];

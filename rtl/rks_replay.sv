@@ -41,6 +41,12 @@ module rks_replay
   ldvec_t                        kill_q;
   ldvec_t                        kill_d;
 
+  // Masks of the next cycle, registered so that both outputs leave from flops
+  ldvec_t                        clear_q;
+  ldvec_t                        clear_d;
+  ldvec_t                        cancel_q;
+  ldvec_t                        cancel_d;
+
   shadow_free_t                  offer_q;
   shadow_free_t                  offer_d;
 
@@ -68,13 +74,16 @@ module rks_replay
     res_miss_d  = ld_rsp_i.kind == LD_MISS;
   end
 
-  // Resolution masks, driven from flops only. A miss resolved in the squash
+  // Form the resolution masks a cycle ahead. A miss resolved in the squash
   // cycle of its load still cancels, which touches only the load's own
   // dependency tree.
   always_comb begin
-    ld_clear_o  = kill_q | (res_miss_q ? '0 : res_match_q);
-    ld_cancel_o = res_miss_q ? res_match_q : '0;
+    clear_d  = kill_d | (res_miss_d ? '0 : res_match_d);
+    cancel_d = res_miss_d ? res_match_d : '0;
   end
+
+  assign ld_clear_o  = clear_q;
+  assign ld_cancel_o = cancel_q;
 
   // Clear squashed slots one cycle later, unless they resolve now. rks_iq
   // still allocates a slot to a load that the squash of the cycle kills, and
@@ -90,7 +99,7 @@ module rks_replay
 
   // Slot state and the offer of the next cycle
   always_comb begin
-    busy_d = busy_q & ~(ld_clear_o | ld_cancel_o);
+    busy_d = busy_q & ~(clear_q | cancel_q);
     if (shadow_alloc_i.valid) begin
       busy_d[shadow_alloc_i.slot] = 1'b1;
     end
@@ -110,12 +119,16 @@ module rks_replay
       kill_q      <= '0;
       res_match_q <= '0;
       res_miss_q  <= 1'b0;
+      clear_q     <= '0;
+      cancel_q    <= '0;
       offer_q     <= '{valid: 1'b1, slot: '0};
     end else begin
       busy_q      <= busy_d;
       kill_q      <= kill_d;
       res_match_q <= res_match_d;
       res_miss_q  <= res_miss_d;
+      clear_q     <= clear_d;
+      cancel_q    <= cancel_d;
       offer_q     <= offer_d;
     end
   end
@@ -145,6 +158,8 @@ module rks_replay
   `RKS_ASSERT_INV(a_resolve_busy_slot, (res_match_q & ~busy_q) == '0)
   `RKS_ASSERT_INV(a_kill_busy_slot, (kill_q & ~busy_q) == '0)
   `RKS_ASSERT_INV(a_masks_disjoint, (ld_clear_o & ld_cancel_o) == '0)
+  `RKS_ASSERT_INV(a_clear_resolves, ld_clear_o == (kill_q | (res_miss_q ? '0 : res_match_q)))
+  `RKS_ASSERT_INV(a_cancel_resolves, ld_cancel_o == (res_miss_q ? res_match_q : '0))
 
   // Miss cancel of a load after a mispredict squash of its thread in the load's shadow. A
   // cancelled load was spared by that squash, so only its younger uops were killed.

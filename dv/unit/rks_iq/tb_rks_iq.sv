@@ -122,6 +122,7 @@ module tb_rks_iq;
   int           n_fp_illegal;
   int           n_squash;
   int           n_killed_sel;
+  int           n_cancel_sel;
   int           n_hold;
   int           n_store_data_first;
 
@@ -624,6 +625,11 @@ module tb_rks_iq;
       end
     end
 
+    // Count speculative selects dropped by the cancel of their cycle
+    foreach (model.sel[p]) begin
+      if (model.sel[p] != null && (model.sel_vec[p] & in.cancel) != '0) n_cancel_sel++;
+    end
+
     // Squash: drop killed uops, move the tail back, return registers
     if (in.squash.valid) begin
       int t = in.squash.tid;
@@ -841,6 +847,42 @@ module tb_rks_iq;
     uc = find(1, c);
     repeat (40) step();
     if (uc == null || uc.issues != 1) fail("consumer of the missed load issued other than once");
+    drain();
+  endtask
+
+  // A consumer ready with the load's bit in the miss cancel cycle is selected
+  // there, dropped behind the select, and issued once after the fill
+  task automatic case_select_in_cancel_cycle();
+    pr_t l, c;
+    tb_uop_c ul, uc;
+    longint resolve;
+    int dropped;
+    $display("INFO: directed: speculative consumer selected in the miss cancel cycle");
+    force_miss = 1'b1;
+    l = alloc_reg(RC_INT);
+    c = alloc_reg(RC_INT);
+    plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, l));
+    dispatch(3 % NUM_THREADS);
+    ul = find(3 % NUM_THREADS, l);
+    resolve = -1;
+    for (int i = 0; i < 20 && resolve < 0; i++) begin
+      foreach (slot_load[s]) if (slot_load[s] == ul) resolve = slot_resolve[s];
+      if (resolve < 0) step();
+    end
+    if (resolve < 0) fail("load got no shadow slot");
+    // Dispatch one cycle ahead, so that the entry is ready with the bit
+    while (cycle < resolve - 1) step();
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU1, l, '0, c));
+    dropped = n_cancel_sel;
+    dispatch(3 % NUM_THREADS);
+    force_miss = 1'b0;
+    uc = find(3 % NUM_THREADS, c);
+    step();
+    if (n_cancel_sel != dropped + 1) fail("consumer was not selected in the cancel cycle");
+    repeat (40) step();
+    if (uc == null || uc.issues != 1 || uc.first_issue <= resolve + 1) begin
+      fail("consumer selected in the cancel cycle issued other than once after the fill");
+    end
     drain();
   endtask
 
@@ -1063,6 +1105,7 @@ module tb_rks_iq;
     hold_ds = 1'b1;
     case_back_to_back();
     case_ds_in_cancel_cycle();
+    case_select_in_cancel_cycle();
     case_cancel_returns_entry();
     case_nonspec_waits();
     case_alu2_slots();
@@ -1106,14 +1149,14 @@ module tb_rks_iq;
              n_spec_sel, model.n_passed, n_squash, n_store_data_first);
     $display("INFO: %0d selects of killed entries, %0d cycles with a busy ALU port lent, %0d ALU uops passed over",
              n_killed_sel, model.arb.n_busy_lent, model.n_alu_passed);
-    $display("INFO: %0d ALU port cycles held", n_hold);
+    $display("INFO: %0d ALU port cycles held, %0d selects dropped by a cancel", n_hold, n_cancel_sel);
     $display("INFO: at most %0d cycles in a row passed over (bound %0d), ALU uops %0d (bound 2)",
              model.max_passed, RR_REFUSE_MAX, model.max_alu_passed);
     if (model.max_passed > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
     if (model.max_alu_passed > 2) fail("ALU wait for a lent port exceeds its bound");
     $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
     if (n_spec_sel == 0 || model.n_passed == 0 || n_squash == 0 || n_store_data_first == 0 ||
-        n_killed_sel == 0 || model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 ||
+        n_killed_sel == 0 || n_cancel_sel == 0 || model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 ||
         (HAS_FP && (n_fp_illegal == 0))) begin
       fail("a case class was never reached");
     end

@@ -165,9 +165,12 @@ package tb_rks_iq_model;
       return v;
     endfunction
 
+    // The cancel of the cycle is no part of readiness: a part that needs an
+    // empty vector cannot hold a cancelled bit, and a speculative uop selected
+    // with one is dropped behind the select
     function bit part_ready(entry_c e, int part, in_t in);
       for (int s = 0; s < 3; s++) begin
-        if (needs(e, part, s) && (!e.rdy[s] || (e.vec[s] & in.cancel) != '0)) return 1'b0;
+        if (needs(e, part, s) && !e.rdy[s]) return 1'b0;
       end
       return 1'b1;
     endfunction
@@ -423,7 +426,8 @@ package tb_rks_iq_model;
       foreach (freed[q, t]) freed[q][t] = 0;
       left.delete();
       foreach (sel[p])
-      sel_kill[p] = sel[p] != null && squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid);
+      sel_kill[p] = sel[p] != null && (squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid) ||
+                                       (sel_vec[p] & in.cancel) != '0);
 
       // Parts passed over for their read ports
       foreach (entries[i]) begin
@@ -504,7 +508,8 @@ package tb_rks_iq_model;
         ldvec_t eff = part_vec(e, 0, in.clear, 1'b0);
         ldvec_t raw = part_vec(e, 0, in.clear, 1'b1);
 
-        if (selected_a)
+        if (selected_a && (raw & in.cancel) != '0) e.a = PART_WAIT;
+        else if (selected_a)
           e.a = is_alu_port(e.uop.port) ? ((eff != '0) ? PART_HELD : PART_DONE) : PART_DONE;
         else if (e.a == PART_HELD) begin
           if ((raw & in.cancel) != '0) e.a = PART_WAIT;

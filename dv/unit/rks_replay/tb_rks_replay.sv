@@ -130,11 +130,15 @@ module tb_rks_replay;
     int      rsp_kind;
     ldvec_t  exp_clear;
     ldvec_t  exp_cancel;
+    ldvec_t  held_clear;
+    ldvec_t  held_cancel;
     squash_t sq;
     load_c   l;
 
     @(negedge clk);
     cycle++;
+    held_clear  = ld_clear;
+    held_cancel = ld_cancel;
     alloc_id   = -1;
     alloc_slot = -1;
     rsp_id     = -1;
@@ -217,6 +221,10 @@ module tb_rks_replay;
            exp_clear,
            exp_cancel
            ));
+    end
+    // The masks leave from flops, so this cycle's inputs do not reach them
+    if (ld_clear !== held_clear || ld_cancel !== held_cancel) begin
+      fail("masks changed with the inputs of the cycle");
     end
     n_squash_clear += $countones(model.kill_pending);
     n_hit += $countones(exp_clear & ~model.kill_pending);
