@@ -42,11 +42,13 @@ module rks_iq
   logic     [      NUM_IQ-1:0][ NUM_THREADS-1:0][   IQ_CNT_W-1:0] release_q;
   logic     [   NUM_PORTS-1:0]                                    sel_valid;
   logic     [   NUM_PORTS-1:0]                                    sel_kill;
+  logic     [   NUM_PORTS-1:0]                                    sel_wake;
   issue_t   [   NUM_PORTS-1:0]                                    sel_uop;
   logic     [   NUM_PORTS-1:0][             2:0]                  sel_need;
   rd_port_t [   NUM_PORTS-1:0][             2:0]                  sel_rd;
   issue_t   [   NUM_PORTS-1:0]                                    iss_q;
   ldvec_t   [      NUM_IQ-1:0]                                    shadow_vec;
+  ldvec_t                                                         resolve_next;
   logic     [      NUM_IQ-1:0][     IQ_SIZE-1:0]                  replay;
   logic     [      NUM_IQ-1:0]                                    replay_again;
   logic     [             2:0]                                    alu2_free;
@@ -101,10 +103,8 @@ module rks_iq
         for (int w = 0; w < NumWakeIn; w++) begin
           if (wake_all[w].valid && (wake_all[w].rclass == src.rclass) &&
               (wake_all[w].preg == src.preg)) begin
-            if (w >= NUM_WAKE) begin
-              woken = 1'b1;
-            end else if ((wake_all[w].ldvec & ld_cancel_i) == '0) begin
-              woken    = 1'b1;
+            woken = 1'b1;
+            if (w < NUM_WAKE) begin
               early    = 1'b1;
               wake_vec = wake_vec | wake_all[w].ldvec;
             end
@@ -167,6 +167,7 @@ module rks_iq
       .wakeup_i      (wake_all),
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
+      .resolve_next_i(resolve_next),
       .fill_pending_i(fill_pending_i),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
@@ -176,6 +177,7 @@ module rks_iq
       .sel_valid_o   (sel_valid[PORT_ALU1:PORT_ALU0]),
       .sel_uop_o     (sel_uop[PORT_ALU1:PORT_ALU0]),
       .sel_kill_o    (sel_kill[PORT_ALU1:PORT_ALU0]),
+      .sel_wake_o    (sel_wake[PORT_ALU1:PORT_ALU0]),
       .sel_need_o    (sel_need[PORT_ALU1:PORT_ALU0]),
       .dem_int_o     (dem_int[PORT_ALU1:PORT_ALU0]),
       .dem_fp_o      (dem_fp[PORT_ALU1:PORT_ALU0]),
@@ -204,6 +206,7 @@ module rks_iq
       .wakeup_i      (wake_all),
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
+      .resolve_next_i(resolve_next),
       .fill_pending_i(fill_pending_i),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
@@ -213,6 +216,7 @@ module rks_iq
       .sel_valid_o   (sel_valid[PORT_ALU2]),
       .sel_uop_o     (sel_uop[PORT_ALU2]),
       .sel_kill_o    (sel_kill[PORT_ALU2]),
+      .sel_wake_o    (sel_wake[PORT_ALU2]),
       .sel_need_o    (sel_need[PORT_ALU2]),
       .dem_int_o     (dem_int[PORT_ALU2]),
       .dem_fp_o      (dem_fp[PORT_ALU2]),
@@ -243,6 +247,7 @@ module rks_iq
       .wakeup_i      (wake_all),
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
+      .resolve_next_i(resolve_next),
       .fill_pending_i(fill_pending_i),
       .alu2_free_i   (alu2_free),
       .fp1_free_i    (fp1_free),
@@ -252,6 +257,7 @@ module rks_iq
       .sel_valid_o   (sel_valid[PORT_STORE:PORT_LOAD]),
       .sel_uop_o     (sel_uop[PORT_STORE:PORT_LOAD]),
       .sel_kill_o    (sel_kill[PORT_STORE:PORT_LOAD]),
+      .sel_wake_o    (sel_wake[PORT_STORE:PORT_LOAD]),
       .sel_need_o    (sel_need[PORT_STORE:PORT_LOAD]),
       .dem_int_o     (dem_int[PORT_STORE:PORT_LOAD]),
       .dem_fp_o      (dem_fp[PORT_STORE:PORT_LOAD]),
@@ -281,6 +287,7 @@ module rks_iq
         .wakeup_i      (wake_all),
         .ld_clear_i    (ld_clear_i),
         .ld_cancel_i   (ld_cancel_i),
+        .resolve_next_i(resolve_next),
         .fill_pending_i(fill_pending_i),
         .alu2_free_i   (alu2_free),
         .fp1_free_i    (fp1_free),
@@ -290,6 +297,7 @@ module rks_iq
         .sel_valid_o   (sel_valid[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_uop_o     (sel_uop[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_kill_o    (sel_kill[NUM_PORTS-1:NUM_PORTS-2]),
+        .sel_wake_o    (sel_wake[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_need_o    (sel_need[NUM_PORTS-1:NUM_PORTS-2]),
         .dem_int_o     (dem_int[NUM_PORTS-1:NUM_PORTS-2]),
         .dem_fp_o      (dem_fp[NUM_PORTS-1:NUM_PORTS-2]),
@@ -333,12 +341,14 @@ module rks_iq
       .sel_valid_i   (sel_valid),
       .sel_uop_i     (sel_uop),
       .sel_kill_i    (sel_kill),
+      .sel_wake_i    (sel_wake),
       .squash_i      (squash_i),
       .ld_clear_i    (ld_clear_i),
       .ld_cancel_i   (ld_cancel_i),
       .shadow_free_i (shadow_free_i),
       .wakeup_o      (wakeup_o),
       .shadow_alloc_o(shadow_alloc_o),
+      .resolve_next_o(resolve_next),
       .alu2_free_o   (alu2_free),
       .fp1_free_o    (fp1_free)
   );
@@ -383,13 +393,14 @@ module rks_iq
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  `RKS_ASSERT_INV(a_no_spec_select, !sel_valid[PORT_LOAD] || (sel_uop[PORT_LOAD].ldvec == '0))
+  `RKS_ASSERT_INV(a_no_spec_select,
+                  !sel_valid[PORT_LOAD] || sel_kill[PORT_LOAD] || (sel_uop[PORT_LOAD].ldvec == '0))
   `RKS_ASSERT_INV(a_no_load_in_fill_gap, !fill_pending_i || !sel_valid[PORT_LOAD])
 
-  // The queues merge wakeup vectors without the clear, and late vectors not at all
+  // The queues merge wakeup vectors without the masks, and late vectors not at all
   for (genvar w = 0; w < NUM_WAKE; w++) begin : g_wake_assert
     `RKS_ASSERT_INV(a_wake_vec_cleared,
-                    !wakeup_o[w].valid || ((wakeup_o[w].ldvec & ld_clear_i) == '0))
+                    !wakeup_o[w].valid || ((wakeup_o[w].ldvec & (ld_clear_i | ld_cancel_i)) == '0))
   end
   for (genvar w = 0; w < NUM_LATE_WAKE; w++) begin : g_late_assert
     `RKS_ASSERT_INV(a_late_wake_no_vec, !late_wakeup_i[w].valid || (late_wakeup_i[w].ldvec == '0))

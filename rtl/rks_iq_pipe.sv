@@ -12,12 +12,14 @@ module rks_iq_pipe
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Selects of this cycle; a killed select wakes but enters no pipe
+    // Selects of this cycle; a killed select wakes but enters no pipe. Only
+    // the ports with a pipe read their select and kill.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic   [NUM_PORTS-1:0] sel_valid_i,
     input issue_t [NUM_PORTS-1:0] sel_uop_i,
-    // Only the ports with a pipe read their kill
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic   [NUM_PORTS-1:0] sel_kill_i,
+    // Only the ALU ports wake at the select
+    input logic   [NUM_PORTS-1:0] sel_wake_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input squash_t      squash_i,
@@ -27,6 +29,8 @@ module rks_iq_pipe
 
     output wakeup_t       [NUM_WAKE-1:0] wakeup_o,
     output shadow_alloc_t                shadow_alloc_o,
+    // Shadow slot that resolves in the next cycle
+    output ldvec_t                       resolve_next_o,
 
     // Write-slot gates: ALU2 single-cycle, multiply, divide; FP1 short, divide
     output logic [2:0] alu2_free_o,
@@ -63,6 +67,13 @@ module rks_iq_pipe
     pr_t     pdst;
   } load_pipe_t;
 
+  typedef struct packed {
+    logic   valid;
+    tid_t   tid;
+    robid_t robid;
+    ldvec_t slot;
+  } resolve_pipe_t;
+
   logic       [Alu2SlotDiv:0] alu2_res_q;
   logic       [Alu2SlotDiv:0] alu2_res_d;
   logic       [  DivCntW-1:0] div_cnt_q;
@@ -86,12 +97,10 @@ module rks_iq_pipe
     /* verilator lint_on UNUSEDSIGNAL */
     mul_out = mul_q[MulStages];
     for (int p = 0; p < NUM_ALU; p++) begin
-      wakeup_o[p].valid  = sel_valid_i[p] && sel_uop_i[p].pdst.valid &&
-                           !((port_e'(p) == PORT_ALU2) && ((sel_uop_i[p].uclass == UC_MUL) ||
-                                                  (sel_uop_i[p].uclass == UC_DIV)));
+      wakeup_o[p].valid  = sel_wake_i[p];
       wakeup_o[p].rclass = sel_uop_i[p].pdst.rclass;
-      wakeup_o[p].preg = sel_uop_i[p].pdst.preg;
-      wakeup_o[p].ldvec = sel_uop_i[p].ldvec;
+      wakeup_o[p].preg   = sel_uop_i[p].pdst.preg;
+      wakeup_o[p].ldvec  = sel_uop_i[p].ldvec;
     end
 
     if (mul_out.valid && ((mul_out.ldvec & ld_cancel_i) == '0)) begin
@@ -156,6 +165,38 @@ module rks_iq_pipe
       load_d[k] = load_q[k-1];
       load_d[k].valid = load_q[k-1].valid &&
           !squash_hit(squash_i, load_q[k-1].tid, load_q[k-1].robid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shadow-slot resolution
+  // ---------------------------------------------------------------------------
+  resolve_pipe_t [2:1] resolve_q;
+  resolve_pipe_t [2:1] resolve_d;
+
+  // Track each allocated slot to its resolution, which the LSU's fixed latency
+  // places three cycles after the allocation. A squashed load is dropped,
+  // because its slot may be cleared earlier and taken again before then.
+  always_comb begin
+    resolve_d[1].valid = shadow_alloc_o.valid &&
+        !squash_hit(squash_i, shadow_alloc_o.tid, shadow_alloc_o.robid);
+    resolve_d[1].tid = shadow_alloc_o.tid;
+    resolve_d[1].robid = shadow_alloc_o.robid;
+    resolve_d[1].slot = ldvec_t'(1) << shadow_alloc_o.slot;
+    resolve_d[2] = resolve_q[1];
+    resolve_d[2].valid = resolve_q[1].valid &&
+        !squash_hit(squash_i, resolve_q[1].tid, resolve_q[1].robid);
+    resolve_next_o = '0;
+    if (resolve_q[2].valid && !squash_hit(squash_i, resolve_q[2].tid, resolve_q[2].robid)) begin
+      resolve_next_o = resolve_q[2].slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolve_q <= '0;
+    end else begin
+      resolve_q <= resolve_d;
     end
   end
 

@@ -29,6 +29,8 @@ module rks_iq_queue
     input wakeup_t [NUM_WAKE_IN-1:0] wakeup_i,
     input ldvec_t                    ld_clear_i,
     input ldvec_t                    ld_cancel_i,
+    // Shadow slot that resolves in the next cycle
+    input ldvec_t                    resolve_next_i,
     input logic                      fill_pending_i,
 
     // Write-slot gates: ALU2 single-cycle, multiply, divide; FP1 short, divide
@@ -45,6 +47,8 @@ module rks_iq_queue
     output logic   [NUM_QPORTS-1:0]      sel_valid_o,
     output issue_t [NUM_QPORTS-1:0]      sel_uop_o,
     output logic   [NUM_QPORTS-1:0]      sel_kill_o,
+    // The selected uop wakes its consumers in this cycle
+    output logic   [NUM_QPORTS-1:0]      sel_wake_o,
     output logic   [NUM_QPORTS-1:0][2:0] sel_need_o,
 
     // Demand and busy ports for the loans of the next cycle
@@ -92,6 +96,7 @@ module rks_iq_queue
   logic   [     IQ_SIZE-1:0][ NumSrc-1:0] byp2_q;
   logic   [     IQ_SIZE-1:0][ NumSrc-1:0] byp2_d;
   logic   [     IQ_SIZE-1:0][IQ_SIZE-1:0] older;
+  ldvec_t                                 resolve_q;
 
   // Per-entry view of this cycle
   pr_t                                    src_pr         [     IQ_SIZE] [NumSrc];
@@ -106,6 +111,11 @@ module rks_iq_queue
   ldvec_t                                 src_vec        [     IQ_SIZE] [NumSrc];
   ldvec_t                                 a_vec          [     IQ_SIZE];
   ldvec_t                                 a_vec_raw      [     IQ_SIZE];
+  ldvec_t                                 a_pend         [     IQ_SIZE];
+  ldvec_t                                 b_pend         [     IQ_SIZE];
+  logic   [     IQ_SIZE-1:0]              drop_a;
+  logic   [     IQ_SIZE-1:0]              drop_b;
+  logic   [     IQ_SIZE-1:0]              wake_ok;
   logic   [     IQ_SIZE-1:0]              a_ready;
   logic   [     IQ_SIZE-1:0]              a_raw;
   logic   [     IQ_SIZE-1:0]              b_raw;
@@ -195,6 +205,25 @@ module rks_iq_queue
         a_vec[i]     = src_vec[i][0] | src_vec[i][1] | src_vec[i][2];
         a_vec_raw[i] = vec_q[i][0] | vec_q[i][1] | vec_q[i][2];
       end
+
+      // Bits that stay pending past this cycle, from flops only, so that the
+      // clear and cancel of rks_replay stay out of the requests
+      a_pend[i] = a_vec_raw[i] & ~resolve_q;
+      b_pend[i] = vec_q[i][1] & ~resolve_q;
+
+      // A part selected with a bit that this cycle does not clear is dropped
+      // behind the select, a speculative uop only for a cancelled bit
+      if ((uop_q[i].uclass == UC_ALU) || (uop_q[i].uclass == UC_MUL)) begin
+        drop_a[i] = (a_vec[i] & ld_cancel_i) != '0;
+      end else begin
+        drop_a[i] = a_vec[i] != '0;
+      end
+      drop_b[i] = src_vec[i][1] != '0;
+
+      // Wake at the select unless dropped; multiplies and divides wake later
+      wake_ok[i] = uop_q[i].pdst.valid && !drop_a[i] &&
+                   !((uop_q[i].port == PORT_ALU2) &&
+                     ((uop_q[i].uclass == UC_MUL) || (uop_q[i].uclass == UC_DIV)));
     end
   end
 
@@ -212,9 +241,7 @@ module rks_iq_queue
     end
   end
 
-  // Requests apart from the read ports. The cancel stays out of them: a part
-  // that needs an empty vector cannot hold a cancelled bit, and a speculative
-  // uop selected with one is dropped after the select.
+  // Requests apart from the read ports
   always_comb begin
     for (int i = 0; i < IQ_SIZE; i++) begin
       logic spec_ok;
@@ -240,11 +267,11 @@ module rks_iq_queue
       endcase
 
       a_ready[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
-                   (spec_ok || (a_vec[i] == '0)) && head_ok &&
+                   (spec_ok || (a_pend[i] == '0)) && head_ok &&
                    ((uop_q[i].port != PORT_LOAD) || !st_block[i]);
       a_raw[i] = a_ready[i] && gate;
       b_raw[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
-                 rdy_q[i][1] && (src_vec[i][1] == '0);
+                 rdy_q[i][1] && (b_pend[i] == '0);
     end
   end
 
@@ -329,12 +356,13 @@ module rks_iq_queue
   end
 
   // Payload of the selected uops. A killed entry may be selected in the squash
-  // cycle, and a speculative uop in the cycle that cancels one of its bits.
-  // sel_kill_o lets the stage registers behind the select drop both.
+  // cycle, and a part in the cycle that cancels one of its bits. sel_kill_o
+  // lets the stage registers behind the select drop both.
   always_comb begin
     for (int p = 0; p < NUM_QPORTS; p++) begin
       sel_valid_o[p] = grant[p] != '0;
-      sel_kill_o[p]  = (grant[p] & kill) != '0;
+      sel_kill_o[p]  = (grant[p] & (kill | (grant_a & drop_a) | (grant_b & drop_b))) != '0;
+      sel_wake_o[p]  = (grant[p] & grant_a & wake_ok) != '0;
       sel_uop_o[p]   = '0;
       sel_need_o[p]  = '0;
       for (int i = 0; i < IQ_SIZE; i++) begin
@@ -346,7 +374,6 @@ module rks_iq_queue
         end
       end
       sel_uop_o[p].valid = sel_valid_o[p];
-      sel_kill_o[p]      = sel_kill_o[p] || ((sel_uop_o[p].ldvec & ld_cancel_i) != '0);
     end
   end
 
@@ -389,10 +416,9 @@ module rks_iq_queue
     byp2_d      = byp1_q;
 
     for (int i = 0; i < IQ_SIZE; i++) begin
-      // Apply the masks of this cycle, then the wakeups. An early wakeup
-      // with a cancelled bit wakes nothing. No wakeup carries a bit of this
-      // cycle's clear, and late wakeups carry no vector, so the merge is a
-      // single AND-OR of the early vectors.
+      // Apply the masks of this cycle, then the wakeups. No wakeup carries a
+      // bit of this cycle's clear or cancel, and late wakeups carry no vector,
+      // so the merge is a single AND-OR of the early vectors.
       for (int s = 0; s < NumSrc; s++) begin
         logic   woken;
         logic   early;
@@ -403,10 +429,8 @@ module rks_iq_queue
         for (int w = 0; w < NUM_WAKE_IN; w++) begin
           if (wakeup_i[w].valid && (wakeup_i[w].rclass == src_pr[i][s].rclass) &&
               (wakeup_i[w].preg == src_pr[i][s].preg)) begin
-            if (w >= NUM_WAKE) begin
-              woken = 1'b1;
-            end else if ((wakeup_i[w].ldvec & ld_cancel_i) == '0) begin
-              woken    = 1'b1;
+            woken = 1'b1;
+            if (w < NUM_WAKE) begin
               early    = 1'b1;
               wake_vec = wake_vec | wakeup_i[w].ldvec;
             end
@@ -421,11 +445,11 @@ module rks_iq_queue
         end
       end
 
-      // Part A: the whole uop, or the store address. A uop selected with a
-      // cancelled bit was dropped behind the select and waits again.
+      // Part A: the whole uop, or the store address. A dropped part waits
+      // again.
       unique case (part_a_q[i])
         PART_WAIT: begin
-          if (grant_a[i] && ((a_vec_raw[i] & ld_cancel_i) == '0)) begin
+          if (grant_a[i] && !drop_a[i]) begin
             if (is_alu_port[i]) begin
               part_a_d[i] = (a_vec[i] != '0) ? PART_HELD : PART_DONE;
             end else begin
@@ -444,7 +468,7 @@ module rks_iq_queue
       endcase
 
       // Part B: the store data
-      if ((part_b_q[i] == PART_WAIT) && grant_b[i]) begin
+      if ((part_b_q[i] == PART_WAIT) && grant_b[i] && !drop_b[i]) begin
         part_b_d[i] = PART_DONE;
       end
 
@@ -459,7 +483,7 @@ module rks_iq_queue
       logic selected;
       logic a_done;
       logic b_done;
-      selected = grant_a[i] || grant_b[i];
+      selected = (grant_a[i] && !drop_a[i]) || (grant_b[i] && !drop_b[i]);
       a_done = grant_a[i] ? (!is_alu_port[i] || (a_vec[i] == '0)) : (part_a_q[i] == PART_DONE);
       b_done = grant_b[i] || (part_b_q[i] == PART_DONE);
       leave_now[i] = valid_q[i] && (kill[i] ||
@@ -497,7 +521,7 @@ module rks_iq_queue
           part_b_d[i]    = (wr_uop_i[k].uclass == UC_STORE) ? PART_WAIT : PART_DONE;
           for (int s = 0; s < NumSrc; s++) begin
             rdy_d[i][s] = wr_rdy_i[k][s].ready;
-            vec_d[i][s] = wr_rdy_i[k][s].ready ? wr_rdy_i[k][s].ldvec : '0;
+            vec_d[i][s] = wr_rdy_i[k][s].ldvec;
           end
         end
       end
@@ -514,6 +538,7 @@ module rks_iq_queue
       byp1_q      <= '0;
       byp2_q      <= '0;
       serialize_q <= '0;
+      resolve_q   <= '0;
     end else begin
       valid_q     <= valid_d;
       part_a_q    <= part_a_d;
@@ -523,6 +548,7 @@ module rks_iq_queue
       byp1_q      <= byp1_d;
       byp2_q      <= byp2_d;
       serialize_q <= serialize_d;
+      resolve_q   <= resolve_next_i;
     end
   end
 
@@ -550,6 +576,7 @@ module rks_iq_queue
 
   `RKS_ASSERT_INV(a_write_fits, IQ_CNT_W'(wr_count) <= free_count)
   `RKS_ASSERT_INV(a_write_free_entry, (wr_any & valid_q) == '0)
+  `RKS_ASSERT_INV(a_resolving_slot_resolves, (resolve_q & ~(ld_clear_i | ld_cancel_i)) == '0)
 
   // Find the part that each port would select with every read port it needs,
   // and count the cycles in a row in which it is passed over

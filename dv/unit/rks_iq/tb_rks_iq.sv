@@ -123,6 +123,8 @@ module tb_rks_iq;
   int           n_squash;
   int           n_killed_sel;
   int           n_cancel_sel;
+  int           n_early_sel;
+  int           n_early_drop;
   int           n_hold;
   int           n_store_data_first;
 
@@ -625,9 +627,21 @@ module tb_rks_iq;
       end
     end
 
-    // Count speculative selects dropped by the cancel of their cycle
+    // Count selects dropped by the cancel of their cycle, and parts that need
+    // an empty vector selected in the cycle that resolves their last bit
     foreach (model.sel[p]) begin
-      if (model.sel[p] != null && (model.sel_vec[p] & in.cancel) != '0) n_cancel_sel++;
+      entry_c e;
+      ldvec_t v;
+      bit     spec;
+      e = model.sel[p];
+      if (e == null) continue;
+      if ((model.sel_vec[p] & in.cancel) != '0) n_cancel_sel++;
+      v    = model.sel_b[p] ? e.vec[1] : model.part_vec(e, 0, '0, 1'b1);
+      spec = !model.sel_b[p] && (e.uop.uclass inside {UC_ALU, UC_MUL});
+      if (!spec && v != '0) begin
+        if ((v & in.clear) == v) n_early_sel++;
+        else n_early_drop++;
+      end
     end
 
     // Squash: drop killed uops, move the tail back, return registers
@@ -886,6 +900,45 @@ module tb_rks_iq;
     drain();
   endtask
 
+  // A JALR on a loaded address is selected in the cycle that resolves the
+  // load: it issues there on a hit, and on a miss it is dropped behind the
+  // select, its wakeup wakes nothing, and it issues once after the fill
+  task automatic case_nonspec_in_resolve_cycle(bit miss);
+    pr_t l, d;
+    tb_uop_c ul, ud;
+    longint resolve;
+    int early;
+    $display("INFO: directed: JALR selected in its load's resolution cycle, %s",
+             miss ? "miss" : "hit");
+    force_miss = miss;
+    force_hit = !miss;
+    l = alloc_reg(RC_INT);
+    d = alloc_reg(RC_INT);
+    plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, l));
+    plan_uops.push_back(plain(UC_JALR, PORT_ALU0, l, '0, d));
+    dispatch(0);
+    ul = find(0, l);
+    ud = find(0, d);
+    resolve = -1;
+    for (int i = 0; i < 20 && resolve < 0; i++) begin
+      foreach (slot_load[s]) if (slot_load[s] == ul) resolve = slot_resolve[s];
+      if (resolve < 0) step();
+    end
+    if (resolve < 0) fail("load got no shadow slot");
+    early = miss ? n_early_drop : n_early_sel;
+    while (cycle <= resolve) step();
+    force_miss = 1'b0;
+    force_hit  = 1'b0;
+    if ((miss ? n_early_drop : n_early_sel) != early + 1) begin
+      fail("JALR was not selected in the resolution cycle");
+    end
+    repeat (40) step();
+    if (ud == null || ud.issues != 1) fail("JALR issued other than once");
+    else if (!miss && ud.first_issue != resolve + 1) fail("JALR missed its load's hit cycle");
+    else if (miss && ud.first_issue <= resolve + 1) fail("JALR issued on the miss");
+    drain();
+  endtask
+
   // A consumer selected in the shadow is returned by the miss and reissued
   task automatic case_cancel_returns_entry();
     pr_t l, c, d;
@@ -1105,13 +1158,15 @@ module tb_rks_iq;
     hold_ds = 1'b1;
     case_back_to_back();
     case_ds_in_cancel_cycle();
-    case_select_in_cancel_cycle();
     case_cancel_returns_entry();
     case_nonspec_waits();
     case_alu2_slots();
     case_alu2_gated_wait();
     case_alu2_three_chains();
     case_port_contention();
+    case_select_in_cancel_cycle();
+    case_nonspec_in_resolve_cycle(1'b0);
+    case_nonspec_in_resolve_cycle(1'b1);
     hold_ds = 1'b0;
 
     $display("INFO: random dispatch and wakeup traffic");
@@ -1150,13 +1205,16 @@ module tb_rks_iq;
     $display("INFO: %0d selects of killed entries, %0d cycles with a busy ALU port lent, %0d ALU uops passed over",
              n_killed_sel, model.arb.n_busy_lent, model.n_alu_passed);
     $display("INFO: %0d ALU port cycles held, %0d selects dropped by a cancel", n_hold, n_cancel_sel);
+    $display("INFO: %0d parts selected in the cycle that clears their last bit, %0d dropped there",
+             n_early_sel, n_early_drop);
     $display("INFO: at most %0d cycles in a row passed over (bound %0d), ALU uops %0d (bound 2)",
              model.max_passed, RR_REFUSE_MAX, model.max_alu_passed);
     if (model.max_passed > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
     if (model.max_alu_passed > 2) fail("ALU wait for a lent port exceeds its bound");
     $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
     if (n_spec_sel == 0 || model.n_passed == 0 || n_squash == 0 || n_store_data_first == 0 ||
-        n_killed_sel == 0 || n_cancel_sel == 0 || model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 ||
+        n_killed_sel == 0 || n_cancel_sel == 0 || n_early_sel == 0 || n_early_drop == 0 ||
+        model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 ||
         (HAS_FP && (n_fp_illegal == 0))) begin
       fail("a case class was never reached");
     end

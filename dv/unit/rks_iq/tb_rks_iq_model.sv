@@ -83,10 +83,17 @@ package tb_rks_iq_model;
     int       n_passed;
     int       n_alu_passed;
 
+    // Shadow slot resolving in this cycle: the allocation of three cycles
+    // before, unless a squash killed its load since
+    ldvec_t   resolving;
+    shadow_alloc_t alloc_hist      [        2];
+    shadow_alloc_t alloc_now;
+
     // Selection of the current cycle
     entry_c   sel                 [NUM_PORTS];
     bit       sel_b               [NUM_PORTS];
     ldvec_t   sel_vec             [NUM_PORTS];
+    bit       sel_drop            [NUM_PORTS];
     wakeup_t  wake                [ NUM_WAKE];
     entry_c   oldest              [NUM_PORTS];
     bit       sel_need            [NUM_PORTS] [3];
@@ -116,6 +123,9 @@ package tb_rks_iq_model;
       fpdiv_free_at = 0;
       foreach (iss_reg[p]) iss_reg[p] = '0;
       foreach (release_reg[q, t]) release_reg[q][t] = 0;
+      resolving = '0;
+      foreach (alloc_hist[k]) alloc_hist[k] = '0;
+      alloc_now = '0;
       // Keep the count of busy lends across resets
       begin
         int busy_lent = (arb == null) ? 0 : arb.n_busy_lent;
@@ -165,9 +175,10 @@ package tb_rks_iq_model;
       return v;
     endfunction
 
-    // The cancel of the cycle is no part of readiness: a part that needs an
-    // empty vector cannot hold a cancelled bit, and a speculative uop selected
-    // with one is dropped behind the select
+    // The clear and cancel of the cycle are no part of readiness. A part that
+    // needs an empty vector may request when its only bits resolve in this
+    // cycle, and a part selected with a bit that is not cleared is dropped
+    // behind the select, a speculative uop only for a cancelled bit.
     function bit part_ready(entry_c e, int part, in_t in);
       for (int s = 0; s < 3; s++) begin
         if (needs(e, part, s) && !e.rdy[s]) return 1'b0;
@@ -283,7 +294,7 @@ package tb_rks_iq_model;
       if (part == 1 && (e.uop.uclass != UC_STORE || e.b != PART_WAIT)) return 1'b0;
       if (part == 0 && e.a != PART_WAIT) return 1'b0;
       if (!part_ready(e, part, in)) return 1'b0;
-      v    = part_vec(e, part, in.clear, 1'b0);
+      v    = part_vec(e, part, resolving, 1'b0);
       spec = part == 0 && (e.uop.uclass == UC_ALU || e.uop.uclass == UC_MUL);
       if (!spec && v != '0) return 1'b0;
       if (part == 1) return 1'b1;
@@ -350,13 +361,23 @@ package tb_rks_iq_model;
           sel_vec[p] = ea ? part_vec(e, 0, in.clear, 1'b0) : '0;
         end
       end
+      // A part selected with a bit that this cycle does not clear is dropped
+      // behind the select, a speculative uop only for a cancelled bit
+      foreach (sel[p]) begin
+        sel_drop[p] = 1'b0;
+        if (sel[p] == null) continue;
+        if (sel_b[p]) sel_drop[p] = (sel[p].vec[1] & ~in.clear) != '0;
+        else if (sel[p].uop.uclass == UC_ALU || sel[p].uop.uclass == UC_MUL)
+          sel_drop[p] = (sel_vec[p] & in.cancel) != '0;
+        else sel_drop[p] = sel_vec[p] != '0;
+      end
       read_ports();
       demand(in);
 
       foreach (wake[w]) wake[w] = '0;
       for (int p = 0; p < NUM_ALU; p++) begin
-        if (sel[p] != null && sel[p].uop.pdst.valid && sel[p].uop.uclass != UC_MUL &&
-            sel[p].uop.uclass != UC_DIV) begin
+        if (sel[p] != null && !sel_drop[p] && sel[p].uop.pdst.valid &&
+            sel[p].uop.uclass != UC_MUL && sel[p].uop.uclass != UC_DIV) begin
           wake[p] = '{
               valid: 1'b1,
               rclass: sel[p].uop.pdst.rclass,
@@ -396,6 +417,7 @@ package tb_rks_iq_model;
         end
       end
 
+      alloc_now = out.alloc;
       foreach (out.iss[p]) out.iss[p] = iss_reg[p];
       foreach (out.wake[w]) out.wake[w] = wake[w];
       foreach (out.freed[q, t]) out.freed[q][t] = release_reg[q][t];
@@ -424,10 +446,12 @@ package tb_rks_iq_model;
       entry_c keep    [        $];
       bit     sel_kill[NUM_PORTS];
       foreach (freed[q, t]) freed[q][t] = 0;
+      foreach (sel_kill[p]) sel_kill[p] = 1'b0;
       left.delete();
-      foreach (sel[p])
-      sel_kill[p] = sel[p] != null && (squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid) ||
-                                       (sel_vec[p] & in.cancel) != '0);
+      foreach (sel[p]) begin
+        if (sel[p] == null) continue;
+        sel_kill[p] = squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid) || sel_drop[p];
+      end
 
       // Parts passed over for their read ports
       foreach (entries[i]) begin
@@ -503,13 +527,12 @@ package tb_rks_iq_model;
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
         bit     gone;
-        bit     selected_a = sel[p] == e && !sel_b[p];
-        bit     selected_b = sel[p] == e && sel_b[p];
+        bit     selected_a = sel[p] == e && !sel_b[p] && !sel_drop[p];
+        bit     selected_b = sel[p] == e && sel_b[p] && !sel_drop[p];
         ldvec_t eff = part_vec(e, 0, in.clear, 1'b0);
         ldvec_t raw = part_vec(e, 0, in.clear, 1'b1);
 
-        if (selected_a && (raw & in.cancel) != '0) e.a = PART_WAIT;
-        else if (selected_a)
+        if (selected_a)
           e.a = is_alu_port(e.uop.port) ? ((eff != '0) ? PART_HELD : PART_DONE) : PART_DONE;
         else if (e.a == PART_HELD) begin
           if ((raw & in.cancel) != '0) e.a = PART_WAIT;
@@ -623,6 +646,15 @@ package tb_rks_iq_model;
         end
       end
       foreach (release_reg[q, t]) release_reg[q][t] = freed[q][t];
+
+      // Slot resolving in the next cycle
+      resolving = '0;
+      if (alloc_hist[1].valid && !squash_hit(in.squash, alloc_hist[1].tid, alloc_hist[1].robid))
+        resolving = ldvec_t'(1) << alloc_hist[1].slot;
+      alloc_hist[1] = alloc_hist[0];
+      if (squash_hit(in.squash, alloc_hist[1].tid, alloc_hist[1].robid)) alloc_hist[1].valid = 1'b0;
+      alloc_hist[0] = alloc_now;
+      if (squash_hit(in.squash, alloc_now.tid, alloc_now.robid)) alloc_hist[0].valid = 1'b0;
 
       // Forget claims in the past
       foreach (alu2_claim[c]) if (c <= cycle) alu2_claim.delete(c);
