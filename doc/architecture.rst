@@ -490,8 +490,9 @@ ports take half the cycle, and the linked timing of ``make synth`` checks it.
        (``csr_rsp_o``)
      - CSR file of rks_rob and the ALU0 WB flop
    * - Wakeup
-     - Queue entries of rks_iq and the miss-cancel flops of rks_replay
-       (``ld_cancel_o``)
+     - Queue entries of rks_iq. The clear and cancel flops of rks_replay
+       (``ld_clear_o``, ``ld_cancel_o``) join only after the select, in the
+       drop of a selected uop
      - Age-matrix select and wakeup bus of rks_iq (``wakeup_o``)
      - Entry ready bits of rks_iq and the scoreboard of rks_prf
    * - DS ready read
@@ -607,12 +608,22 @@ the uops selected. A cancel:
 
 - kills the uops carrying the bit in RR and EX (no register write, no
   completion) and in the multiplier,
+- drops a uop selected in that cycle with the bit, which sends no wakeup and
+  does not issue,
 - returns their queue entries to waiting,
 - clears every scoreboard entry and source ready bit set with that bit,
   including the load's own destination.
 
+The masks do not decide which uops are selected in their cycle. A uop that
+needs an empty vector (every uop except single-cycle ALU uops and
+multiplies) may be selected in *n* + 8 when its only bits belong to the
+resolving slot. On a hit it issues then, and on a miss it is dropped like a
+speculative uop with the bit. A wakeup therefore never carries a bit of its
+cycle's clear or cancel.
+
 The fill writes the register and wakes the consumers through the normal late
-wakeup. A squashed load's slot is cleared in the cycle after the squash cycle.
+wakeup. Late wakeups (the fill and the FP results) carry an empty vector. A
+squashed load's slot is cleared in the cycle after the squash cycle.
 
 AMO, LR and SC results are not speculated: their consumers wake on the result.
 
@@ -948,6 +959,24 @@ square root the next one until *n* + ``FPDIV_LATENCY``, even when squashed. A
 cancelled multiply keeps the ALU2 write slot it claimed, and its reissue claims
 a new one. Loads that write x0, and AMO, LR and SC, take no shadow slot.
 
+The requests read neither ``ld_clear_i`` nor ``ld_cancel_i``, because both
+reach every source of every entry and arrive late through that fan-out. A part
+that needs an empty load-dependency vector requests when its vector has no
+bit outside the resolving slot, the slot that ``shadow_alloc_o`` gave a load
+three cycles before. rks_iq follows each allocation through two flops, drops
+it when a squash kills the load, and each queue registers the slot one cycle
+ahead. The LSU answers every live load at its fixed latency, so the resolving
+slot is always cleared or cancelled in its cycle, which the assertion
+``a_resolving_slot_resolves`` checks. After the select, a part is dropped
+when its vector keeps a bit that the cycle does not clear, and a single-cycle
+ALU uop or a multiply only when the bit is cancelled. A dropped part is taken
+by neither the issue register nor a pipe, sends no wakeup and waits again. Its
+ALU2 or FP1 write slot, its divider time and its lent ports stay unused, as
+for a killed part. The wakeup of a select is gated from per-entry flags in the
+same AND-OR as the select itself, so the entries and the DS ready bits take a
+wakeup's vector with neither mask applied, and the vectors of late wakeups are
+not read.
+
 A source needs a register-file port unless it is x0, unused by its part, or
 sure to come from the bypass. A source is sure to come from the bypass when an
 ALU, multiply, divide or load wakeup set its ready bit one or two cycles
@@ -995,7 +1024,7 @@ and its FP needs no more than those in ``loan_fp_q``. A part that needs no
 port fits always. An ALU uop is selected only if it needs neither of its
 port's integer read ports that ``lent_q`` marks. The fit is a gate on each
 entry's request in front of the age-matrix select, and the select is the
-grant, so nothing is refused after it. Counting only the sources that need an
+grant, so no part is refused its ports after it. Counting only the sources that need an
 integer port, in the order source 1, 2, 3, the k-th such source of a selected
 part reads the k-th lowest integer port of its loan, and FP sources likewise. A lent port that the selected part does not read, or a
 loan to a port that selects nothing, stays idle for that cycle.
@@ -1108,10 +1137,11 @@ uop is selected in the cycle after its producer whenever it does not need a
 lent port, so back-to-back wakeup is kept. Its source from the producer is on
 the bypass and never needs a port.
 
-A load, store or FP part is never cancelled after its select, because these
-ports only select parts with empty load-dependency vectors. An ALU uop issued
-inside a load shadow has read its own ports, so a cancel that returns it to
-waiting changes no loan. It requests again as a new requester and is counted
+A load, store or FP part issues only with an empty load-dependency vector. A
+part selected in the resolution cycle of its last bit and dropped there on a
+miss leaves its lent ports idle, like a killed part, and requests again once
+the fill wakes its source. An ALU uop issued inside a load shadow has read its
+own ports, so a cancel that returns it to waiting changes no loan. It requests again as a new requester and is counted
 from the next decision on. A squash in *n* kills the parts of its thread at the
 edge. A loan made for *n* from a part that is killed in *n* is still used by its
 port's oldest fitting part, possibly the killed one, which the issue register
@@ -1124,7 +1154,9 @@ per thread, and rks_iq registers the counts as ``iq_release_o``.
 Load-hit speculation (rks_replay)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ld_clear_o`` and ``ld_cancel_o`` are driven from flops. A slot whose load
+``ld_clear_o`` and ``ld_cancel_o`` leave rks_replay straight from flops, which
+it loads with the next cycle's masks, formed from the response of the cycle
+and the squashed slots. A slot whose load
 the squash kills, including a slot allocated in the squash cycle to a killed
 load, is cleared in the next cycle and offered again one cycle later. A hit or
 miss is matched to its slot in its arrival cycle, leaving out slots of loads
@@ -1134,8 +1166,9 @@ hit or miss resolved in the squash cycle of its load is still driven as
 ``ld_clear_o`` or ``ld_cancel_o``. The cancel then touches only the load's own
 dependency tree, which the squash kills at the same edge. rks_replay offers
 the lowest free slot after the cycle's clears and allocation. A held queue
-entry returns to waiting when any source's load-dependency vector meets the
-cancel mask, and only those sources become not ready.
+entry, or an entry selected in the cycle, returns to waiting when any source's
+load-dependency vector meets the cancel mask, and only those sources become
+not ready.
 
 Commit, walk and traps (rks_rob)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1314,6 +1347,10 @@ squash. Both check that no uop reads an unwritten register or completes with
 wrong data, that each uop completes once, that no stale load-dependency bit
 remains, that each slot is held by one live load, and that every live uop
 eventually completes.
+
+Both models still select a dependent only when the masks of its cycle leave it
+ready. They do not cover a select in the resolution cycle that is dropped
+behind the select, nor the wakeup that such a select does not send.
 
 Synthesis
 ---------
