@@ -630,18 +630,10 @@ module tb_rks_iq;
     // Count selects dropped by the cancel of their cycle, and parts that need
     // an empty vector selected in the cycle that resolves their last bit
     foreach (model.sel[p]) begin
-      entry_c e;
-      ldvec_t v;
-      bit     spec;
-      e = model.sel[p];
-      if (e == null) continue;
+      if (model.sel[p] == null) continue;
       if ((model.sel_vec[p] & in.cancel) != '0) n_cancel_sel++;
-      v    = model.sel_b[p] ? e.vec[1] : model.part_vec(e, 0, '0, 1'b1);
-      spec = !model.sel_b[p] && (e.uop.uclass inside {UC_ALU, UC_MUL});
-      if (!spec && v != '0) begin
-        if ((v & in.clear) == v) n_early_sel++;
-        else n_early_drop++;
-      end
+      if (model.sel_early[p] && model.sel_drop[p]) n_early_drop++;
+      else if (model.sel_early[p]) n_early_sel++;
     end
 
     // Squash: drop killed uops, move the tail back, return registers

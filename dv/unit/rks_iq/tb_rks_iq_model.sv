@@ -94,6 +94,7 @@ package tb_rks_iq_model;
     bit       sel_b               [NUM_PORTS];
     ldvec_t   sel_vec             [NUM_PORTS];
     bit       sel_drop            [NUM_PORTS];
+    bit       sel_early           [NUM_PORTS];
     wakeup_t  wake                [ NUM_WAKE];
     entry_c   oldest              [NUM_PORTS];
     bit       sel_need            [NUM_PORTS] [3];
@@ -364,12 +365,18 @@ package tb_rks_iq_model;
       // A part selected with a bit that this cycle does not clear is dropped
       // behind the select, a speculative uop only for a cancelled bit
       foreach (sel[p]) begin
-        sel_drop[p] = 1'b0;
+        sel_drop[p]  = 1'b0;
+        sel_early[p] = 1'b0;
         if (sel[p] == null) continue;
-        if (sel_b[p]) sel_drop[p] = (sel[p].vec[1] & ~in.clear) != '0;
-        else if (sel[p].uop.uclass == UC_ALU || sel[p].uop.uclass == UC_MUL)
+        if (sel_b[p]) begin
+          sel_drop[p]  = (sel[p].vec[1] & ~in.clear) != '0;
+          sel_early[p] = sel[p].vec[1] != '0;
+        end else if (sel[p].uop.uclass == UC_ALU || sel[p].uop.uclass == UC_MUL) begin
           sel_drop[p] = (sel_vec[p] & in.cancel) != '0;
-        else sel_drop[p] = sel_vec[p] != '0;
+        end else begin
+          sel_drop[p]  = sel_vec[p] != '0;
+          sel_early[p] = part_vec(sel[p], 0, '0, 1'b1) != '0;
+        end
       end
       read_ports();
       demand(in);
