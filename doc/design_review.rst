@@ -877,3 +877,49 @@ cases.
        the queue that holds its port, chosen by the queue's parameters, so
        the FP divider count would reach only the FP queue.
      - Unit synthesis of rks_iq at full size (above)
+
+Load masks kept out of the select
+---------------------------------
+
+The linked timing of ``make synth`` met setup with too little margin for the
+wire delay that layout adds. The row below is that timing failure and the
+change that followed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R10-1
+     - The linked full build met setup by 49.5 ps (management build
+       173.2 ps) against an allowance of 250 ps for wire delay. The worst
+       path ran from the miss flop of rks_replay through ``ld_cancel_o``
+       into every source of every queue entry, through the requests, the
+       age-matrix select and ``wakeup_o``, and then through each consumer's
+       check of the wakeup's vector against the cancel into the DS ready
+       bits and the load-dependency vectors. rks_iq alone at full size
+       missed its input budget from ``ld_cancel_i`` by 867 ps and from
+       ``ld_clear_i`` by 840 ps, so the clear was nearly as late.
+     - high
+     - rks_replay drives both masks straight from flops. The requests read
+       neither mask: a part that needs an empty vector requests when its
+       only bits belong to the slot that resolves in the cycle, which rks_iq
+       follows from its own allocation three cycles before. A part selected
+       with a bit that the cycle does not clear, or a single-cycle ALU uop or
+       multiply with a cancelled bit, is dropped behind the select and sends
+       no wakeup. No wakeup then carries a bit of its cycle's masks, so the
+       queues and the DS ready bits take its vector unmasked, and the
+       vectors of late wakeups are not read.
+     - rks_iq unit test (directed cases of a consumer selected in the cancel
+       cycle and of a JALR selected in its load's resolution cycle on a hit
+       and on a miss, and random traffic against the unit model),
+       rks_replay unit test, top-level replay tests, assertions
+       ``a_resolving_slot_resolves`` and ``a_wake_vec_cleared``. Unit
+       synthesis of rks_iq: FULL_FIGURES. Management build: flop to flop
+       +451.4 ps (before +303.0 ps), from ``ld_cancel_i`` −180.7 ps into
+       the release counts (before −824.4 ps into the vectors), worst path to
+       ``wakeup_o`` from flops −215.4 ps (before −182.8 ps). LINKED_FIGURES

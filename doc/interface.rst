@@ -276,6 +276,12 @@ cycles after that idle cycle.
 The LSU returns one result a cycle. A hit and a fill never meet on the port,
 and which of two pending fills goes first is the LSU's choice.
 
+A load, store part or FP uop whose operand comes from a load can be selected
+in the cycle in which the block learns whether that load hit, which is five
+cycles after the load's own issue. On a miss it is dropped before it reaches
+its port, so ``ld_valid_o``, ``st_valid_o`` or ``fp_valid_o`` stays low in the
+cycle it would have taken, even when a younger uop of that port was ready.
+
 When a store of another thread makes a younger load return older data than an
 older load of the same address, the LSU raises ``ld_viol_valid_i`` with the
 younger load's thread and LQ entry, no later than the result cycle of the older

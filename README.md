@@ -360,6 +360,11 @@ in `doc/verification.rst`.
   multiplies for a cycle after a refused single-cycle uop bounded that wait,
   but broke the bound of two pass-overs of an ALU uop for a lent read port
   (`a_alu_lend_wait_bounded` fired in `walk_mispredicts`), and was taken out.
+- The replay models of `make model` do not cover review finding R10-1. They
+  still keep the load masks in the select, so a select dropped in its load's
+  resolution cycle and the wakeup it does not send are checked only by the
+  rks_iq unit test and the top-level tests. `make model` was not run after
+  the change.
 - Review finding R8-2 is open (a loan decided from the previous cycle's
   demand can leave a read port idle while an ALU
   uop that needs it waits), and R8-3 is fixed only for FP consumers with at
