@@ -29,6 +29,8 @@ module rks_iq_queue
     input wakeup_t [NUM_WAKE_IN-1:0] wakeup_i,
     input ldvec_t                    ld_clear_i,
     input ldvec_t                    ld_cancel_i,
+    // Shadow slot that resolves in the next cycle
+    input ldvec_t                    resolve_next_i,
     input logic                      fill_pending_i,
     // Threads in their restore cycle, whose branches and jumps wait
     input tmask_t                    br_hold_i,
@@ -47,6 +49,8 @@ module rks_iq_queue
     output logic   [NUM_QPORTS-1:0]      sel_valid_o,
     output issue_t [NUM_QPORTS-1:0]      sel_uop_o,
     output logic   [NUM_QPORTS-1:0]      sel_kill_o,
+    // The selected uop wakes its consumers in this cycle
+    output logic   [NUM_QPORTS-1:0]      sel_wake_o,
     output logic   [NUM_QPORTS-1:0][2:0] sel_need_o,
 
     // Demand and busy ports for the loans of the next cycle
@@ -94,6 +98,7 @@ module rks_iq_queue
   logic   [     IQ_SIZE-1:0][ NumSrc-1:0] byp2_q;
   logic   [     IQ_SIZE-1:0][ NumSrc-1:0] byp2_d;
   logic   [     IQ_SIZE-1:0][IQ_SIZE-1:0] older;
+  ldvec_t                                 resolve_q;
 
   // Per-entry view of this cycle
   pr_t                                    src_pr         [     IQ_SIZE] [NumSrc];
@@ -108,6 +113,11 @@ module rks_iq_queue
   ldvec_t                                 src_vec        [     IQ_SIZE] [NumSrc];
   ldvec_t                                 a_vec          [     IQ_SIZE];
   ldvec_t                                 a_vec_raw      [     IQ_SIZE];
+  ldvec_t                                 a_pend         [     IQ_SIZE];
+  ldvec_t                                 b_pend         [     IQ_SIZE];
+  logic   [     IQ_SIZE-1:0]              drop_a;
+  logic   [     IQ_SIZE-1:0]              drop_b;
+  logic   [     IQ_SIZE-1:0]              wake_ok;
   logic   [     IQ_SIZE-1:0]              a_ready;
   logic   [     IQ_SIZE-1:0]              a_raw;
   logic   [     IQ_SIZE-1:0]              b_raw;
@@ -198,6 +208,25 @@ module rks_iq_queue
         a_vec[i]     = src_vec[i][0] | src_vec[i][1] | src_vec[i][2];
         a_vec_raw[i] = vec_q[i][0] | vec_q[i][1] | vec_q[i][2];
       end
+
+      // Bits that stay pending past this cycle, from flops only, so that the
+      // clear and cancel of rks_replay stay out of the requests
+      a_pend[i] = a_vec_raw[i] & ~resolve_q;
+      b_pend[i] = vec_q[i][1] & ~resolve_q;
+
+      // A part selected with a bit that this cycle does not clear is dropped
+      // behind the select, a speculative uop only for a cancelled bit
+      if ((uop_q[i].uclass == UC_ALU) || (uop_q[i].uclass == UC_MUL)) begin
+        drop_a[i] = (a_vec[i] & ld_cancel_i) != '0;
+      end else begin
+        drop_a[i] = a_vec[i] != '0;
+      end
+      drop_b[i] = src_vec[i][1] != '0;
+
+      // Wake at the select unless dropped; multiplies and divides wake later
+      wake_ok[i] = uop_q[i].pdst.valid && !drop_a[i] &&
+                   !((uop_q[i].port == PORT_ALU2) &&
+                     ((uop_q[i].uclass == UC_MUL) || (uop_q[i].uclass == UC_DIV)));
     end
   end
 
@@ -231,7 +260,7 @@ module rks_iq_queue
       logic srcs_a;
       spec_ok = (uop_q[i].uclass == UC_ALU) || (uop_q[i].uclass == UC_MUL);
       head_ok = !serialize_q[i] || (uop_q[i].robid == rob_head_i[uop_q[i].tid]);
-      srcs_a  = is_store[i] ? src_ok[i][0] : (&src_ok[i]);
+      srcs_a  = is_store[i] ? rdy_q[i][0] : (&rdy_q[i]);
 
       unique case (uop_q[i].port)
         PORT_ALU2: begin
@@ -248,11 +277,11 @@ module rks_iq_queue
       endcase
 
       a_ready[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
-                   (spec_ok || (a_vec[i] == '0)) && head_ok &&
+                   (spec_ok || (a_pend[i] == '0)) && head_ok &&
                    ((uop_q[i].port != PORT_LOAD) || !st_block[i]);
       a_raw[i] = a_ready[i] && gate && !br_held[i];
       b_raw[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
-                 src_ok[i][1] && (src_vec[i][1] == '0);
+                 rdy_q[i][1] && (b_pend[i] == '0);
     end
   end
 
@@ -337,11 +366,13 @@ module rks_iq_queue
   end
 
   // Payload of the selected uops. A killed entry may be selected in the squash
-  // cycle, and sel_kill_o lets the stage registers behind the select drop it.
+  // cycle, and a part in the cycle that cancels one of its bits. sel_kill_o
+  // lets the stage registers behind the select drop both.
   always_comb begin
     for (int p = 0; p < NUM_QPORTS; p++) begin
       sel_valid_o[p] = grant[p] != '0;
-      sel_kill_o[p]  = (grant[p] & kill) != '0;
+      sel_kill_o[p]  = (grant[p] & (kill | (grant_a & drop_a) | (grant_b & drop_b))) != '0;
+      sel_wake_o[p]  = (grant[p] & grant_a & wake_ok) != '0;
       sel_uop_o[p]   = '0;
       sel_need_o[p]  = '0;
       for (int i = 0; i < IQ_SIZE; i++) begin
@@ -395,7 +426,9 @@ module rks_iq_queue
     byp2_d      = byp1_q;
 
     for (int i = 0; i < IQ_SIZE; i++) begin
-      // Apply the masks of this cycle, then the wakeups
+      // Apply the masks of this cycle, then the wakeups. No wakeup carries a
+      // bit of this cycle's clear or cancel, and late wakeups carry no vector,
+      // so the merge is a single AND-OR of the early vectors.
       for (int s = 0; s < NumSrc; s++) begin
         logic   woken;
         logic   early;
@@ -404,12 +437,13 @@ module rks_iq_queue
         early    = 1'b0;
         wake_vec = '0;
         for (int w = 0; w < NUM_WAKE_IN; w++) begin
-          if (wakeup_i[w].valid && ((wakeup_i[w].ldvec & ld_cancel_i) == '0) &&
-              (wakeup_i[w].rclass == src_pr[i][s].rclass) &&
+          if (wakeup_i[w].valid && (wakeup_i[w].rclass == src_pr[i][s].rclass) &&
               (wakeup_i[w].preg == src_pr[i][s].preg)) begin
-            woken    = 1'b1;
-            early    = early || (w < NUM_WAKE);
-            wake_vec = wake_vec | (wakeup_i[w].ldvec & ~ld_clear_i);
+            woken = 1'b1;
+            if (w < NUM_WAKE) begin
+              early    = 1'b1;
+              wake_vec = wake_vec | wakeup_i[w].ldvec;
+            end
           end
         end
         if (!src_ok[i][s]) begin
@@ -421,10 +455,11 @@ module rks_iq_queue
         end
       end
 
-      // Part A: the whole uop, or the store address
+      // Part A: the whole uop, or the store address. A dropped part waits
+      // again.
       unique case (part_a_q[i])
         PART_WAIT: begin
-          if (grant_a[i]) begin
+          if (grant_a[i] && !drop_a[i]) begin
             if (is_alu_port[i]) begin
               part_a_d[i] = (a_vec[i] != '0) ? PART_HELD : PART_DONE;
             end else begin
@@ -443,7 +478,7 @@ module rks_iq_queue
       endcase
 
       // Part B: the store data
-      if ((part_b_q[i] == PART_WAIT) && grant_b[i]) begin
+      if ((part_b_q[i] == PART_WAIT) && grant_b[i] && !drop_b[i]) begin
         part_b_d[i] = PART_DONE;
       end
 
@@ -458,7 +493,7 @@ module rks_iq_queue
       logic selected;
       logic a_done;
       logic b_done;
-      selected = grant_a[i] || grant_b[i];
+      selected = (grant_a[i] && !drop_a[i]) || (grant_b[i] && !drop_b[i]);
       a_done = grant_a[i] ? (!is_alu_port[i] || (a_vec[i] == '0)) : (part_a_q[i] == PART_DONE);
       b_done = grant_b[i] || (part_b_q[i] == PART_DONE);
       leave_now[i] = valid_q[i] && (kill[i] ||
@@ -496,7 +531,7 @@ module rks_iq_queue
           part_b_d[i]    = (wr_uop_i[k].uclass == UC_STORE) ? PART_WAIT : PART_DONE;
           for (int s = 0; s < NumSrc; s++) begin
             rdy_d[i][s] = wr_rdy_i[k][s].ready;
-            vec_d[i][s] = wr_rdy_i[k][s].ready ? wr_rdy_i[k][s].ldvec : '0;
+            vec_d[i][s] = wr_rdy_i[k][s].ldvec;
           end
         end
       end
@@ -513,6 +548,7 @@ module rks_iq_queue
       byp1_q      <= '0;
       byp2_q      <= '0;
       serialize_q <= '0;
+      resolve_q   <= '0;
     end else begin
       valid_q     <= valid_d;
       part_a_q    <= part_a_d;
@@ -522,6 +558,7 @@ module rks_iq_queue
       byp1_q      <= byp1_d;
       byp2_q      <= byp2_d;
       serialize_q <= serialize_d;
+      resolve_q   <= resolve_next_i;
     end
   end
 
@@ -549,6 +586,7 @@ module rks_iq_queue
 
   `RKS_ASSERT_INV(a_write_fits, IQ_CNT_W'(wr_count) <= free_count)
   `RKS_ASSERT_INV(a_write_free_entry, (wr_any & valid_q) == '0)
+  `RKS_ASSERT_INV(a_resolving_slot_resolves, (resolve_q & ~(ld_clear_i | ld_cancel_i)) == '0)
 
   // Find the part that each port would select with every read port it needs,
   // and count the cycles in a row in which it is passed over
@@ -604,7 +642,8 @@ module rks_iq_queue
   always_comb begin
     shadow_vec_o = '0;
     for (int i = 0; i < IQ_SIZE; i++) begin
-      replay_o[i] = valid_q[i] && !kill[i] && (part_a_q[i] == PART_HELD) &&
+      replay_o[i] = valid_q[i] && !kill[i] &&
+                    ((part_a_q[i] == PART_HELD) || grant_a[i]) &&
                     ((a_vec_raw[i] & ld_cancel_i) != '0);
       if (valid_q[i]) begin
         shadow_vec_o = shadow_vec_o | vec_q[i][0] | vec_q[i][1] | vec_q[i][2];

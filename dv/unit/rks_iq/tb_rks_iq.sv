@@ -126,6 +126,9 @@ module tb_rks_iq;
   int           n_fp_illegal;
   int           n_squash;
   int           n_killed_sel;
+  int           n_cancel_sel;
+  int           n_early_sel;
+  int           n_early_drop;
   int           n_hold;
   int           n_br_held;
   int           n_store_data_first;
@@ -664,6 +667,15 @@ module tb_rks_iq;
       end
     end
 
+    // Count selects dropped by the cancel of their cycle, and parts that need
+    // an empty vector selected in the cycle that resolves their last bit
+    foreach (model.sel[p]) begin
+      if (model.sel[p] == null) continue;
+      if ((model.sel_vec[p] & in.cancel) != '0) n_cancel_sel++;
+      if (model.sel_early[p] && model.sel_drop[p]) n_early_drop++;
+      else if (model.sel_early[p]) n_early_sel++;
+    end
+
     // Squash: drop killed uops, move the tail back, return registers
     if (in.squash.valid) begin
       int t = in.squash.tid;
@@ -883,6 +895,81 @@ module tb_rks_iq;
     uc = find(1, c);
     repeat (40) step();
     if (uc == null || uc.issues != 1) fail("consumer of the missed load issued other than once");
+    drain();
+  endtask
+
+  // A consumer ready with the load's bit in the miss cancel cycle is selected
+  // there, dropped behind the select, and issued once after the fill
+  task automatic case_select_in_cancel_cycle();
+    pr_t l, c;
+    tb_uop_c ul, uc;
+    longint resolve;
+    int dropped;
+    $display("INFO: directed: speculative consumer selected in the miss cancel cycle");
+    force_miss = 1'b1;
+    l = alloc_reg(RC_INT);
+    c = alloc_reg(RC_INT);
+    plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, l));
+    dispatch(3 % NUM_THREADS);
+    ul = find(3 % NUM_THREADS, l);
+    resolve = -1;
+    for (int i = 0; i < 20 && resolve < 0; i++) begin
+      foreach (slot_load[s]) if (slot_load[s] == ul) resolve = slot_resolve[s];
+      if (resolve < 0) step();
+    end
+    if (resolve < 0) fail("load got no shadow slot");
+    // Dispatch one cycle ahead, so that the entry is ready with the bit
+    while (cycle < resolve - 1) step();
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU1, l, '0, c));
+    dropped = n_cancel_sel;
+    dispatch(3 % NUM_THREADS);
+    force_miss = 1'b0;
+    uc = find(3 % NUM_THREADS, c);
+    step();
+    if (n_cancel_sel != dropped + 1) fail("consumer was not selected in the cancel cycle");
+    repeat (40) step();
+    if (uc == null || uc.issues != 1 || uc.first_issue <= resolve + 1) begin
+      fail("consumer selected in the cancel cycle issued other than once after the fill");
+    end
+    drain();
+  endtask
+
+  // A JALR on a loaded address is selected in the cycle that resolves the
+  // load: it issues there on a hit, and on a miss it is dropped behind the
+  // select, its wakeup wakes nothing, and it issues once after the fill
+  task automatic case_nonspec_in_resolve_cycle(bit miss);
+    pr_t l, d;
+    tb_uop_c ul, ud;
+    longint resolve;
+    int early;
+    $display("INFO: directed: JALR selected in its load's resolution cycle, %s",
+             miss ? "miss" : "hit");
+    force_miss = miss;
+    force_hit = !miss;
+    l = alloc_reg(RC_INT);
+    d = alloc_reg(RC_INT);
+    plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, l));
+    plan_uops.push_back(plain(UC_JALR, PORT_ALU0, l, '0, d));
+    dispatch(0);
+    ul = find(0, l);
+    ud = find(0, d);
+    resolve = -1;
+    for (int i = 0; i < 20 && resolve < 0; i++) begin
+      foreach (slot_load[s]) if (slot_load[s] == ul) resolve = slot_resolve[s];
+      if (resolve < 0) step();
+    end
+    if (resolve < 0) fail("load got no shadow slot");
+    early = miss ? n_early_drop : n_early_sel;
+    while (cycle <= resolve) step();
+    force_miss = 1'b0;
+    force_hit  = 1'b0;
+    if ((miss ? n_early_drop : n_early_sel) != early + 1) begin
+      fail("JALR was not selected in the resolution cycle");
+    end
+    repeat (40) step();
+    if (ud == null || ud.issues != 1) fail("JALR issued other than once");
+    else if (!miss && ud.first_issue != resolve + 1) fail("JALR missed its load's hit cycle");
+    else if (miss && ud.first_issue <= resolve + 1) fail("JALR issued on the miss");
     drain();
   endtask
 
@@ -1173,6 +1260,9 @@ module tb_rks_iq;
     case_restore_hold(UC_BRANCH, 1'b0);
     case_restore_hold(UC_JALR, 1'b1);
     case_restore_hold(UC_JAL, 1'b0);
+    case_select_in_cancel_cycle();
+    case_nonspec_in_resolve_cycle(1'b0);
+    case_nonspec_in_resolve_cycle(1'b1);
     hold_ds = 1'b0;
 
     $display("INFO: random dispatch and wakeup traffic");
@@ -1210,7 +1300,9 @@ module tb_rks_iq;
              n_spec_sel, model.n_passed, n_squash, n_store_data_first);
     $display("INFO: %0d selects of killed entries, %0d cycles with a busy ALU port lent, %0d ALU uops passed over",
              n_killed_sel, model.arb.n_busy_lent, model.n_alu_passed);
-    $display("INFO: %0d ALU port cycles held", n_hold);
+    $display("INFO: %0d ALU port cycles held, %0d selects dropped by a cancel", n_hold, n_cancel_sel);
+    $display("INFO: %0d parts selected in the cycle that clears their last bit, %0d dropped there",
+             n_early_sel, n_early_drop);
     $display("INFO: %0d branch and jump requests held in restore cycles", n_br_held);
     $display("INFO: at most %0d cycles in a row passed over (bound %0d), ALU uops %0d (bound 2)",
              model.max_passed, RR_REFUSE_MAX, model.max_alu_passed);
@@ -1218,7 +1310,8 @@ module tb_rks_iq;
     if (model.max_alu_passed > 2) fail("ALU wait for a lent port exceeds its bound");
     $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
     if (n_spec_sel == 0 || model.n_passed == 0 || n_squash == 0 || n_store_data_first == 0 ||
-        n_killed_sel == 0 || model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 || n_br_held == 0 ||
+        n_killed_sel == 0 || n_cancel_sel == 0 || n_early_sel == 0 || n_early_drop == 0 ||
+        model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 || n_br_held == 0 ||
         (HAS_FP && (n_fp_illegal == 0))) begin
       fail("a case class was never reached");
     end

@@ -84,10 +84,18 @@ package tb_rks_iq_model;
     int       n_passed;
     int       n_alu_passed;
 
+    // Shadow slot resolving in this cycle: the allocation of three cycles
+    // before, unless a squash killed its load since
+    ldvec_t   resolving;
+    shadow_alloc_t alloc_hist      [        2];
+    shadow_alloc_t alloc_now;
+
     // Selection of the current cycle
     entry_c   sel                 [NUM_PORTS];
     bit       sel_b               [NUM_PORTS];
     ldvec_t   sel_vec             [NUM_PORTS];
+    bit       sel_drop            [NUM_PORTS];
+    bit       sel_early           [NUM_PORTS];
     wakeup_t  wake                [ NUM_WAKE];
     entry_c   oldest              [NUM_PORTS];
     bit       sel_need            [NUM_PORTS] [3];
@@ -117,6 +125,9 @@ package tb_rks_iq_model;
       fpdiv_free_at = 0;
       foreach (iss_reg[p]) iss_reg[p] = '0;
       foreach (release_reg[q, t]) release_reg[q][t] = 0;
+      resolving = '0;
+      foreach (alloc_hist[k]) alloc_hist[k] = '0;
+      alloc_now = '0;
       // Keep the count of busy lends across resets
       begin
         int busy_lent = (arb == null) ? 0 : arb.n_busy_lent;
@@ -166,9 +177,13 @@ package tb_rks_iq_model;
       return v;
     endfunction
 
+    // The clear and cancel of the cycle are no part of readiness. A part that
+    // needs an empty vector may request when its only bits resolve in this
+    // cycle, and a part selected with a bit that is not cleared is dropped
+    // behind the select, a speculative uop only for a cancelled bit.
     function bit part_ready(entry_c e, int part, in_t in);
       for (int s = 0; s < 3; s++) begin
-        if (needs(e, part, s) && (!e.rdy[s] || (e.vec[s] & in.cancel) != '0)) return 1'b0;
+        if (needs(e, part, s) && !e.rdy[s]) return 1'b0;
       end
       return 1'b1;
     endfunction
@@ -281,7 +296,7 @@ package tb_rks_iq_model;
       if (part == 1 && (e.uop.uclass != UC_STORE || e.b != PART_WAIT)) return 1'b0;
       if (part == 0 && e.a != PART_WAIT) return 1'b0;
       if (!part_ready(e, part, in)) return 1'b0;
-      v    = part_vec(e, part, in.clear, 1'b0);
+      v    = part_vec(e, part, resolving, 1'b0);
       spec = part == 0 && (e.uop.uclass == UC_ALU || e.uop.uclass == UC_MUL);
       if (!spec && v != '0) return 1'b0;
       if (part == 1) return 1'b1;
@@ -352,13 +367,29 @@ package tb_rks_iq_model;
           sel_vec[p] = ea ? part_vec(e, 0, in.clear, 1'b0) : '0;
         end
       end
+      // A part selected with a bit that this cycle does not clear is dropped
+      // behind the select, a speculative uop only for a cancelled bit
+      foreach (sel[p]) begin
+        sel_drop[p]  = 1'b0;
+        sel_early[p] = 1'b0;
+        if (sel[p] == null) continue;
+        if (sel_b[p]) begin
+          sel_drop[p]  = (sel[p].vec[1] & ~in.clear) != '0;
+          sel_early[p] = sel[p].vec[1] != '0;
+        end else if (sel[p].uop.uclass == UC_ALU || sel[p].uop.uclass == UC_MUL) begin
+          sel_drop[p] = (sel_vec[p] & in.cancel) != '0;
+        end else begin
+          sel_drop[p]  = sel_vec[p] != '0;
+          sel_early[p] = part_vec(sel[p], 0, '0, 1'b1) != '0;
+        end
+      end
       read_ports();
       demand(in);
 
       foreach (wake[w]) wake[w] = '0;
       for (int p = 0; p < NUM_ALU; p++) begin
-        if (sel[p] != null && sel[p].uop.pdst.valid && sel[p].uop.uclass != UC_MUL &&
-            sel[p].uop.uclass != UC_DIV) begin
+        if (sel[p] != null && !sel_drop[p] && sel[p].uop.pdst.valid &&
+            sel[p].uop.uclass != UC_MUL && sel[p].uop.uclass != UC_DIV) begin
           wake[p] = '{
               valid: 1'b1,
               rclass: sel[p].uop.pdst.rclass,
@@ -398,6 +429,7 @@ package tb_rks_iq_model;
         end
       end
 
+      alloc_now = out.alloc;
       foreach (out.iss[p]) out.iss[p] = iss_reg[p];
       foreach (out.wake[w]) out.wake[w] = wake[w];
       foreach (out.freed[q, t]) out.freed[q][t] = release_reg[q][t];
@@ -426,9 +458,12 @@ package tb_rks_iq_model;
       entry_c keep    [        $];
       bit     sel_kill[NUM_PORTS];
       foreach (freed[q, t]) freed[q][t] = 0;
+      foreach (sel_kill[p]) sel_kill[p] = 1'b0;
       left.delete();
-      foreach (sel[p])
-      sel_kill[p] = sel[p] != null && squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid);
+      foreach (sel[p]) begin
+        if (sel[p] == null) continue;
+        sel_kill[p] = squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid) || sel_drop[p];
+      end
 
       // Parts passed over for their read ports
       foreach (entries[i]) begin
@@ -504,8 +539,8 @@ package tb_rks_iq_model;
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
         bit     gone;
-        bit     selected_a = sel[p] == e && !sel_b[p];
-        bit     selected_b = sel[p] == e && sel_b[p];
+        bit     selected_a = sel[p] == e && !sel_b[p] && !sel_drop[p];
+        bit     selected_b = sel[p] == e && sel_b[p] && !sel_drop[p];
         ldvec_t eff = part_vec(e, 0, in.clear, 1'b0);
         ldvec_t raw = part_vec(e, 0, in.clear, 1'b1);
 
@@ -623,6 +658,15 @@ package tb_rks_iq_model;
         end
       end
       foreach (release_reg[q, t]) release_reg[q][t] = freed[q][t];
+
+      // Slot resolving in the next cycle
+      resolving = '0;
+      if (alloc_hist[1].valid && !squash_hit(in.squash, alloc_hist[1].tid, alloc_hist[1].robid))
+        resolving = ldvec_t'(1) << alloc_hist[1].slot;
+      alloc_hist[1] = alloc_hist[0];
+      if (squash_hit(in.squash, alloc_hist[1].tid, alloc_hist[1].robid)) alloc_hist[1].valid = 1'b0;
+      alloc_hist[0] = alloc_now;
+      if (squash_hit(in.squash, alloc_now.tid, alloc_now.robid)) alloc_hist[0].valid = 1'b0;
 
       // Forget claims in the past
       foreach (alu2_claim[c]) if (c <= cycle) alu2_claim.delete(c);
