@@ -137,6 +137,10 @@ targets:
      - ``rks_tb_test_fp_chain``
      - The dependent FP select distances ``+fp_chain_extra`` and
        ``+fp_chain_extra_three`` with ``+min_pairs`` (full build only)
+   * - ``loans``
+     - ``rks_tb_test_loans``
+     - ``+min_four_lent``, the count of cycles with four integer sources on
+       the load, store and FP1 ports (full build only)
 
 A test fails when it is given a plusarg of another class, because that
 plusarg would be ignored. The other plusargs set the neighbor models and work
@@ -714,6 +718,13 @@ Options
      - 0
      - Present nothing of a thread after an injected mispredict until its
        redirect
+   * - ``+wrong_path_delay=N``
+     - 0
+     - Stop a thread's uops at an injected mispredict, and present its wrong
+       path from N cycles after the thread's decode queue and rename buffer
+       are empty, that is, N cycles after every credit has come back.
+       A redirect ends the delay, and so does the commit of the branch when
+       it turns out to be predicted right
    * - ``+loss_check=1``, ``+min_recoveries=N``
      - 0, 0
      - Count the rename cycles lost during recoveries, and fail unless N
@@ -735,6 +746,12 @@ Options
      - Recovery class only. Fail unless rks_alloc counts N mispredicts of a
        thread that was starved and resolving when the order of the
        resolution cycle was formed
+   * - ``+min_four_lent=N``
+     - none
+     - Loans class only. Fail unless N cycles issue an AMO with two integer
+       sources, a store part with an integer source and an FP1 uop with an
+       integer source, each source confirmed from the program at the uop's
+       commit
    * - ``+wait_thread=N``, ``+wait_bound=N``
      - none
      - Wait class only. Fail if thread N goes more than ``wait_bound`` cycles
@@ -1608,6 +1625,18 @@ earliest. Its sources were all ready before, so it can carry no new bit, and
 no second cancel can meet it. ``replay_pairs`` runs the closest case, with
 the second load two cycles after the first and the fill in *n* + 8, and the
 property stays at zero in its coverage run.
+
+The cover property ``c_all_ports_lent`` (all six integer read ports lent in
+one cycle) cannot be reached under the loan rules of the microarchitecture
+document (Pipeline, Read ports lent one cycle ahead). A borrowing port is lent
+exactly as many integer ports as its demand, and the demand is the largest
+integer need of one ready part: two for an AMO or SC on the load port, one on
+the store port, whose address and data parts are separate parts, one on FP1
+(moves and conversions from an integer register) and none on FP0, whose
+operations read FP registers only. Ports of a busy ALU port are lent only to
+the first borrowing port and only up to its own demand. At most four integer
+ports are therefore lent at once. ``cov_ports_lent`` reaches that case and
+counts it at the ports.
 
 The fill-pending checks act only while loads stream, because an empty load
 cycle in the three cycles after a pending cycle can come from a lack of

@@ -22,7 +22,8 @@ class rks_tb_test;
                                   "free_sample", "loss_check", "min_recoveries",
                                   "two_pending", "min_pending", "fp_chain_extra",
                                   "fp_chain_extra_three", "min_pairs", "min_starved_mispredicts",
-                                  "min_reserve_full", "wait_thread", "wait_bound"};
+                                  "min_reserve_full", "wait_thread", "wait_bound",
+                                  "min_four_lent"};
 
   function new(rks_tb_env env);
     this.env = env;
@@ -508,6 +509,150 @@ class rks_tb_test_fp_chain extends rks_tb_test;
 endclass
 `endif
 
+`ifdef RKS_FP
+// Cycles in which the load, store and FP1 ports issue together with four integer
+// sources among them, each source confirmed at its uop's commit from the program
+class rks_tb_test_loans extends rks_tb_test;
+  localparam int PORTS = 3;
+  localparam int ROLES = 4;
+  localparam int ROLE_LOAD = 0;
+  localparam int ROLE_ADDRESS = 1;
+  localparam int ROLE_DATA = 2;
+  localparam int ROLE_FP = 3;
+
+  int     min_four_lent;
+  longint together;
+  longint four_lent;
+  longint unconfirmed;
+  int     source_count[$];
+  int     confirmed[$];
+  int     waiting[NUM_THREADS][ROB_SIZE][$];
+
+  function new(rks_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function string kind();
+    return "loans";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return knob == "min_four_lent";
+  endfunction
+
+  virtual function void configure();
+    min_four_lent = plusarg_int("min_four_lent", -1);
+    if (min_four_lent < 0) begin
+      $display("ERROR: the loans test needs +min_four_lent");
+      failed = 1'b1;
+    end
+  endfunction
+
+  // A source that needs an integer read port, from the decoder's packed register
+  static function int int_read(int packed_reg);
+    return int'(packed_reg[6] && reg_class_e'(packed_reg[5]) == RC_INT && packed_reg[4:0] != 0);
+  endfunction
+
+  // Integer sources of a uop that one role of a port reads
+  static function int sources(bit [63:0] pc, int role);
+    int rvc, insn, uclass, op, word, size, usign, rm;
+    int src1, src2, src3, dst, imm_valid, imm, exc_valid, exc_cause, serialize, ckpt_req;
+    if (tb_dpi_fetch(pc, rvc, insn, uclass, op, word, size, usign, rm, src1, src2, src3, dst,
+                     imm_valid, imm, exc_valid, exc_cause, serialize, ckpt_req) == 0) begin
+      return 0;
+    end
+    case (role)
+      ROLE_LOAD: return int_read(src1) + int_read(src2);
+      ROLE_ADDRESS: return int_read(src1);
+      ROLE_DATA: return int_read(src2);
+      default: return int_read(src1);
+    endcase
+  endfunction
+
+  function void wait_for(int id, int t, int robid, int role);
+    waiting[t][robid % ROB_SIZE].push_back(id * ROLES + role);
+  endfunction
+
+  // Read the ports of the cycle that the models are about to sample
+  virtual function void at_cycle();
+    logic                             ld_valid;
+    load_req_t                        ld_req;
+    logic                             st_valid;
+    store_req_t                       st_req;
+    logic          [1:0]              fp_valid;
+    fp_req_t       [1:0]              fp_req;
+    logic          [COMMIT_WIDTH-1:0] cmt_valid;
+    commit_trace_t [COMMIT_WIDTH-1:0] cmt;
+    redirect_t     [NUM_THREADS-1:0]  redirect;
+    int                               id;
+    int                               t;
+    int                               robid;
+    int                               entry;
+
+    if (env.reset_cycles > 0) return;
+    ld_valid = env.lsu_vif.cb.ld_valid;
+    ld_req = env.lsu_vif.cb.ld_req;
+    st_valid = env.lsu_vif.cb.st_valid;
+    st_req = env.lsu_vif.cb.st_req;
+    fp_valid = env.fp_vif.cb.fp_valid;
+    fp_req = env.fp_vif.cb.fp_req;
+
+    // Note an AMO, a store part and an FP1 uop with an integer source issued together
+    if (ld_valid && ld_req.amo && ld_req.amo_op != AMO_LR && st_valid && fp_valid[1] &&
+        fp_req[1].op inside {FP_MV_F_X, FP_CVT_F_X}) begin
+      together++;
+      id = source_count.size();
+      source_count.push_back(0);
+      confirmed.push_back(0);
+      wait_for(id, int'(ld_req.tid), int'(ld_req.robid), ROLE_LOAD);
+      wait_for(id, int'(st_req.tid), int'(st_req.robid),
+               st_req.data_part ? ROLE_DATA : ROLE_ADDRESS);
+      wait_for(id, int'(fp_req[1].tid), int'(fp_req[1].robid), ROLE_FP);
+    end
+
+    // Count the sources of each noted uop at its commit
+    cmt_valid = env.trace_vif.cb.cmt_valid;
+    cmt = env.trace_vif.cb.cmt;
+    for (int s = 0; s < COMMIT_WIDTH; s++) begin
+      if (!cmt_valid[s]) continue;
+      t = int'(cmt[s].tid);
+      robid = int'(cmt[s].robid) % ROB_SIZE;
+      while (waiting[t][robid].size() > 0) begin
+        entry = waiting[t][robid].pop_front();
+        id = entry / ROLES;
+        source_count[id] += sources(cmt[s].pc, entry % ROLES);
+        confirmed[id]++;
+        if (confirmed[id] == PORTS && source_count[id] == 4) four_lent++;
+      end
+    end
+
+    // Drop the notes of a redirected thread, whose uops may never commit
+    redirect = env.fe_vif.cb.redirect;
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      if (!redirect[u].valid) continue;
+      for (int r = 0; r < ROB_SIZE; r++) begin
+        unconfirmed += waiting[u][r].size();
+        waiting[u][r].delete();
+      end
+    end
+  endfunction
+
+  virtual function void judge();
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      for (int r = 0; r < ROB_SIZE; r++) unconfirmed += waiting[u][r].size();
+    end
+    $display("INFO: measure: %0d cycles issued an AMO, a store part and an FP1 uop with an integer source together, %0d uops of them not confirmed at commit",
+             together, unconfirmed);
+    $display("INFO: target: %0d cycles with four integer sources on the load, store and FP1 ports, required at least %0d",
+             four_lent, min_four_lent);
+    if (four_lent < min_four_lent) begin
+      $display("ERROR: too few cycles with four integer read ports lent, so the test did not reach its state");
+      failed = 1'b1;
+    end
+  endfunction
+endclass
+`endif
+
 // Commit gaps of one thread beside the policy checks: the longest run of
 // cycles between two of its commits, from its first commit to its tohost store
 class rks_tb_test_wait extends rks_tb_test_policy;
@@ -613,6 +758,7 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
   rks_tb_test_wait       wait_test;
 `ifdef RKS_FP
   rks_tb_test_fp_chain   fp_chain;
+  rks_tb_test_loans      loans;
 `endif
   rks_tb_test            run;
   case (kind)
@@ -644,6 +790,10 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
     "fp_chain": begin
       fp_chain = new(env);
       return fp_chain;
+    end
+    "loans": begin
+      loans = new(env);
+      return loans;
     end
 `endif
     "run": begin

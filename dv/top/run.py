@@ -224,6 +224,30 @@ TESTS += [
       "+min_older_jumps=1"]),
 ]
 
+# Integer read ports lent to the load, store and FP1 ports at once: AMOs of thread 0 at its
+# ROB head beside a store stream on thread 1 and integer-to-FP moves and conversions on threads
+# 2 and 3. The loan rules of the microarchitecture document (Read ports lent one cycle ahead)
+# lend at most four integer ports at once, because an AMO needs two, a store part one, an FP1
+# uop one and an FP0 uop none, so c_all_ports_lent (all six) is out of reach. The test fails
+# unless 50 cycles issue four integer sources on those ports, each confirmed at its commit.
+# The management build has no FP ports and does not run it.
+FP_PROGRAMS += ["lent_ports.S"]
+FP_NAMES.add("lent_ports")
+TESTS += [
+    ("cov_ports_lent", ["full"], ["lent_ports"] * 4,
+     ["+class=loans", "+min_four_lent=50", "+miss=0", "+mispredict=0", "+slot_empty=0",
+      "+release_block=0", "+drain_delay=2"]),
+]
+
+# R8-5 in the management build: thread 0 runs three dependent multiply chains interleaved,
+# which can select a multiply on ALU2 in every cycle, beside the ALU2 stream on thread 1
+PROGRAMS += ["mul_chain_three.S"]
+TESTS += [
+    ("review_mul_chains_two", ["mgmt"], ["mul_chain_three", "alu2_stream"],
+     ["+class=wait", "+wait_thread=1", f"+wait_bound={PROGRESS_BOUND}", "+progress_check=1",
+      "+miss=0", "+mispredict=0", "+slot_empty=0"]),
+]
+
 # Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).
 # Both runs write the same registers and differ only in CTRL.SUSP_EN. Each thread's IPC is
 # its commits in cycles 16,384 to 139,264, which every program outlasts. TH_O is the reset
