@@ -718,13 +718,12 @@ Options
      - 0
      - Present nothing of a thread after an injected mispredict until its
        redirect
-   * - ``+wrong_path_delay=N``
-     - 0
-     - Stop a thread's uops at an injected mispredict, and present its wrong
-       path from N cycles after the thread's decode queue and rename buffer
-       are empty, that is, N cycles after every credit has come back.
-       A redirect ends the delay, and so does the commit of the branch when
-       it turns out to be predicted right
+   * - ``+peer_slots=N``
+     - 0 (no limit)
+     - At most N decode slots a cycle for the threads outside
+       ``+mispredict_threads``. Their groups are then thin enough to be
+       admissible in almost every cycle, so the mispredicting thread is
+       picked mostly at its starvation limit
    * - ``+loss_check=1``, ``+min_recoveries=N``
      - 0, 0
      - Count the rename cycles lost during recoveries, and fail unless N
@@ -923,6 +922,17 @@ Tests
        in *R* + 3 while other threads have groups to rename (Design review,
        section Review of the steering and reserve rules, R6-4). See `Older
        jumps in a recovery`_
+   * - ``cov_ports_lent``
+     - full
+     - ``lent_ports`` on every thread
+     - Integer read ports lent to three borrowing ports at once: AMOs of
+       thread 0 at its ROB head beside integer stores of thread 1 and moves
+       and conversions from integer registers on FP1 from threads 2 and 3.
+       It fails unless at least 50 cycles issue an AMO, a store part and an
+       FP1 uop together with four integer sources among them
+       (``+min_four_lent=50``), which is the most the loan rules allow (see
+       Limitations). The management build has no FP ports and does not run
+       it
 
 Targets
 -------
@@ -1210,6 +1220,12 @@ F and D chapters of the ISA manual and returns the count.
        eight sign negations, four multiplies by one, each followed by a
        negation, eight fused multiply-adds of one and zero, then eight divides
        by one. Checked against the sum of the adds
+   * - ``lent_ports``
+     - By hart: 100 rounds of three AMO adds and an AMO swap (hart 0), 500
+       rounds of eight integer stores (hart 1), and 600 rounds of eight moves
+       and conversions from integer registers to FP registers (harts 2 and
+       3). No source of these uops is x0. Checked against the AMO sum, two
+       stored words and two results converted back
 
 The FP tests run on the full build, except ``fp_illegal_alone``, which runs on
 the management build.

@@ -38,9 +38,9 @@ KNOWN_MISSED = {
                       " selected again at the earliest two cycles after the cancel, when the"
                       " fill of its load wakes it, and every other load bit it carried has"
                       " resolved by then; replay_pairs runs the closest case",
-    "c_all_ports_lent": "all six integer read ports are lent only when an AMO, a store with an"
-                        " integer data source and an integer source on each FP port wait in the"
-                        " same cycle, which no test program sets up",
+    "c_all_ports_lent": "the loan rules lend at most four integer read ports at once (two to"
+                        " an AMO, one to a store part, one to FP1, none to FP0); cov_ports_lent"
+                        " reaches those four",
 }
 # Verilator files if/else arms, ?: arms, else-if chains and case items under
 # its line points too, so they are taken apart here by their comment field.

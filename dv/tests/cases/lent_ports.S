@@ -8,6 +8,7 @@
   .globl main
 main:
   la s0, words
+  addi s2, s0, 8
   addi s1, a0, 1
   li t0, 1
   beqz a0, amos
@@ -22,7 +23,7 @@ amos:
 1:
   amoadd.d t2, s1, (s0)
   amoadd.d t3, s1, (s0)
-  amoswap.d t4, s1, 8(s0)
+  amoswap.d t4, s1, (s2)
   amoadd.d t5, s1, (s0)
   addi t0, t0, -1
   bnez t0, 1b

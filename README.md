@@ -444,9 +444,14 @@ in `doc/verification.rst`.
   cancelled again), which no top-level test can reach, because such an entry
   is selected again two cycles after the cancel at the earliest, once its
   load's fill wakes it, and every other load bit it carried has resolved by
-  then (`replay_pairs` runs the closest case and leaves it at zero), and `c_all_ports_lent` (all six integer read ports lent at
-  once), which needs an AMO, a store with an integer data source and an
-  integer source on each FP port waiting in the same cycle. Seven branches of
+  then (`replay_pairs` runs the closest case and leaves it at zero), and
+  `c_all_ports_lent` (all six integer read ports lent at once), which the
+  loan rules of the microarchitecture document do not allow: a borrowing port
+  is lent as many integer ports as the largest need of one ready part, which
+  is two on the load port (AMO or SC), one on the store port, one on FP1 and
+  none on FP0, so at most four are lent in a cycle. `cov_ports_lent` reaches
+  those four (373 cycles on seed 1, required at least 50), and the property
+  would need to count four lent ports to be reachable. Seven branches of
   1,116 are missed, in rks_iq (3), rks_rob (2) and rks_regs (2), and are
   listed in `build/cov/missed.txt` after a run.
 - Part of the formal results are bounded, not proofs. k-induction proves
