@@ -433,7 +433,9 @@ anything after its ``tohost`` store fails the test.
    * - ``review_starve``
      - Recovery
      - 600 iterations of a divide followed by six ALU uops and a
-       never-taken branch that wait on the quotient
+       never-taken branch that wait on the quotient. The branch target, which
+       only a mispredicted path reaches, is 64 independent ALU uops, so the
+       thread has uops to rename until the quotient resolves the branch
    * - ``mul_chain``
      - Multiply chain
      - 1,000 dependent multiplies in straight-line code, so that a chain
@@ -718,12 +720,6 @@ Options
      - 0
      - Present nothing of a thread after an injected mispredict until its
        redirect
-   * - ``+peer_slots=N``
-     - 0 (no limit)
-     - At most N decode slots a cycle for the threads outside
-       ``+mispredict_threads``. Their groups are then thin enough to be
-       admissible in almost every cycle, so the mispredicting thread is
-       picked mostly at its starvation limit
    * - ``+loss_check=1``, ``+min_recoveries=N``
      - 0, 0
      - Count the rename cycles lost during recoveries, and fail unless N
@@ -876,7 +872,9 @@ Tests
        review, section Review of the steering and reserve rules, R6-3). It
        also fails unless rks_alloc counts at least one mispredict of a
        starved thread whose branch put it last in the order of the resolution
-       cycle (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
+       cycle (``+min_starved_mispredicts=20``, cover ``c_starved_mispredict``).
+       The thread reaches its starvation limit only while it has uops to
+       rename, which the long mispredicted path of ``review_starve`` gives it
    * - ``review_mul_chains``
      - full
      - ``mul_chain`` on threads 0 to 2, ``alu2_stream`` on thread 3

@@ -25,9 +25,6 @@ class rks_tb_fe;
   bit        held[NUM_THREADS];
   bit [63:0] held_target[NUM_THREADS];
   bit [63:0] held_pc[NUM_THREADS];
-  bit        delayed[NUM_THREADS];
-  bit [63:0] delayed_pc[NUM_THREADS];
-  longint    delayed_until[NUM_THREADS];
   bit [63:0] halt[NUM_THREADS];
   longint    credit_starved[NUM_THREADS];
 
@@ -66,9 +63,6 @@ class rks_tb_fe;
       held[t] = 1'b0;
       held_target[t] = '0;
       held_pc[t] = '0;
-      delayed[t] = 1'b0;
-      delayed_pc[t] = '0;
-      delayed_until[t] = -1;
       for (int i = 0; i < FE_QUEUE; i++) begin
         queue[t][i] = '0;
         injected[t][i] = 1'b0;
@@ -211,32 +205,10 @@ class rks_tb_fe;
         held_pc[t] = pc;
         return;
       end
-
-      // Stop at the branch until its wrong path is due
-      if (hit && cfg.wrong_path_delay > 0) begin
-        fetch_stopped[t] = 1'b1;
-        delayed[t] = 1'b1;
-        delayed_pc[t] = pc;
-        return;
-      end
       if (u.exc_valid) begin
         fetch_stopped[t] = 1'b1;
         return;
       end
-    end
-  endfunction
-
-  // Present a delayed wrong path a fixed time after the rename buffer has emptied
-  // behind its branch, which is when the thread's last pick took the branch
-  function void release_delay(int t);
-    if (!delayed[t]) return;
-    if (delayed_until[t] < 0 && count[t] == 0 && credits[t] == cfg.rb_depth) begin
-      delayed_until[t] = log.cycle + cfg.wrong_path_delay;
-    end
-    if (delayed_until[t] >= 0 && log.cycle >= delayed_until[t]) begin
-      delayed[t] = 1'b0;
-      delayed_until[t] = -1;
-      fetch_stopped[t] = 1'b0;
     end
   endfunction
 
@@ -247,7 +219,6 @@ class rks_tb_fe;
     int t;
 
     for (int u = 0; u < cfg.threads; u++) begin
-      release_delay(u);
       fill(u);
       if (starved_until[u] <= log.cycle) begin
         if (rng.chance(cfg.starve)) begin
@@ -304,8 +275,6 @@ class rks_tb_fe;
   // Drop the thread's uops and fetch from the new PC, from the next cycle on
   function void redirect(int t, bit [63:0] pc);
     held[t] = 1'b0;
-    delayed[t] = 1'b0;
-    delayed_until[t] = -1;
     head[t] = 0;
     count[t] = 0;
     fetch_pc[t] = pc;
@@ -318,12 +287,6 @@ class rks_tb_fe;
   function bit release_hold(int t, bit [63:0] pc, bit [63:0] model_pc);
     if (held[t] && pc == held_pc[t] && model_pc == fetch_pc[t]) begin
       held[t] = 1'b0;
-      fetch_stopped[t] = 1'b0;
-      return 1'b1;
-    end
-    if (delayed[t] && pc == delayed_pc[t] && model_pc == fetch_pc[t]) begin
-      delayed[t] = 1'b0;
-      delayed_until[t] = -1;
       fetch_stopped[t] = 1'b0;
       return 1'b1;
     end

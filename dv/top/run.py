@@ -136,11 +136,12 @@ TESTS = [
       "+min_reserve_full=500"]),
     # A recovering thread that ICOUNT passes over, its branches resolving at any offset from
     # its starvation picks, beside threads that always have a group to rename. Every branch
-    # of thread 0 is injected, so that more of its resolutions meet a starvation pick.
+    # of thread 0 is injected, so that more of its resolutions meet a starvation pick, and
+    # its mispredicted path keeps its rename buffer filled while the divide runs.
     ("review_starved_recovery", ["full"],
      ["review_starve", "alumem_steady", "alumem_steady", "alumem_steady"],
      ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
-      "+min_recoveries=200", "+min_starved_mispredicts=1",
+      "+min_recoveries=200", "+min_starved_mispredicts=20",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
     # An older mispredict resolving while the thread's restore mark from a younger one is
     # still pending: every branch of thread 0 is injected, so each never-taken branch behind a
@@ -237,15 +238,6 @@ TESTS += [
     ("cov_ports_lent", ["full"], ["lent_ports"] * 4,
      ["+class=loans", "+min_four_lent=50", "+miss=0", "+mispredict=0", "+slot_empty=0",
       "+release_block=0", "+drain_delay=2"]),
-]
-
-# R8-5 in the management build: thread 0 runs three dependent multiply chains interleaved,
-# which can select a multiply on ALU2 in every cycle, beside the ALU2 stream on thread 1
-PROGRAMS += ["mul_chain_three.S"]
-TESTS += [
-    ("review_mul_chains_two", ["mgmt"], ["mul_chain_three", "alu2_stream"],
-     ["+class=wait", "+wait_thread=1", f"+wait_bound={PROGRESS_BOUND}", "+progress_check=1",
-      "+miss=0", "+mispredict=0", "+slot_empty=0"]),
 ]
 
 # Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).

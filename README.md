@@ -311,7 +311,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | The same, wrong path presented | none | 0 lost in 810 judged recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
 | The same, free list at the reserve limit | none | 0 lost in 819 judged recoveries, free list at the reserve limit in 97.7% of samples | `make top` (`recovery_rename_loss_regs`) |
 | The same, two mispredicts of one thread pending | none | 0 lost in 2,678 recoveries, 102 of them with the restore mark pending (management build: 0 lost, one recovery in five cycles, known issue) | `make top` (`recovery_rename_loss_two_pending`) |
-| The same, a starved thread resolving in the pick cycle | none | 0 lost in 841 recoveries, the state reached twice | `make top` (`review_starved_recovery`) |
+| The same, a starved thread resolving in the pick cycle | none | 0 lost in 1,070 recoveries, the state reached 21 times (required at least 20) | `make top` (`review_starved_recovery`) |
 | Dependent FP uops alone on one port, select to select | the specification's *L* + 5 | 9 cycles on FP0 (10 into a fused multiply-add), 7 on FP1 (8), 25 between divides, in every pair | `make top` (`fp_dependent_latency`) |
 | ALU stream beside three missing chases, against the same stream alone | at least half | 68.8% beside `ptrchase`, 54.8% beside `chase_deps`, the same with suspension on | `make top` (`fair_alu_*`) |
 | Suspension on against off, register-bound mixes, window 1,024, TH_IH 103 | summed IPC at least +10%, harmonic no lower | seed 1: `susp_bound_two` +42.9% summed and +0.8% harmonic, `susp_bound_mixed` +39.6% and +0.9%; `susp_bound_one` fails (known issue). Seeds 1 to 3, before this revision: +43.1% and +0.8%, +40.2% and +0.9% at the smallest | `make top` (`susp_bound_*`), `make sweep` |
@@ -389,8 +389,16 @@ in `doc/verification.rst`.
   so its first correct-path uop, which has a destination, waits a cycle for
   a register. The four-cycle target is missed there.
 - `review_starved_recovery` reaches its state (a starved thread resolving a
-  mispredict in the pick cycle) only twice on seed 1, and its minimum is
-  one. Program variants that aimed at it more often reached it less.
+  mispredict in the pick cycle) 21 times on seed 1 against its minimum of
+  20, so a small change of pick timing can make it fail. Its thread reaches
+  the starvation limit only while it has uops to rename, so `review_starve`
+  now has 64 uops on its mispredicted path, which raised the count from two.
+  Two front-end variants did not raise it further: a wrong path presented
+  20 to 50 cycles late gave three to seven, and the other threads held to
+  one or two decode slots a cycle gave at most nine. Program variants that
+  aimed the branch at a starvation pick by a dependency chain of one to
+  eight uops, or that put four jumps in ALU0 ahead of it, reached it at
+  most once.
 - In a thread's squash cycle the rename-loss check still counts four
   registers and queue entries for the dropped group, which the specification
   no longer requires. It can only miss a loss, never report a false one.
