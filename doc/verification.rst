@@ -870,7 +870,7 @@ Tests
        waiting uops put it last in the ICOUNT order, so that a resolution can
        fall in a cycle in which it reaches the starvation limit (Design
        review, section Review of the steering and reserve rules, R6-3). It
-       also fails unless rks_alloc counts at least one mispredict of a
+       also fails unless rks_alloc counts at least 20 mispredicts of a
        starved thread whose branch put it last in the order of the resolution
        cycle (``+min_starved_mispredicts=20``, cover ``c_starved_mispredict``).
        The thread reaches its starvation limit only while it has uops to
@@ -1642,7 +1642,7 @@ property stays at zero in its coverage run.
 
 The cover property ``c_all_ports_lent`` (all six integer read ports lent in
 one cycle) cannot be reached under the loan rules of the microarchitecture
-document (Pipeline, Read ports lent one cycle ahead). A borrowing port is lent
+document (Unit details, Issue queues). A borrowing port is lent
 exactly as many integer ports as its demand, and the demand is the largest
 integer need of one ready part: two for an AMO or SC on the load port, one on
 the store port, whose address and data parts are separate parts, one on FP1

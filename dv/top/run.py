@@ -227,7 +227,7 @@ TESTS += [
 
 # Integer read ports lent to the load, store and FP1 ports at once: AMOs of thread 0 at its
 # ROB head beside a store stream on thread 1 and integer-to-FP moves and conversions on threads
-# 2 and 3. The loan rules of the microarchitecture document (Read ports lent one cycle ahead)
+# 2 and 3. The loan rules of the microarchitecture document (Unit details, Issue queues)
 # lend at most four integer ports at once, because an AMO needs two, a store part one, an FP1
 # uop one and an FP0 uop none, so c_all_ports_lent (all six) is out of reach. The test fails
 # unless 50 cycles issue four integer sources on those ports, each confirmed at its commit.
