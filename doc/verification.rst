@@ -138,6 +138,10 @@ targets:
      - ``rks_tb_test_fp_chain``
      - The dependent FP select distances ``+fp_chain_extra`` and
        ``+fp_chain_extra_three`` with ``+min_pairs`` (full build only)
+   * - ``loans``
+     - ``rks_tb_test_loans``
+     - ``+min_four_lent``, the count of cycles with four integer sources on
+       the load, store and FP1 ports (full build only)
 
 A test fails when it is given a plusarg of another class, because that
 plusarg would be ignored. The other plusargs set the neighbor models and work
@@ -430,7 +434,9 @@ anything after its ``tohost`` store fails the test.
    * - ``review_starve``
      - Recovery
      - 600 iterations of a divide followed by six ALU uops and a
-       never-taken branch that wait on the quotient
+       never-taken branch that wait on the quotient. The branch target, which
+       only a mispredicted path reaches, is 64 independent ALU uops, so the
+       thread has uops to rename until the quotient resolves the branch
    * - ``mul_chain``
      - Multiply chain
      - 1,000 dependent multiplies in straight-line code, so that a chain
@@ -742,6 +748,12 @@ Options
      - Recovery class only. Fail unless rks_alloc counts N mispredicts of a
        thread that was starved and resolving when the order of the
        resolution cycle was formed
+   * - ``+min_four_lent=N``
+     - none
+     - Loans class only. Fail unless N cycles issue an AMO with two integer
+       sources, a store part with an integer source and an FP1 uop with an
+       integer source, each source confirmed from the program at the uop's
+       commit
    * - ``+wait_thread=N``, ``+wait_bound=N``
      - none
      - Wait class only. Fail if thread N goes more than ``wait_bound`` cycles
@@ -865,9 +877,11 @@ Tests
        waiting uops put it last in the ICOUNT order, so that a resolution can
        fall in a cycle in which it reaches the starvation limit (Design
        review, section Review of the steering and reserve rules, R6-3). It
-       also fails unless rks_alloc counts at least one mispredict of a
+       also fails unless rks_alloc counts at least 20 mispredicts of a
        starved thread whose branch put it last in the order of the resolution
-       cycle (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
+       cycle (``+min_starved_mispredicts=20``, cover ``c_starved_mispredict``).
+       The thread reaches its starvation limit only while it has uops to
+       rename, which the long mispredicted path of ``review_starve`` gives it
    * - ``review_mul_chains``
      - full
      - ``mul_chain`` on threads 0 to 2, ``alu2_stream`` on thread 3
@@ -913,6 +927,17 @@ Tests
        squash cycle while other threads have groups to rename (Design review,
        section Review of the steering and reserve rules, R6-4). See `Older
        jumps in a recovery`_
+   * - ``cov_ports_lent``
+     - full
+     - ``lent_ports`` on every thread
+     - Integer read ports lent to three borrowing ports at once: AMOs of
+       thread 0 at its ROB head beside integer stores of thread 1 and moves
+       and conversions from integer registers on FP1 from threads 2 and 3.
+       It fails unless at least 50 cycles issue an AMO, a store part and an
+       FP1 uop together with four integer sources among them
+       (``+min_four_lent=50``), which is the most the loan rules allow (see
+       Limitations). The management build has no FP ports and does not run
+       it
 
 Targets
 -------
@@ -1216,6 +1241,12 @@ F and D chapters of the ISA manual and returns the count.
        eight sign negations, four multiplies by one, each followed by a
        negation, eight fused multiply-adds of one and zero, then eight divides
        by one. Checked against the sum of the adds
+   * - ``lent_ports``
+     - By hart: 100 rounds of three AMO adds and an AMO swap (hart 0), 500
+       rounds of eight integer stores (hart 1), and 600 rounds of eight moves
+       and conversions from integer registers to FP registers (harts 2 and
+       3). No source of these uops is x0. Checked against the AMO sum, two
+       stored words and two results converted back
 
 The FP tests run on the full build, except ``fp_illegal_alone``, which runs on
 the management build.
@@ -1631,6 +1662,18 @@ earliest. Its sources were all ready before, so it can carry no new bit, and
 no second cancel can meet it. ``replay_pairs`` runs the closest case, with
 the second load two cycles after the first and the fill in *n* + 8, and the
 property stays at zero in its coverage run.
+
+The cover property ``c_all_ports_lent`` (all six integer read ports lent in
+one cycle) cannot be reached under the loan rules of the microarchitecture
+document (Unit details, Issue queues). A borrowing port is lent
+exactly as many integer ports as its demand, and the demand is the largest
+integer need of one ready part: two for an AMO or SC on the load port, one on
+the store port, whose address and data parts are separate parts, one on FP1
+(moves and conversions from an integer register) and none on FP0, whose
+operations read FP registers only. Ports of a busy ALU port are lent only to
+the first borrowing port and only up to its own demand. At most four integer
+ports are therefore lent at once. ``cov_ports_lent`` reaches that case and
+counts it at the ports.
 
 The fill-pending checks act only while loads stream, because an empty load
 cycle in the three cycles after a pending cycle can come from a lack of

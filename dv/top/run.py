@@ -136,11 +136,12 @@ TESTS = [
       "+min_reserve_full=500"]),
     # A recovering thread that ICOUNT passes over, its branches resolving at any offset from
     # its starvation picks, beside threads that always have a group to rename. Every branch
-    # of thread 0 is injected, so that more of its resolutions meet a starvation pick.
+    # of thread 0 is injected, so that more of its resolutions meet a starvation pick, and
+    # its mispredicted path keeps its rename buffer filled while the divide runs.
     ("review_starved_recovery", ["full"],
      ["review_starve", "alumem_steady", "alumem_steady", "alumem_steady"],
      ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
-      "+min_recoveries=200", "+min_starved_mispredicts=1",
+      "+min_recoveries=200", "+min_starved_mispredicts=20",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
     # An older mispredict resolving after a younger one's restore: every branch of thread 0 is
     # injected, so each never-taken branch behind a multiply chain sends the front end to a
@@ -226,6 +227,21 @@ TESTS += [
      ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+turnaround=0",
       "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2", "+target_recovery=4",
       "+min_older_jumps=1"]),
+]
+
+# Integer read ports lent to the load, store and FP1 ports at once: AMOs of thread 0 at its
+# ROB head beside a store stream on thread 1 and integer-to-FP moves and conversions on threads
+# 2 and 3. The loan rules of the microarchitecture document (Unit details, Issue queues)
+# lend at most four integer ports at once, because an AMO needs two, a store part one, an FP1
+# uop one and an FP0 uop none, so c_all_ports_lent (all six) is out of reach. The test fails
+# unless 50 cycles issue four integer sources on those ports, each confirmed at its commit.
+# The management build has no FP ports and does not run it.
+FP_PROGRAMS += ["lent_ports.S"]
+FP_NAMES.add("lent_ports")
+TESTS += [
+    ("cov_ports_lent", ["full"], ["lent_ports"] * 4,
+     ["+class=loans", "+min_four_lent=50", "+miss=0", "+mispredict=0", "+slot_empty=0",
+      "+release_block=0", "+drain_delay=2"]),
 ]
 
 # Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).
