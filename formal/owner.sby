@@ -4,6 +4,7 @@
 bmc
 deep
 cover
+reuse
 
 [options]
 bmc: mode bmc
@@ -15,14 +16,19 @@ deep: timeout 1800
 cover: mode cover
 cover: depth 7
 cover: timeout 600
+reuse: mode cover
+reuse: depth 30
+reuse: timeout 14400
 
 [engines]
 bmc: smtbmc bitwuzla
 deep: smtbmc bitwuzla
 cover: smtbmc yices
+reuse: smtbmc yices
 
 [script]
-read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rtl/rks_rob_pkg.sv rks_rob_check.sv rks_owner_formal.sv --top rks_owner_formal
+~reuse: read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rtl/rks_rob_pkg.sv rks_rob_check.sv rks_owner_formal.sv --top rks_owner_formal
+reuse: read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -D RKS_OWNER_REUSE -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rtl/rks_rob_pkg.sv rks_rob_check.sv rks_owner_formal.sv --top rks_owner_formal
 prep -top rks_owner_formal
 flatten
 # Leave the units' own internal checks to the other jobs and the simulations

@@ -566,4 +566,94 @@ module rks_owner_formal
     end
   end
 
+`ifdef RKS_OWNER_CHECK
+  // ---------------------------------------------------------------------------
+  // Ownership per register, with its lemmas
+  // ---------------------------------------------------------------------------
+  logic [RENAME_WIDTH-1:0] ds_dst;
+  logic [RENAME_WIDTH-1:0] rn1_alloc;
+
+  always_comb begin
+    for (int unsigned s = 0; s < RENAME_WIDTH; s++) begin
+      ds_dst[s]    = ds_valid_q && (GRP_CNT_W'(s) < ds_count_q) && ds_dst_q[s];
+      rn1_alloc[s] = rn1_live && rn1_dst[s];
+    end
+  end
+
+  rks_owner_check u_own (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .free_bitmap_i(u_free.u_int_list.bitmap_q),
+      .free_queue_i (u_free.u_int_list.queue_q),
+      .free_count_i (u_free.u_int_list.count_q),
+      .cmap_i       (u_rob.int_cmap),
+      .spec_map_i   (map_q),
+      .entry_held_i (held),
+      .entry_dst_i  (u_check.dst_q),
+      .entry_preg_i (entry_preg),
+      .ds_dst_i     (ds_dst),
+      .ds_preg_i    (ds_preg_q),
+      .ckpt_valid_i (u_ckpt.valid_q),
+      .ckpt_vec_i   (u_ckpt.u_int_vec.vec_q),
+      .alloc_i      (rn1_alloc),
+      .alloc_preg_i (rn1_preg),
+      .ds_uop_i     (ds_uop),
+      .commit_i     (commit),
+      .walk_i       (walk),
+      .restore_i    (restore)
+  );
+`endif
+
+`ifdef RKS_OWNER_REUSE
+  // ---------------------------------------------------------------------------
+  // Reuse: every register allocated, freed and allocated again
+  // ---------------------------------------------------------------------------
+  logic [NUM_PREG_INT-1:0] reuse_alloc;
+  logic [NUM_PREG_INT-1:0] reuse_free;
+  logic [NUM_PREG_INT-1:0] allocated_q;
+  logic [NUM_PREG_INT-1:0] freed_q;
+
+  // Collect the cycle's allocations and frees per register
+  always_comb begin
+    reuse_alloc = '0;
+    reuse_free  = '0;
+    for (int unsigned s = 0; s < RENAME_WIDTH; s++) begin
+      if (rn1_live && rn1_dst[s]) begin
+        reuse_alloc[rn1_preg[s]] = 1'b1;
+      end
+    end
+    for (int unsigned c = 0; c < COMMIT_WIDTH; c++) begin
+      if (commit[c].valid && commit[c].dst_valid && !commit[c].trap) begin
+        reuse_free[commit[c].preg_old] = 1'b1;
+      end
+    end
+    for (int unsigned w = 0; w < WALK_WIDTH; w++) begin
+      if (walk[w].valid) begin
+        reuse_free[walk[w].preg] = 1'b1;
+      end
+    end
+    if (restore.valid) begin
+      reuse_free = reuse_free | restore.int_free;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocated_q <= '0;
+      freed_q     <= '0;
+    end else begin
+      allocated_q <= allocated_q | reuse_alloc;
+      freed_q     <= freed_q | (reuse_free & allocated_q);
+    end
+  end
+
+  for (genvar r = 0; r < NUM_PREG_INT; r++) begin : g_reuse
+    always_comb begin
+      if (started_q) begin
+        c_reuse : cover (reuse_alloc[r] && freed_q[r]);
+      end
+    end
+  end
+`endif
+
 endmodule

@@ -144,8 +144,14 @@ if task != "cover":
             bad = 1
         print("formal: %-8s %-5s %-55s %s, %ss" % (name, task, a, verdict, secs))
 else:
-    reached = re.findall(r"reached cover statement \S+ at (\S+?)\.\d+-\S+ step (\d+)", text)
-    unreached = re.findall(r"unreached cover statement \S+ at (\S+?)\.\d+-", text)
+    # Take every cover point from the engine's own lines, because the summary
+    # lists only the first few. A point is named by its label or its source.
+    def point(where):
+        return re.sub(r"\.\d+-\S+$", "", where)
+    reached = [(point(w), step) for step, w in
+               re.findall(r"Reached cover statement in step (\d+) at [^:]+: (\S+)", text)]
+    unreached = [point(w) for w in
+                 re.findall(r"Unreached cover statement at [^:]+: (\S+)", text)]
     for where, step in reached:
         print("formal: %-8s %-5s cover %-49s reached at step %s, %ss" % (name, task, where, step, secs))
     for where in unreached:
