@@ -1,9 +1,9 @@
 # Register ownership across rks_rob, rks_free and rks_ckpt, formal build
 
 [tasks]
-bmc
+bmc plain
 deep
-cover
+cover plain
 reuse
 
 [options]
@@ -17,7 +17,8 @@ cover: mode cover
 cover: depth 7
 cover: timeout 600
 reuse: mode cover
-reuse: depth 30
+reuse: depth 24
+reuse: skip 15
 reuse: timeout 14400
 
 [engines]
@@ -27,7 +28,8 @@ cover: smtbmc yices
 reuse: smtbmc yices
 
 [script]
-~reuse: read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rtl/rks_rob_pkg.sv rks_rob_check.sv rks_owner_formal.sv --top rks_owner_formal
+plain: read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rtl/rks_rob_pkg.sv rks_rob_check.sv rks_owner_formal.sv --top rks_owner_formal
+deep: read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -D RKS_OWNER_CHECK -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rtl/rks_rob_pkg.sv rks_rob_check.sv rks_owner_check.sv rks_owner_formal.sv --top rks_owner_formal
 reuse: read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -D RKS_OWNER_REUSE -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rtl/rks_rob_pkg.sv rks_rob_check.sv rks_owner_formal.sv --top rks_owner_formal
 prep -top rks_owner_formal
 flatten
@@ -41,4 +43,5 @@ chformal -remove -assert rks_owner_formal/u_free.* rks_owner_formal/u_ckpt.* %u 
 [files]
 rtl ../rtl
 rks_rob_check.sv
+rks_owner_check.sv
 rks_owner_formal.sv

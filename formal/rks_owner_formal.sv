@@ -556,6 +556,7 @@ module rks_owner_formal
     end
   end
 
+`ifndef RKS_OWNER_REUSE
   // Show that restores, walk frees and traps are reachable
   always_comb begin
     if (started_q) begin
@@ -565,6 +566,7 @@ module rks_owner_formal
       cover (commit[0].valid && commit[0].dst_valid);
     end
   end
+`endif
 
 `ifdef RKS_OWNER_CHECK
   // ---------------------------------------------------------------------------
@@ -612,6 +614,7 @@ module rks_owner_formal
   logic [NUM_PREG_INT-1:0] reuse_free;
   logic [NUM_PREG_INT-1:0] allocated_q;
   logic [NUM_PREG_INT-1:0] freed_q;
+  logic [NUM_PREG_INT-1:0] reused_q;
 
   // Collect the cycle's allocations and frees per register
   always_comb begin
@@ -641,16 +644,20 @@ module rks_owner_formal
     if (!rst_ni) begin
       allocated_q <= '0;
       freed_q     <= '0;
+      reused_q    <= '0;
     end else begin
       allocated_q <= allocated_q | reuse_alloc;
       freed_q     <= freed_q | (reuse_free & allocated_q);
+      reused_q    <= reused_q | (reuse_alloc & freed_q);
     end
   end
 
+  // Keep each point reached once it is, so that the task can skip the first
+  // steps and still find every register at its last step
   for (genvar r = 0; r < NUM_PREG_INT; r++) begin : g_reuse
     always_comb begin
       if (started_q) begin
-        c_reuse : cover (reuse_alloc[r] && freed_q[r]);
+        c_reuse : cover (reused_q[r]);
       end
     end
   end
