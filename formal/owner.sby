@@ -11,21 +11,24 @@ bmc: mode bmc
 bmc: depth 7
 bmc: timeout 900
 deep: mode bmc
-deep: depth 8
-deep: timeout 1800
+deep: depth 16
+deep: timeout 28800
 cover: mode cover
 cover: depth 7
 cover: timeout 600
 reuse: mode cover
 reuse: depth 24
 reuse: skip 15
-reuse: timeout 14400
+reuse: timeout 28800
+# Write no waveform for the reuse points, because reading every signal of
+# every step back from Bitwuzla takes minutes a trace
+reuse: vcd off
 
 [engines]
 bmc: smtbmc bitwuzla
 deep: smtbmc bitwuzla
 cover: smtbmc yices
-reuse: smtbmc yices
+reuse: smtbmc bitwuzla
 
 [script]
 plain: read_slang -U SYNTHESIS -D RKS_SBY -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rtl/rks_rob_pkg.sv rks_rob_check.sv rks_owner_formal.sv --top rks_owner_formal

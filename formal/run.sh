@@ -18,11 +18,12 @@ export TMPDIR=/tmp
 # is a bounded check. FORMAL_SET=deep runs the deeper bounded checks that stay
 # outside CI.
 if [ "${FORMAL_SET:-ci}" = deep ]; then
-  # Leave the progress task its own limit of 2,400 s
-  limit=${FORMAL_TIMEOUT:-2700}
+  # Leave every task its own limit, the longest being owner deep's eight hours
+  limit=${FORMAL_TIMEOUT:-30000}
   jobs=(
-    "progress bmc"
     "owner deep"
+    "owner reuse"
+    "progress bmc"
   )
 else
   jobs=(
