@@ -1864,6 +1864,28 @@ Verilator. Every checker drives nothing.
        queue), committed (in a committed map of rks_rob) and in flight (the
        destination of a DS group or of a ROB entry that is live or still
        owed to the walk).
+   * - a_free_once
+     - ``rks_owner_check``, instantiated in the ownership harness
+     - Per register: it is at most once in the free list, either in the
+       bitmap or in one queue slot below the count.
+   * - a_free_unmapped
+     - ``rks_owner_check``, instantiated in the ownership harness
+     - Per register: a free register is in no committed map and in no
+       speculative map.
+   * - a_rob_once
+     - ``rks_owner_check``, instantiated in the ownership harness
+     - Per register: it is the destination of at most one ROB entry that is
+       live or still owed to the walk.
+   * - a_ckpt_in_flight
+     - ``rks_owner_check``, instantiated in the ownership harness
+     - Per register: a live checkpoint's vector names it only while a DS
+       slot or a held ROB entry has it as destination.
+   * - a_owner_one, a_owner_tracked
+     - ``rks_owner_check``, instantiated in the ownership harness
+     - Per register: it has exactly one holder among the free list, the 38
+       committed map entries, the four DS slots and the 16 ROB entries, and
+       that holder is the owner that the checker tracks from the moves at
+       the ports.
 
 ``PROGRESS_BOUND`` is the constant of ``rks_pkg`` that states the bound beyond
 one window (Interface specification, section Rename progress):
@@ -1882,6 +1904,10 @@ rks_rob unit bench. The progress check reads rks_disp's ready flags and is
 not bound into a bench, so in simulation the same rule is checked by
 ``a_progress`` of rks_disp, which runs in every test. The ownership
 assertions read signals of three units and run only in their formal job.
+``rks_owner_check`` is written with ``RKS_ASSERT_INV``, so its properties
+are concurrent assertions under Verilator, and a Verilator lint run of it
+passes. No simulation instantiates it, because no bench holds rks_rob,
+rks_free and rks_ckpt with the rename maps between them.
 
 ROB checker
 ~~~~~~~~~~~
@@ -1996,13 +2022,34 @@ assertions of the harness check each register, without counting, to be
 exactly one of free, committed and in flight. The units' other properties
 are left to their own jobs.
 
+The owner deep task also defines ``RKS_OWNER_CHECK``, which adds
+``formal/rks_owner_check.sv`` to the harness. The checker keeps an owner for
+every register: free, the committed map entry of a thread and architectural
+register, a DS slot, or a ROB entry. The owner moves with the RN1
+allocations, the DS writes, the commits in slot order, the walk frees and the
+restore vector, in that order within a cycle. For every register the checker
+also marks each place that holds it: the bitmap, the eight queue slots, the
+38 committed map entries, the four DS slots and the 16 ROB entries. Its
+properties (see `Invariants`_) require exactly one mark per register, at the
+tracked owner, and four lemmas that each name one way a register could be
+held twice.
+
+The owner reuse task defines ``RKS_OWNER_REUSE`` instead. The harness then
+marks each register that is allocated at RN1, freed after that by a commit, a
+walk or a restore, and allocated again, and keeps the mark. The task has one
+cover point per register on that mark, so it shows the depth at which every
+one of the 48 registers has gone round the free list once. The registers of
+the committed maps at reset must first be freed by a commit, so they need
+the longest traces. Because the marks stay set, the task skips the first
+steps and checks every point from its skip depth on.
+
 Jobs and results
 ~~~~~~~~~~~~~~~~
 
 ``make formal`` runs every task below that is not marked as outside CI.
-``make formal-deep`` runs progress bmc and owner deep. CI checks the same
-properties in progress short and owner bmc, at a shorter window and a smaller
-depth.
+``make formal-deep`` runs owner deep, owner reuse and progress bmc. CI checks
+the same properties in progress short and owner bmc, at a shorter window and
+a smaller depth, without the per-register checker.
 
 .. list-table::
    :header-rows: 1
@@ -2062,10 +2109,18 @@ depth.
      - 320 s
    * - owner deep (outside CI)
      - rks_rob, rks_free, rks_ckpt
-     - as owner bmc
+     - as owner bmc, with a_free_once, a_free_unmapped, a_rob_once,
+       a_ckpt_in_flight, a_owner_one and a_owner_tracked for every register
      - smtbmc bitwuzla
-     - depth 8
-     - 341 s by hand, 794 s beside ``make formal``
+     - depth 17
+     - not run to the end (see `Properties that are not proved`_)
+   * - owner reuse (outside CI)
+     - rks_rob, rks_free, rks_ckpt
+     - a cover point per register: allocated, freed and allocated again
+     - smtbmc bitwuzla
+     - all 48 points at step 16
+     - not run to the end (10 of 48 reached, see `Properties that are not
+       proved`_)
    * - progress short
      - rks_disp, rks_alloc
      - a_progress_bound, a_progress_admissible, a_susp_length, a_admit_int,
@@ -2170,13 +2225,94 @@ minutes, proved ten of the other outputs and had not converged on
 ``a_progress`` or ``a_progress_bound``. k-induction was not tried, because it
 would unroll at least as many steps as the bounded run.
 
-The ownership job has no invariant for the rename maps and the ROB shadow
-together, so it stays bounded. Its cover task reaches the first restore of a
-nonempty vector at step 5 and the first walk frees, trap commits and commits
-with a destination at step 6. At depth 7 the free list checks every one of
-these frees against its free registers, and the ownership assertions check
-the state after the restore. Depth 8 (``make formal-deep``) also checks the
-state after the frees of step 6.
+Register ownership stays bounded. Its cover task reaches the first restore
+of a nonempty vector at step 5 and the first walk frees, trap commits and
+commits with a destination at step 6. At depth 7 the free list checks every
+one of these frees against its free registers, and the ownership assertions
+check the state after the restore.
+
+Owner deep checks to depth 17, so that its last state follows the second
+allocation of every register. A register of the pool is allocated at step 2
+at the earliest, freed by a restore at step 5, back in the queue at step 7
+and allocated again at step 8. A run of the cover that checked every step,
+with each point taken in the cycle of the second allocation, reached
+registers 38 to 43 at step 8 and 44 to 46 at step 9 before it was stopped.
+A register of a committed map at reset is first freed by a commit at step 6,
+reaches the queue at step 8 and can be allocated at step 9, so its second
+allocation is at step 15 and its reuse mark is set at step 16. Owner reuse
+therefore skips 16 steps and must reach all 48 points at step 16.
+
+Neither task has run to its end, so depth 17 rests on the timing above and is
+not yet shown by the cover. Under a load average of about 26, owner reuse
+reached the points of the ten pool registers (38 to 47) at step 16 within 17
+minutes, then found none of the 38 registers of the committed maps in the
+next 13 minutes. A second run with only those 38 points found none in 20
+minutes. An owner deep run at depth 16 passed steps 0 to 6 in 4 minutes and
+was still on step 7 after 17 more minutes when it was stopped. The time
+limits of the two tasks are eight hours each, so ``make formal-deep`` can take
+that long. If owner reuse leaves a point of a committed map unreached at step
+16, it goes on to step 24, and owner deep must then be deepened to one step
+beyond the step it reports.
+
+An unbounded proof of ownership was tried with the per-register checker.
+``formal/conserve.sby`` has one k-induction task (depth 3, Bitwuzla) for each
+lemma, one for the ownership properties alone and one for all of them
+together. They run by hand only (``sby -f conserve.sby TASK`` in
+``formal/``), because all but one fail. A lemma task assumes the units'
+checks of each other, the ROB checker's port rules and the invariants that
+free prove and ckpt prove establish. The ownership and joint tasks assume
+nothing beyond the harness. Every base case (three steps from reset)
+passed. The results were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Run time
+     - What the induction step lacks
+   * - free_once
+     - proved
+     - 101 s
+     - (nothing; it restates a_queue_exclusive per register)
+   * - free_unmapped
+     - step fails
+     - 228 s
+     - A restore writes a speculative map from a checkpoint map that names
+       queued registers. The missing fact is that a live checkpoint's map
+       names no free register. It holds because a register in that map is
+       freed only by the commit of a younger write to the same architectural
+       register, which is younger than the branch and cannot retire before
+       the branch resolves and releases the checkpoint.
+   * - rob_once
+     - step fails
+     - 228 s
+     - A DS slot holds the register of a held ROB entry, so the lemma needs
+       the DS and ROB part of the ownership property itself.
+   * - ckpt
+     - step fails
+     - 221 s
+     - A commit frees a register that a live checkpoint's vector holds. The
+       missing fact is that every register in a vector belongs to an entry
+       younger than the checkpoint's unresolved branch.
+   * - owner
+     - step fails
+     - 284 s
+     - The step starts from ROB, checkpoint and rename state that no trace
+       from reset reaches, such as a partition mask of 1101.
+   * - joint
+     - step fails
+     - 484 s
+     - The ROB checker's commit rules (a_commit_done, a_commit_in_order,
+       a_commit_in_part, a_commit_release) and a_resolve_live fail, because
+       the entry rows, heads, counts and commit register inside rks_rob are
+       free in the step and unrelated to the shadow.
+
+Closing the proof needs invariants that tie every row of ``rks_rob_entries``,
+the heads, counts and commit register of rks_rob to the shadow, and order
+invariants that place each checkpoint's branch and each rename chain among
+the ROB entries. These were not written. The run times were taken with the
+reuse cover running beside them under a load average of about 25.
 
 Faults applied to a copy of the RTL, never to the design, show the depth
 that each task needs:

@@ -11,14 +11,14 @@ bmc: mode bmc
 bmc: depth 7
 bmc: timeout 900
 deep: mode bmc
-deep: depth 16
+deep: depth 17
 deep: timeout 28800
 cover: mode cover
 cover: depth 7
 cover: timeout 600
 reuse: mode cover
 reuse: depth 24
-reuse: skip 15
+reuse: skip 16
 reuse: timeout 28800
 # Write no waveform for the reuse points, because reading every signal of
 # every step back from Bitwuzla takes minutes a trace

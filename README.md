@@ -318,7 +318,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | The same at the reset thresholds, for reference | none | +0.0% on every mix and seed 1 to 3 (no thread suspended), measured before this revision | `make sweep` |
 | Suspension on against off, earlier mixes at TH_IH 0 | summed IPC at least +10%, harmonic no lower | +1.3%, +1.3%, +2.5% summed, with harmonic IPC lower (known issue) | `make top` (`susp_gain_*`) |
 | Mutants killed or proved equivalent (deliberate test bugs, each on a copy) | 30 of 30, at most two waived | 29 killed, M34 waived (not proved equivalent by eqy) | `make mutants` |
-| Formal checks at two threads and 48 registers | proofs | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit. Bounded: free conservation depth 6, free count depth 4, checkpoint counts depth 4 (6 over eight registers), ownership depth 7 (8 in `make formal-deep`), ROB commit rules depth 8, walk frees depth 7, progress depth 88 (136 in `make formal-deep`) | `make formal` |
+| Formal checks at two threads and 48 registers | proofs | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit. Bounded: free conservation depth 6, free count depth 4, checkpoint counts depth 4 (6 over eight registers), ownership depth 7 (17 in `make formal-deep` with a per-register owner check, sized for every register to be allocated, freed and allocated again, not yet run to its end), ROB commit rules depth 8, walk frees depth 7, progress depth 88 (136 in `make formal-deep`) | `make formal` |
 | Line and branch coverage of the RTL, both builds | 90% each | 100% of lines (684 of 684) and 99.4% of branches (1,109 of 1,116), with 20 points excluded by 17 rules, each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
 | Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); every RTL cover property hit except `c_replay_again` and `c_all_ports_lent` (known issue) | `make coverage` |
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +175 ps, rks_rob +232 ps, rks_disp +812 ps, rks_free +1,204 ps, rks_alloc +1,203 ps. Overall, with the unit port budgets: rks_alloc +75 ps, rks_regs +572 ps, rks_replay +739 ps, rks_ckpt -227 ps, rks_free -381 ps, rks_rename -564 ps, rks_rob -716 ps, rks_prf -907 ps, rks_disp -913 ps, rks_exu -1,248 ps, rks_iq -1,400 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget. Management build flop to flop: rks_iq +240 ps, rks_rob +761 ps | `syn/synth.sh full rks_<unit>` |
@@ -456,10 +456,22 @@ in `doc/verification.rst`.
   every pick, push and restore were tried, and the lemmas for the pushes and
   the full induction ran past their limits), checkpoint counts to depth 4
   over all 48 registers and 6 over eight of them, register ownership across
-  rks_rob, rks_free and rks_ckpt to depth 7 in CI and 8 in
+  rks_rob, rks_free and rks_ckpt to depth 7 in CI and 17 in
   `make formal-deep`, the ROB commit rules to depth 8 and walk frees to
-  depth 7. Progress is checked from reset to depth 88 in CI (one window of
-  up to 16 cycles plus the stated bound) and to depth 136 in
+  depth 7. An unbounded ownership proof with a per-register owner and four
+  per-register lemmas (`formal/conserve.sby`, run by hand) proved only the
+  lemma that no register is twice in the free list. The other induction
+  steps fail from ROB, checkpoint and rename states that no run from reset
+  reaches, because no invariant ties the ROB's entry rows and commit
+  register to the checker's shadow or places checkpoints and rename chains
+  in ROB order. Depth 17 is where every register can have been allocated,
+  freed and allocated again by the pipeline timing, but neither owner deep
+  nor the owner reuse cover that must show it has run to its end: the cover
+  reached the ten pool registers at step 16 and none of the 38 registers of
+  the committed maps in 30 minutes, and a run of owner deep was stopped on
+  step 7 after 21 minutes. Each has a limit of eight hours. Progress is
+  checked from reset to depth 88 in CI (one window of up to 16 cycles plus
+  the stated bound) and to depth 136 in
   `make formal-deep` (a window of 64 cycles plus the bound). The ROB job
   keeps both threads enabled, takes completions from two ports, and has no
   interrupts, CSR accesses, refetches or stores. `make formal` took 21
