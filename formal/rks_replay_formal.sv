@@ -1,0 +1,431 @@
+// Repeated replay harness of rks_iq with rks_replay
+
+`include "rks_defines.svh"
+
+module rks_replay_formal
+  import rks_pkg::*;
+(
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input rn_uop_t  [ RENAME_WIDTH-1:0]               ds_uop_i,
+    input squash_t                                    squash_i,
+    input robid_t   [  NUM_THREADS-1:0]               rob_head_i,
+    input fp_csr_t  [  NUM_THREADS-1:0]               fp_csr_i,
+    input logic                                       fill_pending_i,
+    // LSU choices: miss or hit, response of a squashed load, fill
+    input logic                                       miss_i,
+    input logic                                       late_rsp_i,
+    input logic                                       fill_i,
+    input logic     [              1:0]               fill_pick_i
+);
+
+  localparam int unsigned LoadDelay = 6;
+  localparam int unsigned NumFill = 4;
+  // Physical registers the uops may name, each a destination at most once
+  localparam int unsigned RegLimit = 16;
+
+  issue_t        [   NUM_PORTS-1:0]                                 iss;
+  wakeup_t       [    NUM_WAKE-1:0]                                 wakeup;
+  wakeup_t       [NUM_LATE_WAKE-1:0]                                late_wakeup;
+  shadow_alloc_t                                                    shadow_alloc;
+  shadow_free_t                                                     shadow_free;
+  ldvec_t                                                           ld_clear;
+  ldvec_t                                                           ld_cancel;
+  logic                                                             rsp_valid;
+  load_rsp_t                                                        rsp;
+  logic          [      NUM_IQ-1:0][NUM_THREADS-1:0][ IQ_CNT_W-1:0] iq_release;
+  src_rdy_t      [RENAME_WIDTH-1:0][            2:0]                ds_rdy;
+
+  rks_iq u_iq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ds_uop_i      (ds_uop_i),
+      .ds_rdy_i      (ds_rdy),
+      .squash_i      (squash_i),
+      .rob_head_i    (rob_head_i),
+      .iss_o         (iss),
+      .fp_csr_i      (fp_csr_i),
+      .wakeup_o      (wakeup),
+      .late_wakeup_i (late_wakeup),
+      .shadow_free_i (shadow_free),
+      .shadow_alloc_o(shadow_alloc),
+      .ld_clear_i    (ld_clear),
+      .ld_cancel_i   (ld_cancel),
+      .fill_pending_i(fill_pending_i),
+      .iq_release_o  (iq_release)
+  );
+
+  rks_replay u_replay (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .squash_i      (squash_i),
+      .shadow_alloc_i(shadow_alloc),
+      .shadow_free_o (shadow_free),
+      .ld_rsp_valid_i(rsp_valid),
+      .ld_rsp_i      (rsp),
+      .ld_clear_o    (ld_clear),
+      .ld_cancel_o   (ld_cancel)
+  );
+
+  function automatic iq_e queue_of(port_e port);
+    unique case (port)
+      PORT_ALU0, PORT_ALU1:  return IQ_INT0;
+      PORT_ALU2:             return IQ_INT1;
+      PORT_LOAD, PORT_STORE: return IQ_MEM;
+      default:               return IQ_FP;
+    endcase
+  endfunction
+
+  // Hold reset for the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue room and scoreboard slots
+  // ---------------------------------------------------------------------------
+  logic   [NUM_IQ-1:0][IQ_CNT_W:0] occ_q = '0;
+  logic   [NUM_IQ-1:0][IQ_CNT_W:0] reserve;
+  logic   [NUM_IQ-1:0][IQ_CNT_W:0] released;
+
+  always_comb begin
+    reserve  = '0;
+    released = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (ds_uop_i[k].valid && (ds_uop_i[k].uclass != UC_NOP) &&
+          (int'(queue_of(ds_uop_i[k].port)) < NUM_IQ)) begin
+        reserve[queue_of(ds_uop_i[k].port)] = reserve[queue_of(ds_uop_i[k].port)] + 1'b1;
+      end
+    end
+    for (int q = 0; q < NUM_IQ; q++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        released[q] = released[q] + iq_release[q][t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < NUM_IQ; q++) begin
+      occ_q[q] <= occ_q[q] + reserve[q] - released[q];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LSU
+  // ---------------------------------------------------------------------------
+  // A load in the issue register reaches the LSU two cycles later and is
+  // answered four cycles after that. A load that a squash kills may still be
+  // answered up to the cycle after the squash, and never later.
+  typedef struct packed {
+    logic    valid;
+    logic    dying;
+    logic    dead;
+    tid_t    tid;
+    robid_t  robid;
+    lq_idx_t lq_idx;
+    preg_t   pdst;
+    logic    dst;
+  } load_t;
+
+  typedef struct packed {
+    logic    valid;
+    tid_t    tid;
+    robid_t  robid;
+    lq_idx_t lq_idx;
+    preg_t   pdst;
+    logic    dst;
+  } fill_t;
+
+  load_t [LoadDelay-1:0] pipe_q = '0;
+  load_t [LoadDelay-1:0] pipe_d;
+  load_t                 head;
+  fill_t [  NumFill-1:0] fill_q = '0;
+  fill_t [  NumFill-1:0] fill_d;
+  logic                  answer;
+  logic                  fill_go;
+  wakeup_t               fill_wake_q = '0;
+  logic                  fill_room;
+  logic  [          1:0] fill_slot;
+
+  assign head = pipe_q[LoadDelay-1];
+  assign answer = head.valid && !head.dead && (!head.dying || late_rsp_i);
+  assign fill_go = !answer && fill_i && fill_q[fill_pick_i].valid;
+
+  always_comb begin
+    fill_room = 1'b0;
+    fill_slot = '0;
+    for (int f = NumFill - 1; f >= 0; f--) begin
+      if (!fill_q[f].valid) begin
+        fill_room = 1'b1;
+        fill_slot = 2'(f);
+      end
+    end
+  end
+
+  always_comb begin
+    rsp_valid = answer || fill_go;
+    rsp       = '0;
+    if (answer) begin
+      rsp.tid    = head.tid;
+      rsp.lq_idx = head.lq_idx;
+      rsp.kind   = (miss_i && fill_room) ? LD_MISS : LD_HIT;
+    end else if (fill_go) begin
+      rsp.tid    = fill_q[fill_pick_i].tid;
+      rsp.lq_idx = fill_q[fill_pick_i].lq_idx;
+      rsp.kind   = LD_FILL;
+    end
+  end
+
+  // Advance the loads and record the misses
+  always_comb begin
+    pipe_d[0]        = '0;
+    pipe_d[0].valid  = iss[PORT_LOAD].valid && (iss[PORT_LOAD].uclass == UC_LOAD);
+    pipe_d[0].tid    = iss[PORT_LOAD].tid;
+    pipe_d[0].robid  = iss[PORT_LOAD].robid;
+    pipe_d[0].lq_idx = iss[PORT_LOAD].lq_idx;
+    pipe_d[0].pdst   = iss[PORT_LOAD].pdst.preg;
+    pipe_d[0].dst    = iss[PORT_LOAD].pdst.valid;
+    for (int s = 1; s < LoadDelay; s++) begin
+      pipe_d[s] = pipe_q[s-1];
+    end
+    for (int s = 0; s < LoadDelay; s++) begin
+      if (pipe_d[s].dying) begin
+        pipe_d[s].dead = 1'b1;
+      end
+      if (squash_hit(squash_i, pipe_d[s].tid, pipe_d[s].robid)) begin
+        pipe_d[s].dying = 1'b1;
+      end
+    end
+
+    fill_d = fill_q;
+    if (fill_go) begin
+      fill_d[fill_pick_i].valid = 1'b0;
+    end
+    if (answer && (rsp.kind == LD_MISS) && !head.dying) begin
+      fill_d[fill_slot] = '{
+          valid: 1'b1,
+          tid: head.tid,
+          robid: head.robid,
+          lq_idx: head.lq_idx,
+          pdst: head.pdst,
+          dst: head.dst
+      };
+    end
+    for (int f = 0; f < NumFill; f++) begin
+      if (squash_hit(squash_i, fill_d[f].tid, fill_d[f].robid)) begin
+        fill_d[f].valid = 1'b0;
+      end
+    end
+  end
+
+  // The fill writes its register from the WB flop and wakes its consumers
+  // one cycle later, without a load dependency
+  always_ff @(posedge clk_i) begin
+    pipe_q      <= pipe_d;
+    fill_q      <= fill_d;
+    fill_wake_q <= '0;
+    if (fill_go && fill_q[fill_pick_i].dst) begin
+      fill_wake_q <= '{
+          valid: 1'b1,
+          rclass: RC_INT,
+          preg: fill_q[fill_pick_i].pdst,
+          ldvec: '0
+      };
+    end
+  end
+
+  assign late_wakeup[0] = fill_wake_q;
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  // Kept as rks_prf keeps it: every wakeup sets a ready bit with its load
+  // dependency at the end of its cycle, the cycle's masks apply, and DS clears
+  // the ready bits of its destinations. A register that no uop has named as a
+  // destination holds a committed value and is ready.
+  logic   [RegLimit-1:0] sb_rdy_q = '1;
+  ldvec_t [RegLimit-1:0] sb_vec_q = '0;
+  logic   [RegLimit-1:0] dst_used_q = '0;
+  logic   [RegLimit-1:0] src_old_q = '0;
+  logic   [RegLimit-1:0] sb_rdy_d;
+  ldvec_t [RegLimit-1:0] sb_vec_d;
+  logic   [RegLimit-1:0] dst_used_d;
+  logic   [RegLimit-1:0] src_old_d;
+
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      pr_t [2:0] srcs;
+      srcs = {ds_uop_i[k].psrc3, ds_uop_i[k].psrc2, ds_uop_i[k].psrc1};
+      for (int s = 0; s < 3; s++) begin
+        ds_rdy[k][s].ready = sb_rdy_q[srcs[s].preg[3:0]];
+        ds_rdy[k][s].ldvec = sb_vec_q[srcs[s].preg[3:0]];
+      end
+    end
+  end
+
+  always_comb begin
+    sb_rdy_d   = sb_rdy_q;
+    sb_vec_d   = sb_vec_q;
+    dst_used_d = dst_used_q;
+    src_old_d  = src_old_q;
+    for (int w = 0; w < NUM_WAKE + NUM_LATE_WAKE; w++) begin
+      wakeup_t wake;
+      wake = (w < NUM_WAKE) ? wakeup[w] : late_wakeup[w-NUM_WAKE];
+      if (wake.valid && ((wake.ldvec & ld_cancel) == '0)) begin
+        sb_rdy_d[wake.preg[3:0]] = 1'b1;
+        sb_vec_d[wake.preg[3:0]] = wake.ldvec;
+      end
+    end
+    for (int p = 0; p < RegLimit; p++) begin
+      if ((sb_vec_d[p] & ld_cancel) != '0) begin
+        sb_rdy_d[p] = 1'b0;
+        sb_vec_d[p] = '0;
+      end
+      sb_vec_d[p] = sb_vec_d[p] & ~ld_clear;
+    end
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (ds_uop_i[k].valid) begin
+        for (int s = 0; s < 3; s++) begin
+          pr_t src;
+          src = (s == 0) ? ds_uop_i[k].psrc1 : ((s == 1) ? ds_uop_i[k].psrc2 : ds_uop_i[k].psrc3);
+          if (src.valid && !ds_uop_i[k].src_in_group[s] && !dst_used_q[src.preg[3:0]]) begin
+            src_old_d[src.preg[3:0]] = 1'b1;
+          end
+        end
+        if (ds_uop_i[k].pdst.valid) begin
+          sb_rdy_d[ds_uop_i[k].pdst.preg[3:0]]   = 1'b0;
+          sb_vec_d[ds_uop_i[k].pdst.preg[3:0]]   = '0;
+          dst_used_d[ds_uop_i[k].pdst.preg[3:0]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sb_rdy_q   <= sb_rdy_d;
+    sb_vec_q   <= sb_vec_d;
+    dst_used_q <= dst_used_d;
+    src_old_q  <= src_old_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // DS writes groups of one thread, of ALU uops, multiplies and loads with no
+  // older store, whose sources carry only slots allocated before
+  always_comb begin
+    assume (rst_ni == started_q);
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (ds_uop_i[k].valid) begin
+        assume (ds_uop_i[k].tid == ds_uop_i[0].tid);
+        if (k > 0) begin
+          assume (ds_uop_i[k-1].valid);
+        end
+        assume (!ds_uop_i[k].exc_valid);
+        assume (!ds_uop_i[k].serialize);
+        assume (!ds_uop_i[k].sq_any);
+        assume (ds_uop_i[k].uclass inside {UC_ALU, UC_MUL, UC_LOAD});
+        unique case (ds_uop_i[k].uclass)
+          UC_ALU:  assume (ds_uop_i[k].port inside {PORT_ALU0, PORT_ALU1, PORT_ALU2});
+          UC_MUL:  assume (ds_uop_i[k].port == PORT_ALU2);
+          default: assume (ds_uop_i[k].port == PORT_LOAD);
+        endcase
+        assume (ds_uop_i[k].psrc1.rclass == RC_INT);
+        assume (ds_uop_i[k].psrc2.rclass == RC_INT);
+        assume (ds_uop_i[k].psrc3.rclass == RC_INT);
+        assume (ds_uop_i[k].pdst.rclass == RC_INT);
+        assume (int'(ds_uop_i[k].psrc1.preg) < RegLimit);
+        assume (int'(ds_uop_i[k].psrc2.preg) < RegLimit);
+        assume (int'(ds_uop_i[k].psrc3.preg) < RegLimit);
+        assume (int'(ds_uop_i[k].pdst.preg) < RegLimit);
+
+        // A new destination is named once, never read before, and differs
+        // from the group's other destinations
+        if (ds_uop_i[k].pdst.valid) begin
+          assume (!dst_used_q[ds_uop_i[k].pdst.preg[3:0]]);
+          assume (!src_old_q[ds_uop_i[k].pdst.preg[3:0]]);
+          for (int j = 0; j < RENAME_WIDTH; j++) begin
+            if (j != k) begin
+              assume (!ds_uop_i[j].valid || !ds_uop_i[j].pdst.valid ||
+                      (ds_uop_i[j].pdst.preg != ds_uop_i[k].pdst.preg));
+            end
+          end
+        end
+
+        // A source made in the group names an older uop's destination, and
+        // every other source names a register written before the group
+        begin
+          pr_t [2:0] srcs;
+          srcs = {ds_uop_i[k].psrc3, ds_uop_i[k].psrc2, ds_uop_i[k].psrc1};
+          for (int s = 0; s < 3; s++) begin
+            logic in_group;
+            in_group = 1'b0;
+            for (int j = 0; j < k; j++) begin
+              if (ds_uop_i[j].valid && ds_uop_i[j].pdst.valid &&
+                  (ds_uop_i[j].pdst.preg == srcs[s].preg)) begin
+                in_group = 1'b1;
+              end
+            end
+            assume (!srcs[s].valid || (ds_uop_i[k].src_in_group[s] == in_group));
+            for (int j = k; j < RENAME_WIDTH; j++) begin
+              assume (!srcs[s].valid || !ds_uop_i[j].valid || !ds_uop_i[j].pdst.valid ||
+                      (ds_uop_i[j].pdst.preg != srcs[s].preg));
+            end
+            if (!srcs[s].valid) begin
+              assume (!ds_uop_i[k].src_in_group[s]);
+            end
+          end
+        end
+      end
+    end
+    for (int q = 0; q < NUM_IQ; q++) begin
+      assume (occ_q[q] + reserve[q] <= (IQ_CNT_W + 1)'(IQ_SIZE));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Repeated replay
+  // ---------------------------------------------------------------------------
+  // Mark an entry that a cancel returned to waiting until the entry is
+  // written again, as the cover property c_replay_again does
+  logic [NUM_IQ-1:0][IQ_SIZE-1:0] replayed_q = '0;
+  logic [NUM_IQ-1:0][IQ_SIZE-1:0] written;
+  logic                           again;
+  logic                           replay_any;
+
+  assign written[IQ_INT0] = u_iq.u_int0.wr_any;
+  assign written[IQ_INT1] = u_iq.u_int1.wr_any;
+  assign written[IQ_MEM]  = u_iq.u_mem.wr_any;
+
+  always_comb begin
+    again      = 1'b0;
+    replay_any = 1'b0;
+    for (int q = 0; q < NUM_IQ; q++) begin
+      again      = again || ((u_iq.replay[q] & replayed_q[q]) != '0);
+      replay_any = replay_any || (u_iq.replay[q] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < NUM_IQ; q++) begin
+      replayed_q[q] <= (replayed_q[q] | u_iq.replay[q]) & ~written[q];
+    end
+  end
+
+  always_comb begin
+    if (started_q) begin
+      a_replay_once : assert (!again);
+    end
+  end
+
+  // Show that a replay, and a second cancel in the same queue, are reachable
+  always_comb begin
+    if (started_q) begin
+      cover (replay_any);
+      cover (replay_any && (replayed_q != '0));
+    end
+  end
+
+endmodule
