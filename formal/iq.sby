@@ -41,7 +41,7 @@ wait: read_slang -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv r
 prep -top rks_iq_formal
 flatten
 select -set lend rks_iq_formal/a_alu_lend_run rks_iq_formal/a_alu2_lend_once
-select -set wait rks_iq_formal/a_ready_wait
+select -set wait rks_iq_formal/a_ready_wait_*
 select -set proved rks_iq_formal/a_fill_gap
 bmc: chformal -remove @lend @wait @proved
 lend: chformal -remove -assert rks_iq_formal/a_* @lend %d

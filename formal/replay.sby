@@ -2,6 +2,7 @@
 
 [tasks]
 bmc
+narrow
 prove
 cover
 
@@ -9,6 +10,9 @@ cover
 bmc: mode bmc
 bmc: depth 24
 bmc: timeout 900
+narrow: mode bmc
+narrow: depth 18
+narrow: timeout 2400
 prove: mode prove
 prove: timeout 1800
 cover: mode cover
@@ -17,11 +21,13 @@ cover: timeout 900
 
 [engines]
 bmc: abc bmc3
+narrow: abc bmc3
 prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rks_replay_formal.sv --top rks_replay_formal
+~narrow: read_slang -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rks_replay_formal.sv --top rks_replay_formal
+narrow: read_slang -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rks_replay_formal.sv -G NARROW=1 --top rks_replay_formal
 prep -top rks_replay_formal
 flatten
 

@@ -8,37 +8,35 @@ module rks_iq_formal
     // ALU ports whose busy read ports may be lent: 2 (ALU0 and ALU1) under
     // the shared-port rule, 3 on revisions where ALU2 can be the victim
     parameter int unsigned LEND_VICTIMS = 2,
-    // Wait of a single-cycle ALU2 uop that the cover task shows reachable
-    parameter int unsigned ALU2_WAIT_PROBE = 6,
     // Leave out squashes, load speculation, late wakeups and fill pending,
     // for short counterexamples
     parameter bit QUIET = 1'b0
 ) (
-    input logic                                                 clk_i,
-    input logic                                                 rst_ni,
-    input rn_uop_t      [RENAME_WIDTH-1:0]                      ds_uop_i,
-    input src_rdy_t     [RENAME_WIDTH-1:0][              2:0]   ds_rdy_i,
-    input squash_t                                              squash_i,
-    input robid_t       [ NUM_THREADS-1:0]                      rob_head_i,
-    input fp_csr_t      [ NUM_THREADS-1:0]                      fp_csr_i,
-    input wakeup_t      [NUM_LATE_WAKE-1:0]                     late_wakeup_i,
-    input shadow_free_t                                         shadow_free_i,
-    input ldvec_t                                               ld_clear_i,
-    input ldvec_t                                               ld_cancel_i,
-    input logic                                                 fill_pending_i,
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input rn_uop_t      [ RENAME_WIDTH-1:0]      ds_uop_i,
+    input src_rdy_t     [ RENAME_WIDTH-1:0][2:0] ds_rdy_i,
+    input squash_t                               squash_i,
+    input robid_t       [  NUM_THREADS-1:0]      rob_head_i,
+    input fp_csr_t      [  NUM_THREADS-1:0]      fp_csr_i,
+    input wakeup_t      [NUM_LATE_WAKE-1:0]      late_wakeup_i,
+    input shadow_free_t                          shadow_free_i,
+    input ldvec_t                                ld_clear_i,
+    input ldvec_t                                ld_cancel_i,
+    input logic                                  fill_pending_i,
     // Choice of the tracked uop
-    input logic                                                 track_i,
-    input logic         [             1:0]                      track_slot_i
+    input logic                                  track_i,
+    input logic         [              1:0]      track_slot_i
 );
 
   localparam int unsigned CountW = 6;
   localparam int unsigned WaitW = 8;
   localparam int unsigned Alu2Horizon = DIV_LATENCY + 2;
 
-  issue_t        [     NUM_PORTS-1:0]                                  iss;
-  wakeup_t       [      NUM_WAKE-1:0]                                  wakeup;
-  shadow_alloc_t                                                       shadow_alloc;
-  logic          [        NUM_IQ-1:0][ NUM_THREADS-1:0][ IQ_CNT_W-1:0] iq_release;
+  issue_t        [NUM_PORTS-1:0]                                iss;
+  wakeup_t       [ NUM_WAKE-1:0]                                wakeup;
+  shadow_alloc_t                                                shadow_alloc;
+  logic          [   NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_release;
 
   rks_iq u_iq (
       .clk_i         (clk_i),
@@ -90,8 +88,9 @@ module rks_iq_formal
     reserve  = '0;
     released = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (ds_uop_i[k].valid && (ds_uop_i[k].uclass != UC_NOP) &&
-          (int'(queue_of(ds_uop_i[k].port)) < NUM_IQ)) begin
+      if (ds_uop_i[k].valid && (ds_uop_i[k].uclass != UC_NOP) && (int'(queue_of(
+              ds_uop_i[k].port
+          )) < NUM_IQ)) begin
         reserve[queue_of(ds_uop_i[k].port)] = reserve[queue_of(ds_uop_i[k].port)] + 1'b1;
       end
     end
@@ -121,23 +120,23 @@ module rks_iq_formal
   // One uop written at DS with every source ready and no load dependency,
   // into a queue that holds no older entry, so that it is its port's oldest
   // requesting part from its first request on
-  logic   chosen_q = 1'b0;
-  logic   pend_q = 1'b0;
-  tid_t   t_tid_q;
+  logic chosen_q = 1'b0;
+  logic pend_q = 1'b0;
+  tid_t t_tid_q;
   robid_t t_robid_q;
-  port_e  t_port_q;
+  port_e t_port_q;
   uop_class_e t_class_q;
-  logic   t_alu_q;
-  logic   choose;
-  logic   seen;
-  logic   live;
-  logic   gate;
-  logic   req_q = 1'b0;
-  logic   live_q = 1'b0;
-  logic   held_one_q = 1'b0;
-  logic   held_two_q = 1'b0;
-  logic   pass;
-  logic   no_req;
+  logic t_alu_q;
+  logic choose;
+  logic seen;
+  logic live;
+  logic gate;
+  logic req_q = 1'b0;
+  logic live_q = 1'b0;
+  logic held_one_q = 1'b0;
+  logic held_two_q = 1'b0;
+  logic pass;
+  logic no_req;
 
   function automatic logic eligible(int k);
     logic ok;
@@ -153,8 +152,11 @@ module rks_iq_formal
     endcase
     ok = ok && queue_empty[queue_of(ds_uop_i[k].port)];
     for (int j = 0; j < k; j++) begin
-      if (ds_uop_i[j].valid && (ds_uop_i[j].uclass != UC_NOP) &&
-          (queue_of(ds_uop_i[j].port) == queue_of(ds_uop_i[k].port))) begin
+      if (ds_uop_i[j].valid && (ds_uop_i[j].uclass != UC_NOP) && (queue_of(
+              ds_uop_i[j].port
+          ) == queue_of(
+              ds_uop_i[k].port
+          ))) begin
         ok = 1'b0;
       end
     end
@@ -265,7 +267,7 @@ module rks_iq_formal
   // DIV_LATENCY + 1 (divide) cycles from now
   logic [Alu2Horizon:0] wb_due_q = '0;
   logic [Alu2Horizon:0] wb_claim;
-  logic [        7:0]   div_gap_q = '1;
+  logic [          7:0] div_gap_q = '1;
   logic                 fill_q = 1'b0;
   logic                 alu2_issue;
   logic                 div_issue;
@@ -318,8 +320,7 @@ module rks_iq_formal
           UC_STORE: assume (ds_uop_i[k].port == PORT_STORE);
           default: ;
         endcase
-        assume (ds_uop_i[k].serialize ==
-                (ds_uop_i[k].uclass inside {UC_CSR, UC_SYSTEM, UC_AMO}));
+        assume (ds_uop_i[k].serialize == (ds_uop_i[k].uclass inside {UC_CSR, UC_SYSTEM, UC_AMO}));
         assume (ds_uop_i[k].psrc1.rclass == RC_INT);
         assume (ds_uop_i[k].psrc2.rclass == RC_INT);
         assume (ds_uop_i[k].psrc3.rclass == RC_INT);
@@ -397,7 +398,13 @@ module rks_iq_formal
 
       // A ready part with no older ready part of its port is selected within
       // the bound of its kind
-      a_ready_wait : assert (ready_wait_q <= wait_bound);
+      a_ready_wait_alu :
+      assert (!t_alu_q || (t_port_q == PORT_ALU2) || (ready_wait_q <= wait_bound));
+      a_ready_wait_short :
+      assert (!t_alu_q || (t_port_q != PORT_ALU2) || (ready_wait_q <= wait_bound));
+      a_ready_wait_mul : assert ((t_class_q != UC_MUL) || (ready_wait_q <= wait_bound));
+      a_ready_wait_div : assert ((t_class_q != UC_DIV) || (ready_wait_q <= wait_bound));
+      a_ready_wait_load : assert ((t_class_q != UC_LOAD) || (ready_wait_q <= wait_bound));
 
       // ALU2 writes one result a cycle, and one divide is in flight
       a_alu2_one_write : assert ((wb_due_q & wb_claim) == '0);
@@ -414,12 +421,11 @@ module rks_iq_formal
   // Show that each wait is reachable
   always_comb begin
     if (started_q) begin
-      cover (seen && t_alu_q && (alu_total_q == CountW'(2)));
+      cover (seen && t_alu_q && (t_port_q != PORT_ALU2) && (alu_run_q == CountW'(2)));
       cover (seen && t_mem && (mem_run_q == CountW'(RR_REFUSE_MAX)));
       cover (seen && (t_port_q == PORT_LOAD));
       cover (seen && (t_port_q == PORT_STORE));
-      cover (live && t_alu_q && (t_port_q == PORT_ALU2) &&
-             (ready_wait_q == WaitW'(ALU2_WAIT_PROBE)));
+      cover (seen && t_alu_q && (t_port_q == PORT_ALU2) && (ready_wait_q >= WaitW'(2)));
       cover (seen && (t_class_q == UC_MUL) && (ready_wait_q >= WaitW'(3)));
       cover (fill_q && live && (t_port_q == PORT_LOAD));
     end

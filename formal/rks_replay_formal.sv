@@ -4,19 +4,22 @@
 
 module rks_replay_formal
   import rks_pkg::*;
-(
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input rn_uop_t  [ RENAME_WIDTH-1:0]               ds_uop_i,
-    input squash_t                                    squash_i,
-    input robid_t   [  NUM_THREADS-1:0]               rob_head_i,
-    input fp_csr_t  [  NUM_THREADS-1:0]               fp_csr_i,
-    input logic                                       fill_pending_i,
+#(
+    // One thread, ALU uops and loads only, and no squash, for a deeper bound
+    parameter bit NARROW = 1'b0
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input rn_uop_t [RENAME_WIDTH-1:0] ds_uop_i,
+    input squash_t                    squash_i,
+    input robid_t  [ NUM_THREADS-1:0] rob_head_i,
+    input fp_csr_t [ NUM_THREADS-1:0] fp_csr_i,
+    input logic                       fill_pending_i,
     // LSU choices: miss or hit, response of a squashed load, fill
-    input logic                                       miss_i,
-    input logic                                       late_rsp_i,
-    input logic                                       fill_i,
-    input logic     [              1:0]               fill_pick_i
+    input logic                       miss_i,
+    input logic                       late_rsp_i,
+    input logic                       fill_i,
+    input logic    [             1:0] fill_pick_i
 );
 
   localparam int unsigned LoadDelay = 6;
@@ -24,8 +27,8 @@ module rks_replay_formal
   // Physical registers the uops may name, each a destination at most once
   localparam int unsigned RegLimit = 16;
 
-  issue_t        [   NUM_PORTS-1:0]                                 iss;
-  wakeup_t       [    NUM_WAKE-1:0]                                 wakeup;
+  issue_t        [    NUM_PORTS-1:0]                                iss;
+  wakeup_t       [     NUM_WAKE-1:0]                                wakeup;
   wakeup_t       [NUM_LATE_WAKE-1:0]                                late_wakeup;
   shadow_alloc_t                                                    shadow_alloc;
   shadow_free_t                                                     shadow_free;
@@ -33,8 +36,8 @@ module rks_replay_formal
   ldvec_t                                                           ld_cancel;
   logic                                                             rsp_valid;
   load_rsp_t                                                        rsp;
-  logic          [      NUM_IQ-1:0][NUM_THREADS-1:0][ IQ_CNT_W-1:0] iq_release;
-  src_rdy_t      [RENAME_WIDTH-1:0][            2:0]                ds_rdy;
+  logic          [       NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] iq_release;
+  src_rdy_t      [ RENAME_WIDTH-1:0][            2:0]               ds_rdy;
 
   rks_iq u_iq (
       .clk_i         (clk_i),
@@ -86,16 +89,17 @@ module rks_replay_formal
   // ---------------------------------------------------------------------------
   // Queue room and scoreboard slots
   // ---------------------------------------------------------------------------
-  logic   [NUM_IQ-1:0][IQ_CNT_W:0] occ_q = '0;
-  logic   [NUM_IQ-1:0][IQ_CNT_W:0] reserve;
-  logic   [NUM_IQ-1:0][IQ_CNT_W:0] released;
+  logic [NUM_IQ-1:0][IQ_CNT_W:0] occ_q = '0;
+  logic [NUM_IQ-1:0][IQ_CNT_W:0] reserve;
+  logic [NUM_IQ-1:0][IQ_CNT_W:0] released;
 
   always_comb begin
     reserve  = '0;
     released = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (ds_uop_i[k].valid && (ds_uop_i[k].uclass != UC_NOP) &&
-          (int'(queue_of(ds_uop_i[k].port)) < NUM_IQ)) begin
+      if (ds_uop_i[k].valid && (ds_uop_i[k].uclass != UC_NOP) && (int'(queue_of(
+              ds_uop_i[k].port
+          )) < NUM_IQ)) begin
         reserve[queue_of(ds_uop_i[k].port)] = reserve[queue_of(ds_uop_i[k].port)] + 1'b1;
       end
     end
@@ -138,16 +142,16 @@ module rks_replay_formal
     logic    dst;
   } fill_t;
 
-  load_t [LoadDelay-1:0] pipe_q = '0;
-  load_t [LoadDelay-1:0] pipe_d;
-  load_t                 head;
-  fill_t [  NumFill-1:0] fill_q = '0;
-  fill_t [  NumFill-1:0] fill_d;
-  logic                  answer;
-  logic                  fill_go;
-  wakeup_t               fill_wake_q = '0;
-  logic                  fill_room;
-  logic  [          1:0] fill_slot;
+  load_t   [LoadDelay-1:0] pipe_q = '0;
+  load_t   [LoadDelay-1:0] pipe_d;
+  load_t                   head;
+  fill_t   [  NumFill-1:0] fill_q = '0;
+  fill_t   [  NumFill-1:0] fill_d;
+  logic                    answer;
+  logic                    fill_go;
+  wakeup_t                 fill_wake_q = '0;
+  logic                    fill_room;
+  logic    [          1:0] fill_slot;
 
   assign head = pipe_q[LoadDelay-1];
   assign answer = head.valid && !head.dead && (!head.dying || late_rsp_i);
@@ -227,12 +231,7 @@ module rks_replay_formal
     fill_q      <= fill_d;
     fill_wake_q <= '0;
     if (fill_go && fill_q[fill_pick_i].dst) begin
-      fill_wake_q <= '{
-          valid: 1'b1,
-          rclass: RC_INT,
-          preg: fill_q[fill_pick_i].pdst,
-          ldvec: '0
-      };
+      fill_wake_q <= '{valid: 1'b1, rclass: RC_INT, preg: fill_q[fill_pick_i].pdst, ldvec: '0};
     end
   end
 
@@ -382,6 +381,13 @@ module rks_replay_formal
     end
     for (int q = 0; q < NUM_IQ; q++) begin
       assume (occ_q[q] + reserve[q] <= (IQ_CNT_W + 1)'(IQ_SIZE));
+    end
+    if (NARROW) begin
+      assume (!squash_i.valid);
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        assume (!ds_uop_i[k].valid || (ds_uop_i[k].tid == '0));
+        assume (!ds_uop_i[k].valid || (ds_uop_i[k].uclass != UC_MUL));
+      end
     end
   end
 
