@@ -1996,6 +1996,108 @@ assertions of the harness check each register, without counting, to be
 exactly one of free, committed and in flight. The units' other properties
 are left to their own jobs.
 
+Issue queue job
+~~~~~~~~~~~~~~~
+
+``formal/rks_iq_formal.sv`` instantiates rks_iq alone and checks the wait
+bounds of the microarchitecture document (section Shared ports and wait
+bounds), the one-result rule of ALU2's write port and the fill gap of the
+load port. The harness models the neighbors from the interface rules only:
+
+- DS writes one group of one thread from slot 0, with integer registers, each
+  class on its own port (plain ALU uops on any ALU port, branches, jumps, CSR
+  and system uops on ALU0, multiplies and divides on ALU2, loads and AMOs on
+  the load port, stores on the store port). CSR, system uops and AMOs are
+  serializing.
+- Admission reserves a queue entry for every uop with a queue, dropped uops
+  included, and gets it back through ``iq_release_o``. The harness counts the
+  reservations of each queue and never lets them pass ``IQ_SIZE``.
+- A source read at DS carries only shadow slots allocated in an earlier cycle
+  and not yet cleared or cancelled. rks_replay offers only a free slot and
+  clears or cancels only busy slots, never both at once. Late wakeups carry no
+  load dependency.
+- Squashes, ROB heads, wakeup tags and ``fill_pending_i`` are free.
+
+The bounds are checked on one tracked part, chosen by a free input among the
+uops written at DS with every source ready and no load dependency, into a
+queue that holds no older entry, and never squashed. It is therefore its
+port's oldest ready part from its first cycle on, and it is never cancelled.
+A store is tracked by its address part. The harness sees the select of the
+tracked part in the issue register one cycle later. Two internal signals are
+read, because the bounds are stated in terms of them: the single-cycle write
+slot gate of ALU2 (``alu2_free[0]``), which tells whether an ALU2 uop
+requests, and ``hold_q`` of ``rks_iq_read``, for the decisions in which the
+ports that may lend busy ports are all held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - a_ready_wait_alu, a_ready_wait_short, a_ready_wait_mul,
+       a_ready_wait_div, a_ready_wait_load
+     - The tracked part is not selected in at most 2 cycles in a row on ALU0
+       or ALU1, 4 as a single-cycle ALU2 uop, 12 as a multiply,
+       ``DIV_LATENCY`` − 1 as a divide and ``RR_REFUSE_MAX`` (2 in the formal
+       build) as a load, counting for a load only cycles with
+       ``fill_pending_i`` low and leaving out held decisions.
+   * - a_alu_lend_run, a_alu2_lend_once
+     - An ALU uop that requests and is not selected, so it needed a lent
+       read port, is passed over at most two cycles in a row, and an ALU2 uop
+       at most once.
+   * - a_mem_wait_run
+     - A load or store address part that requests is passed over at most
+       ``RR_REFUSE_MAX`` cycles in a row, apart from held decisions.
+   * - a_alu2_one_write
+     - No two uops in ALU2's issue register reach its WB flop in the same
+       cycle (single-cycle uops 3, multiplies 5 and divides 68 cycles after
+       their select).
+   * - a_div_gap
+     - Two divides in ALU2's issue register are at least ``DIV_LATENCY``
+       cycles apart.
+   * - a_fill_gap
+     - No load or AMO is selected in a cycle with ``fill_pending_i`` high.
+   * - a_release_reserved
+     - No queue releases more entries than DS reserved in it.
+
+The harness reads rks_iq without ``RKS_SBY``, so the unit's own
+``RKS_ASSERT_INV`` checks are not part of this job. ``read_slang`` does not
+take the ``$onehot0`` of ``rks_iq_age`` and ``rks_replay``. Those checks run
+in the simulations. The harness properties are immediate assertions and run
+in no simulation. The RTL states the same rules as ``a_alu_lend_wait_bounded``,
+``a_read_port_wait_bounded``, ``a_alu2_slot_once``, ``a_alu2_one_result`` and
+``a_no_load_in_fill_gap``, which run as concurrent assertions in every
+Verilator test.
+
+The lend and wait tasks hold squashes, clears, cancels, shadow offers, late
+wakeups and ``fill_pending_i`` idle, which keeps the solver fast and a
+counterexample short. The bmc task lets them all run, at a smaller depth.
+FP port 1 and the FP divider exist only in the full build, which is too
+large for this job, so their bounds are not checked here.
+
+Replay job
+~~~~~~~~~~
+
+``formal/rks_replay_formal.sv`` connects rks_iq and rks_replay as
+``rks_top`` does and asks whether a queue entry that a miss cancel returned
+to waiting can be cancelled again before it is written anew, the event of
+the cover property ``c_replay_again``. The harness rebuilds that cover's
+flag from the queues' per-entry replay views and write vectors.
+
+The LSU and rks_prf are modeled. A load in the issue register is answered
+six cycles later with a hit or a miss of the solver's choice, and a load that
+a squash kills may still be answered in the cycle after the squash, never
+later. Up to four misses wait for their fill, which takes a cycle with no
+hit or miss due and wakes the load's consumers one cycle later, without a
+load dependency. A scoreboard kept as rks_prf keeps it gives the ready bit
+and load-dependency vector of each source at DS. It records every wakeup at
+the end of its cycle, applies the cycle's clear and cancel masks, and clears
+the destinations written at DS. Uops are plain ALU uops, multiplies and loads
+with no older store, on registers 0 to 15 of the physical file. A register is
+a destination at most once and is never read before its producer is written,
+so every wakeup of a register comes from its own producer. The narrow task
+also keeps one thread, plain ALU uops and loads, and no squash.
+
 Jobs and results
 ~~~~~~~~~~~~~~~~
 

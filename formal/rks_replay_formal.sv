@@ -5,7 +5,8 @@
 module rks_replay_formal
   import rks_pkg::*;
 #(
-    // One thread, ALU uops and loads only, and no squash, for a deeper bound
+    // One thread, two uops a group, eight registers, ALU uops and loads
+    // only, no squash and no fill pending, for a deeper bound
     parameter bit NARROW = 1'b0
 ) (
     input logic                       clk_i,
@@ -25,7 +26,7 @@ module rks_replay_formal
   localparam int unsigned LoadDelay = 6;
   localparam int unsigned NumFill = 4;
   // Physical registers the uops may name, each a destination at most once
-  localparam int unsigned RegLimit = 16;
+  localparam int unsigned RegLimit = NARROW ? 8 : 16;
 
   issue_t        [    NUM_PORTS-1:0]                                iss;
   wakeup_t       [     NUM_WAKE-1:0]                                wakeup;
@@ -384,6 +385,8 @@ module rks_replay_formal
     end
     if (NARROW) begin
       assume (!squash_i.valid);
+      assume (!fill_pending_i);
+      assume (!ds_uop_i[2].valid);
       for (int k = 0; k < RENAME_WIDTH; k++) begin
         assume (!ds_uop_i[k].valid || (ds_uop_i[k].tid == '0));
         assume (!ds_uop_i[k].valid || (ds_uop_i[k].uclass != UC_MUL));

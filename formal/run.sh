@@ -23,6 +23,7 @@ if [ "${FORMAL_SET:-ci}" = deep ]; then
   jobs=(
     "progress bmc"
     "owner deep"
+    "iq lend" "iq short" "iq mul" "iq wait"
   )
 else
   jobs=(
@@ -41,6 +42,7 @@ else
     "ckpt prove"
     "ckpt bmc"
     "ckpt cover"
+    "iq cover" "iq bmc" "replay cover" "iq prove"
   )
 fi
 

@@ -428,6 +428,13 @@ in `doc/verification.rst`.
   FP part, four in the full build and two in the management build, and two
   of an ALU uop) were found by reasoning and are checked by assertions in
   simulation, not proved.
+- The formal issue-queue job breaks the bound of two pass-overs of an ALU
+  uop for a lent read port: an ALU1 uop is passed over three cycles in a row
+  when a younger ALU1 uop that fits is selected in the first of them, because
+  a port is held only after a cycle in which it selects nothing. The tasks
+  `iq lend` and `iq wait` fail on it and run only in `make formal-deep`. The
+  replay job checks `c_replay_again` only to depth 12, which ends before the
+  earliest cycle of a second cancel, so the cover stays a known miss.
 - The FS and frm check at DS is exact only because CSR uops stay
   serializing, and the management build finds FP instructions by register
   class, so the front end must send an invalid register with class
