@@ -2075,6 +2075,34 @@ counterexample short. The bmc task lets them all run, at a smaller depth.
 FP port 1 and the FP divider exist only in the full build, which is too
 large for this job, so their bounds are not checked here.
 
+The lend task fails on this revision with a short case. Cycles are counted
+from the DS cycle *d* of the tracked uop T, a plain ALU uop of thread 0 on
+ALU1 whose two sources are ready in the register file, so it needs integer
+read ports 2 and 3. In *d* − 1, DS writes an AMO with two register sources on
+the load port and a store, which keep the load port's demand at two ports.
+In *d*, DS writes T and, younger, an ALU1 uop Y1 with one register source
+(port 2). In *d* + 1, DS writes an ALU1 uop Y2 with no register source.
+
+- *d* + 1: ports 1, 3 and 5 are lent, from the decision of *d*, which did not
+  count T. T needs port 3 and is passed over. ALU1 selects Y1, so ALU1 is
+  not held.
+- *d* + 2: ports 0 and 2 are lent, ALU1 being the victim of the decision of
+  *d* + 1. ALU0 and ALU2 are held. T is passed over again, and ALU1 selects
+  Y2, so ALU1 is still not held.
+- *d* + 3: port 2 is lent again, because ALU1 was the only unheld port in the
+  decision of *d* + 2. T is passed over a third time, and ALU1 selects
+  nothing, so it is held from *d* + 4.
+- *d* + 4: T is selected.
+
+Expected, by the lent-port bound of the microarchitecture document: T is
+selected by *d* + 3, after at most two pass-overs in a row. Seen: three
+pass-overs, select in *d* + 4. A port is held only after a cycle in which it
+selects nothing, so a younger uop that fits in the first pass-over cycle
+postpones the hold by a cycle. iq wait fails on the same case through
+a_ready_wait_alu (three cycles against the bound of two), and iq short fails
+at step 10 on an ALU2 uop that is lent its port twice and then refused its
+write slot by three multiplies (R8-5).
+
 Replay job
 ~~~~~~~~~~
 
@@ -2098,11 +2126,27 @@ a destination at most once and is never read before its producer is written,
 so every wakeup of a register comes from its own producer. The narrow task
 also keeps one thread, plain ALU uops and loads, and no squash.
 
+The cover task reaches the first replay at step 10 and a replay beside an
+entry already marked at step 11. replay bmc finds no second cancel of an
+entry up to depth 12. That bound ends before the earliest cycle in which a
+second cancel could come: a load written at DS in the first cycle after reset
+is selected in cycle 2, its consumer is returned to waiting in cycle 10 and
+is selected again in cycle 12 at the earliest, so a second cancel needs
+cycle 13. Step 12 did not finish in 15 minutes, with ``abc bmc3`` or with
+smtbmc and Yices, in the full task or in the narrow one, and PDR on the
+narrow task ran for 17 minutes without converging. The job is therefore only
+a bounded check that does not reach the case, and ``c_replay_again`` stays a
+known miss without an exclusion. An earlier version of the harness without
+the scoreboard model let two uops name the same destination and reached the
+event at step 12. That trace cannot occur in the block, because a source was
+woken a second time by another producer.
+
 Jobs and results
 ~~~~~~~~~~~~~~~~
 
 ``make formal`` runs every task below that is not marked as outside CI.
-``make formal-deep`` runs progress bmc and owner deep. CI checks the same
+``make formal-deep`` runs progress bmc, owner deep and the iq lend, short,
+mul and wait tasks. CI checks the same
 properties in progress short and owner bmc, at a shorter window and a smaller
 depth.
 
@@ -2196,6 +2240,49 @@ depth.
      - abc bmc3
      - depth 7
      - 206 s
+   * - iq prove
+     - rks_iq
+     - a_fill_gap
+     - abc pdr
+     - proved
+     - 61 s
+   * - iq bmc
+     - rks_iq
+     - a_mem_wait_run, a_alu2_one_write, a_div_gap, a_release_reserved
+     - abc bmc3
+     - depth 6
+     - 71 s
+   * - iq lend (outside CI)
+     - rks_iq
+     - a_alu_lend_run, a_alu2_lend_once, quiet
+     - abc bmc3
+     - fails at step 7 (known issue)
+     - 145 s
+   * - iq short (outside CI)
+     - rks_iq
+     - a_ready_wait_short, quiet
+     - abc bmc3
+     - fails at step 10 (R8-5)
+     - 141 s
+   * - iq mul (outside CI)
+     - rks_iq
+     - a_ready_wait_mul, quiet
+     - abc bmc3
+     - depth 22
+     - not run on this revision
+   * - iq wait (outside CI)
+     - rks_iq
+     - a_ready_wait_alu, a_ready_wait_short, a_ready_wait_mul,
+       a_ready_wait_div, a_ready_wait_load, quiet
+     - abc bmc3
+     - fails at step 7 (known issue)
+     - 90 s
+   * - replay bmc
+     - rks_iq, rks_replay
+     - a_replay_once
+     - abc bmc3
+     - depth 12
+     - 42 s
 
 Run times are wall-clock seconds of one run of ``make formal JOBS=2`` with
 the CI tasks above, on a shared eight-core machine under a load average of

@@ -42,7 +42,7 @@ else
     "ckpt prove"
     "ckpt bmc"
     "ckpt cover"
-    "iq cover" "iq bmc" "replay cover" "iq prove"
+    "iq cover" "iq bmc" "replay cover" "iq prove" "replay bmc"
   )
 fi
 
