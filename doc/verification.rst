@@ -2132,9 +2132,10 @@ entry up to depth 12. That bound ends before the earliest cycle in which a
 second cancel could come: a load written at DS in the first cycle after reset
 is selected in cycle 2, its consumer is returned to waiting in cycle 10 and
 is selected again in cycle 12 at the earliest, so a second cancel needs
-cycle 13. Step 12 did not finish in 15 minutes, with ``abc bmc3`` or with
-smtbmc and Yices, in the full task or in the narrow one, and PDR on the
-narrow task ran for 17 minutes without converging. The job is therefore only
+cycle 13. Step 12 did not finish: ``abc bmc3`` was stopped after 9 minutes
+on it in the bmc task and after 14 minutes in the narrow task, smtbmc with
+Yices after 4 minutes in the narrow task, and PDR on the narrow task after 15
+minutes without converging. The job is therefore only
 a bounded check that does not reach the case, and ``c_replay_again`` stays a
 known miss without an exclusion. An earlier version of the harness without
 the scoreboard model let two uops name the same destination and reached the
