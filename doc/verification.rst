@@ -2098,7 +2098,9 @@ Expected, by the lent-port bound of the microarchitecture document: T is
 selected by *d* + 3, after at most two pass-overs in a row. Seen: three
 pass-overs, select in *d* + 4. A port is held only after a cycle in which it
 selects nothing, so a younger uop that fits in the first pass-over cycle
-postpones the hold by a cycle. iq wait fails on the same case through
+postpones the hold by a cycle. The case does not need ALU2 as a victim, so it
+stays under a rule that never lends ALU2's busy ports, and the bound of two
+needs the hold to start after the first pass-over whatever the port selects. iq wait fails on the same case through
 a_ready_wait_alu (three cycles against the bound of two), and iq short fails
 at step 10 on an ALU2 uop that is lent its port twice and then refused its
 write slot by three multiplies (R8-5).
