@@ -79,7 +79,6 @@ module rks_iq_formal
   logic   [NUM_IQ-1:0][IQ_CNT_W:0] occ_q = '0;
   logic   [NUM_IQ-1:0][IQ_CNT_W:0] reserve;
   logic   [NUM_IQ-1:0][IQ_CNT_W:0] released;
-  logic   [NUM_IQ-1:0]             queue_empty;
   logic                            release_ok;
   ldvec_t                          busy_q = '0;
 
@@ -98,7 +97,6 @@ module rks_iq_formal
       for (int t = 0; t < NUM_THREADS; t++) begin
         released[q] = released[q] + iq_release[q][t];
       end
-      queue_empty[q] = (occ_q[q] == released[q]);
     end
     release_ok = 1'b1;
     for (int q = 0; q < NUM_IQ; q++) begin
@@ -117,9 +115,9 @@ module rks_iq_formal
   // ---------------------------------------------------------------------------
   // Tracked uop
   // ---------------------------------------------------------------------------
-  // One uop written at DS with every source ready and no load dependency,
-  // into a queue that holds no older entry, so that it is its port's oldest
-  // requesting part from its first request on
+  // One uop written at DS with every source ready and no load dependency.
+  // Its waits are counted only once every entry that was in its queue at its
+  // DS cycle has left, so that it is its port's oldest part from then on.
   logic chosen_q = 1'b0;
   logic pend_q = 1'b0;
   tid_t t_tid_q;
@@ -150,7 +148,6 @@ module rks_iq_formal
       UC_STORE: ok = ok && (ds_uop_i[k].port == PORT_STORE);
       default:  ok = 1'b0;
     endcase
-    ok = ok && queue_empty[queue_of(ds_uop_i[k].port)];
     for (int j = 0; j < k; j++) begin
       if (ds_uop_i[j].valid && (ds_uop_i[j].uclass != UC_NOP) && (queue_of(
               ds_uop_i[j].port
@@ -184,8 +181,21 @@ module rks_iq_formal
     endcase
   end
 
-  assign pass   = req_q && !seen;
-  assign no_req = live_q && !req_q;
+  logic [IQ_SIZE-1:0] queue_valid    [NUM_IQ];
+  logic [IQ_SIZE-1:0] older_q = '0;
+  logic [IQ_SIZE-1:0] t_queue_valid;
+  logic               alone;
+  logic               alone_q = 1'b0;
+
+  assign queue_valid[IQ_INT0] = u_iq.u_int0.valid_q;
+  assign queue_valid[IQ_INT1] = u_iq.u_int1.valid_q;
+  assign queue_valid[IQ_MEM]  = u_iq.u_mem.valid_q;
+  assign t_queue_valid        = queue_valid[queue_of(t_port_q)];
+  assign alone                = (older_q & t_queue_valid) == '0;
+
+  // A cycle in which an older entry is still queued is not counted
+  assign pass                 = req_q && !seen && alone_q;
+  assign no_req               = live_q && !req_q;
 
   always_ff @(posedge clk_i) begin
     if (choose) begin
@@ -199,8 +209,14 @@ module rks_iq_formal
     end else if (seen) begin
       pend_q <= 1'b0;
     end
+    if (choose) begin
+      older_q <= queue_valid[queue_of(ds_uop_i[track_slot_i].port)];
+    end else begin
+      older_q <= older_q & t_queue_valid;
+    end
     req_q      <= live && gate;
     live_q     <= live;
+    alone_q    <= alone;
     held_one_q <= &u_iq.u_read.hold_q[LEND_VICTIMS-1:0];
     held_two_q <= held_one_q;
   end
@@ -250,7 +266,7 @@ module rks_iq_formal
     // Cycles in a row in which the part is ready and not selected. A load
     // counts only cycles with fill_pending_i low, and the held decisions are
     // left out for it as above.
-    if (live_q && !seen) begin
+    if (live_q && !seen && alone_q) begin
       if ((t_port_q == PORT_LOAD) && !req_q) begin
         ready_wait_q <= '0;
       end else if (((t_port_q != PORT_LOAD) || !held_two_q) && (ready_wait_q != '1)) begin
