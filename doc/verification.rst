@@ -2019,15 +2019,19 @@ load port. The harness models the neighbors from the interface rules only:
 - Squashes, ROB heads, wakeup tags and ``fill_pending_i`` are free.
 
 The bounds are checked on one tracked part, chosen by a free input among the
-uops written at DS with every source ready and no load dependency, into a
-queue that holds no older entry, and never squashed. It is therefore its
-port's oldest ready part from its first cycle on, and it is never cancelled.
-A store is tracked by its address part. The harness sees the select of the
-tracked part in the issue register one cycle later. Two internal signals are
-read, because the bounds are stated in terms of them: the single-cycle write
-slot gate of ALU2 (``alu2_free[0]``), which tells whether an ALU2 uop
-requests, and ``hold_q`` of ``rks_iq_read``, for the decisions in which the
-ports that may lend busy ports are all held.
+uops written at DS with every source ready and no load dependency, and never
+squashed, so it is never cancelled either. Its waits are counted only from
+the first cycle in which every entry that was in its queue at its DS cycle
+has left. From then on it is its port's oldest part, and a cycle in which it
+is not selected is a cycle that the bounds count. A store is tracked by its
+address part. The harness sees the select of the tracked part in the issue
+register one cycle later. Three internal signals are read, because the
+bounds are stated in terms of them: the entry valid bits of each queue
+(``valid_q``), the single-cycle write slot gate of ALU2 (``alu2_free[0]``),
+which tells whether an ALU2 uop requests, and ``hold_q`` of
+``rks_iq_read``, for the decisions in which the ports that may lend busy
+ports are all held. An older entry that is not ready holds the count back
+as well, so a wait behind such an entry is not checked.
 
 .. list-table::
    :header-rows: 1
