@@ -2252,13 +2252,13 @@ depth.
      - a_fill_gap
      - abc pdr
      - proved
-     - 61 s
+     - 92 s
    * - iq bmc
      - rks_iq
      - a_mem_wait_run, a_alu2_one_write, a_div_gap, a_release_reserved
      - abc bmc3
      - depth 6
-     - 71 s
+     - 166 s
    * - iq lend (outside CI)
      - rks_iq
      - a_alu_lend_run, a_alu2_lend_once, quiet
@@ -2289,7 +2289,14 @@ depth.
      - a_replay_once
      - abc bmc3
      - depth 12
-     - 42 s
+     - 96 s
+
+The iq and replay rows come from one run of these five CI tasks at two jobs
+on the same shared machine. It passed in about 9 minutes. iq cover reached
+its seven cover points by step 8 in 333 s and replay cover its two by step 11
+in 149 s. ``formal/run.sh`` prints only the first five reached points of a
+cover task, because SymbiYosys's summary lists five traces and counts the
+rest. The deep iq rows are runs of one task by hand.
 
 Run times are wall-clock seconds of one run of ``make formal JOBS=2`` with
 the CI tasks above, on a shared eight-core machine under a load average of
