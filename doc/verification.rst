@@ -2110,6 +2110,158 @@ the committed maps at reset must first be freed by a commit, so they need
 the longest traces. Because the marks stay set, the task skips the first
 steps and checks every point from its skip depth on.
 
+Issue queue job
+~~~~~~~~~~~~~~~
+
+``formal/rks_iq_formal.sv`` instantiates rks_iq alone and checks the wait
+bounds of the microarchitecture document (section Shared ports and wait
+bounds), the one-result rule of ALU2's write port and the fill gap of the
+load port. The harness models the neighbors from the interface rules only:
+
+- DS writes one group of one thread from slot 0, with integer registers, each
+  class on its own port (plain ALU uops on any ALU port, branches, jumps, CSR
+  and system uops on ALU0, multiplies and divides on ALU2, loads and AMOs on
+  the load port, stores on the store port). CSR, system uops and AMOs are
+  serializing.
+- Admission reserves a queue entry for every uop with a queue, dropped uops
+  included, and gets it back through ``iq_release_o``. The harness counts the
+  reservations of each queue and never lets them pass ``IQ_SIZE``.
+- A source read at DS carries only shadow slots allocated in an earlier cycle
+  and not yet cleared or cancelled. rks_replay offers only a free slot and
+  clears or cancels only busy slots, never both at once. Late wakeups carry no
+  load dependency.
+- Squashes, ROB heads, wakeup tags and ``fill_pending_i`` are free.
+
+The bounds are checked on one tracked part, chosen by a free input among the
+uops written at DS with every source ready and no load dependency, and never
+squashed, so it is never cancelled either. Its waits are counted only from
+the first cycle in which every entry that was in its queue at its DS cycle
+has left. From then on it is its port's oldest part, and a cycle in which it
+is not selected is a cycle that the bounds count. A store is tracked by its
+address part. The harness sees the select of the tracked part in the issue
+register one cycle later. Three internal signals are read, because the
+bounds are stated in terms of them: the entry valid bits of each queue
+(``valid_q``), the single-cycle write slot gate of ALU2 (``alu2_free[0]``),
+which tells whether an ALU2 uop requests, and ``hold_q`` of
+``rks_iq_read``, for the decisions in which the ports that may lend busy
+ports are all held. An older entry that is not ready holds the count back
+as well, so a wait behind such an entry is not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - a_ready_wait_alu, a_ready_wait_short, a_ready_wait_mul,
+       a_ready_wait_div, a_ready_wait_load
+     - The tracked part is not selected in at most 2 cycles in a row on ALU0
+       or ALU1, 4 as a single-cycle ALU2 uop, 12 as a multiply,
+       ``DIV_LATENCY`` − 1 as a divide and ``RR_REFUSE_MAX`` (2 in the formal
+       build) as a load, counting for a load only cycles with
+       ``fill_pending_i`` low and leaving out held decisions.
+   * - a_alu_lend_run, a_alu2_lend_once
+     - An ALU uop that requests and is not selected, so it needed a lent
+       read port, is passed over at most two cycles in a row, and an ALU2 uop
+       at most once.
+   * - a_mem_wait_run
+     - A load or store address part that requests is passed over at most
+       ``RR_REFUSE_MAX`` cycles in a row, apart from held decisions.
+   * - a_alu2_one_write
+     - No two uops in ALU2's issue register reach its WB flop in the same
+       cycle (single-cycle uops 3, multiplies 5 and divides 68 cycles after
+       their select).
+   * - a_div_gap
+     - Two divides in ALU2's issue register are at least ``DIV_LATENCY``
+       cycles apart.
+   * - a_fill_gap
+     - No load or AMO is selected in a cycle with ``fill_pending_i`` high.
+   * - a_release_reserved
+     - No queue releases more entries than DS reserved in it.
+
+The harness reads rks_iq without ``RKS_SBY``, so the unit's own
+``RKS_ASSERT_INV`` checks are not part of this job. ``read_slang`` does not
+take the ``$onehot0`` of ``rks_iq_age`` and ``rks_replay``. Those checks run
+in the simulations. The harness properties are immediate assertions and run
+in no simulation. The RTL states the same rules as ``a_alu_lend_wait_bounded``,
+``a_read_port_wait_bounded``, ``a_alu2_slot_once``, ``a_alu2_one_result`` and
+``a_no_load_in_fill_gap``, which run as concurrent assertions in every
+Verilator test.
+
+The lend and wait tasks hold squashes, clears, cancels, shadow offers, late
+wakeups and ``fill_pending_i`` idle, which keeps the solver fast and a
+counterexample short. The bmc task lets them all run, at a smaller depth.
+FP port 1 and the FP divider exist only in the full build, which is too
+large for this job, so their bounds are not checked here.
+
+The lend task fails on this revision with a short case. Cycles are counted
+from the DS cycle *d* of the tracked uop T, a plain ALU uop of thread 0 on
+ALU1 whose two sources are ready in the register file, so it needs integer
+read ports 2 and 3. In *d* − 1, DS writes an AMO with two register sources on
+the load port and a store, which keep the load port's demand at two ports.
+In *d*, DS writes T and, younger, an ALU1 uop Y1 with one register source
+(port 2). In *d* + 1, DS writes an ALU1 uop Y2 with no register source.
+
+- *d* + 1: ports 1, 3 and 5 are lent, from the decision of *d*, which did not
+  count T. T needs port 3 and is passed over. ALU1 selects Y1, so ALU1 is
+  not held.
+- *d* + 2: ports 0 and 2 are lent, ALU1 being the victim of the decision of
+  *d* + 1. ALU0 and ALU2 are held. T is passed over again, and ALU1 selects
+  Y2, so ALU1 is still not held.
+- *d* + 3: port 2 is lent again, because ALU1 was the only unheld port in the
+  decision of *d* + 2. T is passed over a third time, and ALU1 selects
+  nothing, so it is held from *d* + 4.
+- *d* + 4: T is selected.
+
+Expected, by the lent-port bound of the microarchitecture document: T is
+selected by *d* + 3, after at most two pass-overs in a row. Seen: three
+pass-overs, select in *d* + 4. A port is held only after a cycle in which it
+selects nothing, so a younger uop that fits in the first pass-over cycle
+postpones the hold by a cycle. The case does not need ALU2 as a victim, so it
+stays under a rule that never lends ALU2's busy ports, and the bound of two
+needs the hold to start after the first pass-over whatever the port selects. iq wait fails on the same case through
+a_ready_wait_alu (three cycles against the bound of two), and iq short fails
+at step 10 on an ALU2 uop that is lent its port twice and then refused its
+write slot by three multiplies (R8-5).
+
+Replay job
+~~~~~~~~~~
+
+``formal/rks_replay_formal.sv`` connects rks_iq and rks_replay as
+``rks_top`` does and asks whether a queue entry that a miss cancel returned
+to waiting can be cancelled again before it is written anew, the event of
+the cover property ``c_replay_again``. The harness rebuilds that cover's
+flag from the queues' per-entry replay views and write vectors.
+
+The LSU and rks_prf are modeled. A load in the issue register is answered
+six cycles later with a hit or a miss of the solver's choice, and a load that
+a squash kills may still be answered in the cycle after the squash, never
+later. Up to four misses wait for their fill, which takes a cycle with no
+hit or miss due and wakes the load's consumers one cycle later, without a
+load dependency. A scoreboard kept as rks_prf keeps it gives the ready bit
+and load-dependency vector of each source at DS. It records every wakeup at
+the end of its cycle, applies the cycle's clear and cancel masks, and clears
+the destinations written at DS. Uops are plain ALU uops, multiplies and loads
+with no older store, on registers 0 to 15 of the physical file. A register is
+a destination at most once and is never read before its producer is written,
+so every wakeup of a register comes from its own producer. The narrow task
+also keeps one thread, plain ALU uops and loads, and no squash.
+
+The cover task reaches the first replay at step 10 and a replay beside an
+entry already marked at step 11. replay bmc finds no second cancel of an
+entry up to depth 12. That bound ends before the earliest cycle in which a
+second cancel could come: a load written at DS in the first cycle after reset
+is selected in cycle 2, its consumer is returned to waiting in cycle 10 and
+is selected again in cycle 12 at the earliest, so a second cancel needs
+cycle 13. Step 12 did not finish: ``abc bmc3`` was stopped after 9 minutes
+on it in the bmc task and after 14 minutes in the narrow task, smtbmc with
+Yices after 4 minutes in the narrow task, and PDR on the narrow task after 15
+minutes without converging. The job is therefore only
+a bounded check that does not reach the case, and ``c_replay_again`` stays a
+known miss without an exclusion. An earlier version of the harness without
+the scoreboard model let two uops name the same destination and reached the
+event at step 12. That trace cannot occur in the block, because a source was
+woken a second time by another producer.
+
 Jobs and results
 ~~~~~~~~~~~~~~~~
 
@@ -2117,6 +2269,11 @@ Jobs and results
 ``make formal-deep`` runs owner deep, owner reuse and progress bmc. CI checks
 the same properties in progress short and owner bmc, at a shorter window and
 a smaller depth, without the per-register checker.
+
+``make formal-deep`` runs progress bmc, owner deep and the iq lend, short,
+mul and wait tasks. CI checks the same
+properties in progress short and owner bmc, at a shorter window and a smaller
+depth.
 
 .. list-table::
    :header-rows: 1
@@ -2216,6 +2373,56 @@ a smaller depth, without the per-register checker.
      - abc bmc3
      - depth 7
      - 206 s
+   * - iq prove
+     - rks_iq
+     - a_fill_gap
+     - abc pdr
+     - proved
+     - 92 s
+   * - iq bmc
+     - rks_iq
+     - a_mem_wait_run, a_alu2_one_write, a_div_gap, a_release_reserved
+     - abc bmc3
+     - depth 6
+     - 166 s
+   * - iq lend (outside CI)
+     - rks_iq
+     - a_alu_lend_run, a_alu2_lend_once, quiet
+     - abc bmc3
+     - fails at step 7 (known issue)
+     - 145 s
+   * - iq short (outside CI)
+     - rks_iq
+     - a_ready_wait_short, quiet
+     - abc bmc3
+     - fails at step 10 (R8-5)
+     - 141 s
+   * - iq mul (outside CI)
+     - rks_iq
+     - a_ready_wait_mul, quiet
+     - abc bmc3
+     - depth 22
+     - not run on this revision
+   * - iq wait (outside CI)
+     - rks_iq
+     - a_ready_wait_alu, a_ready_wait_short, a_ready_wait_mul,
+       a_ready_wait_div, a_ready_wait_load, quiet
+     - abc bmc3
+     - fails at step 7 (known issue)
+     - 90 s
+   * - replay bmc
+     - rks_iq, rks_replay
+     - a_replay_once
+     - abc bmc3
+     - depth 12
+     - 96 s
+
+The iq and replay rows come from one run of these five CI tasks at two jobs
+on the same shared machine. It passed in about 9 minutes. iq cover reached
+its seven cover points by step 8 in 333 s and replay cover its two by step 11
+in 149 s. ``formal/run.sh`` prints only the first five reached points of a
+cover task, because SymbiYosys's summary lists five traces and counts the
+rest. The deep iq rows are runs of one task by hand.
 
 Run times are wall-clock seconds of one run of ``make formal JOBS=2`` with
 the CI tasks above, on a shared eight-core machine under a load average of

@@ -24,6 +24,7 @@ if [ "${FORMAL_SET:-ci}" = deep ]; then
     "owner deep"
     "owner reuse"
     "progress bmc"
+    "iq lend" "iq short" "iq mul" "iq wait"
   )
 else
   jobs=(
@@ -42,6 +43,7 @@ else
     "ckpt prove"
     "ckpt bmc"
     "ckpt cover"
+    "iq cover" "iq bmc" "replay cover" "iq prove" "replay bmc"
   )
 fi
 
