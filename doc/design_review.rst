@@ -919,7 +919,19 @@ change that followed it.
        and on a miss, and random traffic against the unit model),
        rks_replay unit test, top-level replay tests, assertions
        ``a_resolving_slot_resolves`` and ``a_wake_vec_cleared``. Unit
-       synthesis of rks_iq: FULL_FIGURES. Management build: flop to flop
-       +451.4 ps (before +303.0 ps), from ``ld_cancel_i`` −180.7 ps into
-       the release counts (before −824.4 ps into the vectors), worst path to
-       ``wakeup_o`` from flops −215.4 ps (before −182.8 ps). LINKED_FIGURES
+       synthesis of rks_iq at full size: flop to flop +274.7 ps (before
+       +203.0 ps), from ``ld_cancel_i`` −276.7 ps and from ``ld_clear_i``
+       −326.1 ps into the vectors against the input budget (before
+       −867.3 ps and −840.4 ps), and from flops to ``wakeup_o`` −419.2 ps
+       (before −250.5 ps), because the ALU2 payload mux of the INT1 part is
+       mapped deeper. Management build: flop to flop +451.4 ps (before
+       +303.0 ps), from ``ld_cancel_i`` −180.7 ps into the release counts
+       (before −824.4 ps into the vectors), from flops to ``wakeup_o``
+       −215.4 ps (before −182.8 ps). rks_replay alone: +733.3 ps (before
+       +739.1 ps). Linked with the other units' netlists from a
+       ``make synth`` of the revision before the change, the full build
+       meets setup by 89.5 ps. Its ten worst
+       paths run from the squash register of rks_rob into the rename
+       buffers of rks_rename, and none passes through rks_iq or rks_replay,
+       so the 250 ps allowance is still not met. The management build was
+       not linked

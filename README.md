@@ -360,6 +360,12 @@ in `doc/verification.rst`.
   multiplies for a cycle after a refused single-cycle uop bounded that wait,
   but broke the bound of two pass-overs of an ALU uop for a lent read port
   (`a_alu_lend_wait_bounded` fired in `walk_mispredicts`), and was taken out.
+- The linked full build meets setup by 89.5 ps with the rks_iq and
+  rks_replay of review finding R10-1 and the other units' netlists of the
+  revision before it, short of the 250 ps allowance for wire delay. Its ten
+  worst paths run from the squash register of rks_rob into the rename
+  buffers of rks_rename, and none passes through rks_iq or rks_replay. The
+  management build was not linked with the new netlists.
 - The replay models of `make model` do not cover review finding R10-1. They
   still keep the load masks in the select, so a select dropped in its load's
   resolution cycle and the wakeup it does not send are checked only by the
