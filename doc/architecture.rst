@@ -1024,8 +1024,8 @@ and its FP needs no more than those in ``loan_fp_q``. A part that needs no
 port fits always. An ALU uop is selected only if it needs neither of its
 port's integer read ports that ``lent_q`` marks. The fit is a gate on each
 entry's request in front of the age-matrix select, and the select is the
-grant, so no part is refused its ports after it. Counting only the sources that need an
-integer port, in the order source 1, 2, 3, the k-th such source of a selected
+grant, so no part is refused its ports after it. Counting only the sources
+that need an integer port, in the order source 1, 2, 3, the k-th such source of a selected
 part reads the k-th lowest integer port of its loan, and FP sources likewise. A lent port that the selected part does not read, or a
 loan to a port that selects nothing, stays idle for that cycle.
 
@@ -1141,9 +1141,9 @@ A load, store or FP part issues only with an empty load-dependency vector. A
 part selected in the resolution cycle of its last bit and dropped there on a
 miss leaves its lent ports idle, like a killed part, and requests again once
 the fill wakes its source. An ALU uop issued inside a load shadow has read its
-own ports, so a cancel that returns it to waiting changes no loan. It requests again as a new requester and is counted
-from the next decision on. A squash in *n* kills the parts of its thread at the
-edge. A loan made for *n* from a part that is killed in *n* is still used by its
+own ports, so a cancel that returns it to waiting changes no loan. It
+requests again as a new requester and is counted from the next decision
+on. A squash in *n* kills the parts of its thread at the edge. A loan made for *n* from a part that is killed in *n* is still used by its
 port's oldest fitting part, possibly the killed one, which the issue register
 drops, and the decision in *n* leaves killed parts out.
 
