@@ -162,9 +162,9 @@ Only one divide is in flight. rks_iq keeps the divider busy for the whole
 latency, also after a squash of the divide.
 
 A multiply selected in *n* claims the WB cycle that a single-cycle uop
-selected in *n* + 2 needs, so three dependent multiply chains, each selecting
-every third cycle, can take every cycle a single-cycle ALU2 uop needs. That
-uop then waits until the chains end (Design review, R8-5, open).
+selected in *n* + 2 needs. The rule that keeps multiplies from taking every
+such cycle, and the wait bound of every kind of uop, are given in `Shared
+ports and wait bounds`_.
 
 .. list-table:: Memory and FP ports
    :header-rows: 1
@@ -983,10 +983,13 @@ these registers:
    * - ``hold_q[a]``
      - ALU port *a* lends neither of its integer read ports, because a uop of
        it needed a lent port and the port has selected nothing since
+   * - ``short_wait_q``
+     - A single-cycle ALU2 uop waited in *n* − 1. ALU2 lends neither of its
+       ports, and INT1 selects no multiply
    * - ``first_q``
      - Round-robin pointer over the borrowing ports, reset to the load port
    * - ``victim_q``
-     - Round-robin pointer over the ALU ports whose busy ports may be lent,
+     - Round-robin pointer over ALU0 and ALU1, whose busy ports may be lent,
        reset to ALU1
 
 A part of a borrowing port requests in *n* as before, and it is selected only
@@ -1018,7 +1021,8 @@ ALU, multiply, divide or load wakeup made it ready in *n* − 2:
 nothing while a requesting uop of it needs a port that ``lent_q`` marks. It
 stays set until ALU port *a* selects a uop or has no ready uop that needs a
 port. An integer read port is
-free for the decision when it is neither busy nor owned by a held ALU port.
+free for the decision when it is neither busy nor owned by a held ALU port,
+and ALU2 counts as held while ``short_wait_q`` is set.
 
 Every borrowing port's loan is formed at once, not one port after another:
 
@@ -1031,10 +1035,10 @@ Every borrowing port's loan is formed at once, not one port after another:
    if *s* + *d* is no more than the number of free ports, and no integer port
    otherwise.
 #. If the first port's integer demand exceeds the free ports, it gets every
-   free port and the ports it still misses from the busy ports of one ALU
-   port, port 2k before 2k + 1. That ALU port is ``victim_q``, or the next one
-   after it that is not held. ``victim_q`` then moves to the ALU port after
-   the one lent. If all three ALU ports are held, no busy port is lent.
+   free port and the ports it still misses from the busy ports of ALU0 or
+   ALU1, port 2k before 2k + 1. That ALU port is ``victim_q``, or the other
+   one if ``victim_q`` is held. ``victim_q`` then moves to the other one. If
+   both are held, no busy port is lent. The busy ports of ALU2 are never lent.
 #. FP ports are given in the same way over FP ports 0 to 3. A port whose FP
    demand is *d* and whose higher-ranked ports have a total FP demand of *s*
    gets FP ports *s* to *s* + *d* − 1 if *s* + *d* is at most 4, and no FP
@@ -1061,7 +1065,7 @@ hold nothing else and ``first_q`` points at the load port.
   three borrowing parts are passed over.
 - The decision in *d* + 1 sees all six integer ports busy and a demand of one
   integer port at the load, store and FP1 ports. The load port ranks first
-  and gets port 2 (``victim_q`` at ALU1, which then moves to ALU2). No free
+  and gets port 2 (``victim_q`` at ALU1, which then moves to ALU0). No free
   port is left for the store and FP1 ports.
 - In *d* + 2 the load is selected and reads port 2. The decision in *d* + 2
   sees no busy port. The store port ranks first and gets port 3, FP1 gets
@@ -1075,39 +1079,6 @@ Its ports 2 and 3 are busy in the decision of *d* + 2, so the store port gets
 port 5 instead, FP1 gets port 1 and the load port gets port 4, and the ALU uop
 is selected in *d* + 3.
 
-The wait of a borrowing part is bounded. Call a part passed over in a cycle
-in which it is its port's oldest requesting part apart from the read-port gate
-but is not selected. A passed-over part is ready and has a non-zero need, so
-its port has a non-zero demand in every following decision while the part is
-waiting, and ``first_q`` ranks each borrowing port with a demand first at
-least once in every (borrowing ports) decisions. The first port gets every
-port it needs unless all three ALU ports are held. A part is therefore passed
-over at most ``RR_REFUSE_MAX`` = (borrowing ports) cycles in a row, 4 in the
-full build and 2 in the management build, apart from decisions in which all
-three ALU ports are held. The count ends in any cycle in which the part is not
-passed over: it does not request (fill pending, write slot taken, squash), or
-an older part of its port requests. The bound therefore covers the wait for
-read ports only, not the wait behind older parts or behind the gates.
-rks_iq_queue counts this for every part and checks it with the assertion
-``a_read_port_wait_bounded``, and the rks_iq testbench counts it for every
-part.
-
-The wait of an ALU uop for a lent port is bounded too. A ready uop makes its
-ports busy whether or not it requests, and busy ports are lent only to the
-first borrowing port, from one ALU port, when fewer than two integer ports
-are free. A uop is passed over first either because it became ready after the
-decision, or because its ALU port was the victim. Its ALU port is then held
-from the next cycle on and lends nothing from the decision of that cycle
-until the port selects. The loan of the cycle after the first pass-over was
-decided before the hold, so it can lend the port once more as the victim.
-A uop that keeps requesting is therefore passed over at most two cycles in a
-row, and a uop that requests only in some cycles (ALU2 write slot taken) is
-passed over at most twice before it is selected. rks_iq_queue checks the
-first bound with the assertion ``a_alu_lend_wait_bounded``. A dependent ALU
-uop is selected in the cycle after its producer whenever it does not need a
-lent port, so back-to-back wakeup is kept. Its source from the producer is on
-the bypass and never needs a port.
-
 A load, store or FP part is never cancelled after its select, because these
 ports only select parts with empty load-dependency vectors. An ALU uop issued
 inside a load shadow has read its own ports, so a cancel that returns it to
@@ -1120,6 +1091,207 @@ drops, and the decision in *n* leaves killed parts out.
 An entry whose part is selected leaves the queue if that was its last part
 and it is not held in a load shadow. The queues count the entries that leave
 per thread, and rks_iq registers the counts as ``iq_release_o``.
+
+Shared ports and wait bounds
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Besides the read ports, five resources are shared by parts that different
+selects or queues choose. rks_iq claims each one at select, and a part whose
+claim would fail does not request:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 42 38
+
+   * - Resource
+     - Claimed by a part selected in *n*
+     - The part does not request in *t* while
+   * - ALU2 write port
+     - Cycle *n* + 3 for a single-cycle uop, *n* + 5 for a multiply,
+       *n* + 68 for a divide
+     - its cycle is claimed, or it is a multiply and ``short_wait_q`` is set
+   * - Divider
+     - Cycles *n* to *n* + ``DIV_LATENCY`` − 1, also after a squash
+     - it is a divide and the divider is busy
+   * - FP port 1 result path
+     - Cycle *n* + 5 for a 2-cycle operation, *n* + 23 for a divide or
+       square root
+     - its cycle is claimed
+   * - FP divider
+     - Cycles *n* to *n* + ``FPDIV_LATENCY`` − 1, also after a squash
+     - it is a divide or square root and the divider is busy
+   * - LSU result port
+     - Cycle *n* + 7 for a load. A fill takes a cycle that no load claimed
+     - ``fill_pending_i`` is high, applied to the load grant after the select
+
+A claim can refuse only a part selected later that needs the same cycle. A
+single-cycle ALU2 uop in *t* is refused by a multiply selected in *t* − 2 or a
+divide selected in *t* − 65, and a multiply in *t* only by a divide selected
+in *t* − 63. Nothing selected before a divide claims its cycle *n* + 68, so a
+divide waits only for the divider. On FP port 1 a 2-cycle operation in *t* is
+refused only by a divide or square root selected in *t* − 18, and a divide or
+square root waits only for the FP divider. Two divides are at least
+``DIV_LATENCY`` cycles apart, so in any ``DIV_LATENCY`` cycles a divide claim
+refuses a single-cycle uop in one cycle and a multiply in one cycle. FP port 1
+behaves the same way with ``FPDIV_LATENCY``.
+
+Multiplies selected in every cycle, for example three dependent chains that
+each select every third cycle, would claim every cycle that a single-cycle
+uop needs. One rule of INT1, tied to the read-port loans, prevents it:
+
+#. ``short_wait_q`` is set at the end of every cycle in which a single-cycle
+   ALU2 uop is ready and not killed, and INT1 selects no single-cycle uop. A
+   killed single-cycle uop that is selected counts as selected. Ready here
+   ignores the write slot and the read ports. While ``short_wait_q`` is set,
+   no multiply requests, and ALU2 counts as held in the loan decision, so it
+   lends neither of its ports. Divides are not held back.
+#. ALU2 is never the victim of a loan. Its ports are lent only when they are
+   free in the decision: no ready ALU2 uop needs them, ALU2 is not held and
+   ``short_wait_q`` is clear.
+
+An ALU2 uop can therefore find a read port lent only in the first cycle in
+which it is ready, because the decision of the cycle before did not count it.
+All single-cycle uops claim the cycle three after their select, so while the
+oldest ready single-cycle uop is refused its write slot, every other one is
+refused too.
+
+A worked case: chains A, B and C select multiplies in *c* − 2, *c* − 1 and *c*,
+and a single-cycle uop S of another thread is ready from *c* with both sources
+in the register file. The cycles *c* + 3 to *c* + 5 are claimed, so S does not
+request in *c* to *c* + 2. ``short_wait_q`` is set from *c* + 1, so the next
+multiplies of A, B and C, ready in *c* + 1 to *c* + 3, do not request. In
+*c* + 3 the cycle *c* + 6 is free and ALU2 lent no port for *c* + 3, so S is
+selected. ``short_wait_q`` clears in *c* + 4, and the three multiplies are
+selected in *c* + 4 to *c* + 6, oldest first. Every single-cycle uop that
+meets the chains moves them back by at most three cycles.
+
+- With a divide selected in *c* − 62 the cycle *c* + 6 is claimed as well, S
+  is refused in *c* + 3 too and is selected in *c* + 4. A divide selected
+  while S waits takes one cycle of INT1's select and claims a cycle 65 cycles
+  later.
+- If S became ready in *c* and the decision of *c* − 1 lent port 5, S does not
+  fit in *c*. From the decision of *c* its ports are busy, and ALU2 is never
+  a victim, so it fits from *c* + 1.
+- A squash that kills a chain in the middle drops its queued multiplies at
+  the edge. A killed multiply selected in the squash cycle keeps its claim,
+  which stays unused. A load-miss cancel of a multiply issued in a load
+  shadow returns it to waiting. Its first claim stays, and its reissue claims
+  again under the same rule.
+
+The wait of a part is bounded. The table gives, for each kind of part, the
+most cycles in a row in which the part is ready, no older part of its port is
+ready (killed parts included) and the part is not selected. Ready means that
+its sources are ready and not cancelled and that the ROB-head and
+store-address rules are met, ignoring the write slots, the dividers,
+``fill_pending_i`` and the read ports. A part behind older ready parts of its
+port waits for those first, and each of them is bounded in the same way. A
+cancel or squash that makes the part not ready ends the count, and the count
+starts again when the part is ready again. rks_iq_queue counts these cycles
+for the part A of every entry, and the assertion ``a_ready_wait_bounded``
+checks the bounds of the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Waiting part
+     - Full build
+     - Management build
+   * - ALU0 or ALU1 uop
+     - 2
+     - 2
+   * - ALU2 single-cycle uop
+     - 4
+     - 4
+   * - ALU2 multiply
+     - 12
+     - 12
+   * - ALU2 divide
+     - ``DIV_LATENCY`` − 1 = 65
+     - 65
+   * - Load, counting only cycles with ``fill_pending_i`` low (a cycle with
+       it high starts the count again)
+     - ``RR_REFUSE_MAX`` = 4
+     - 2
+   * - FP0 part
+     - ``RR_REFUSE_MAX`` = 4
+     - none
+   * - FP1 2-cycle operation
+     - 2 x ``RR_REFUSE_MAX`` = 8
+     - none
+   * - FP1 divide or square root
+     - ``FPDIV_LATENCY`` − 1 + ``RR_REFUSE_MAX`` = 23
+     - none
+
+Store parts are bounded by the pass-over count below instead, because a ready
+address part goes ahead of every older data part. The bounds follow from the
+rule above:
+
+- ALU0 and ALU1 uops have no gate but the read ports, and the lent-port bound
+  below allows two cycles.
+- Take the oldest ready single-cycle ALU2 uop S, ready from *c*. Its ports can
+  be lent only in *c*. If a younger single-cycle uop is selected in *c*,
+  because S did not fit, no multiply is selected in *c*, and S is selected in
+  *c* + 1 or *c* + 2. Otherwise ``short_wait_q`` is set from *c* + 1 until S is
+  selected, so only the multiplies of *c* − 2 to *c* and one divide claim can
+  refuse it, in *c* to *c* + 3. S is selected by *c* + 4.
+- In at most five cycles in a row a single-cycle ALU2 uop is ready and INT1
+  selects none. From the second such cycle no multiply is selected and from
+  the third ALU2 lends no port, so only the multiplies of the first three
+  cycles, one divide claim and one divide selected ahead of the oldest waiting
+  uop stop it. ``short_wait_q`` is therefore set for at most five cycles in a
+  row, and the cycle after such a run has it clear.
+- Take the oldest ready multiply M, ready from *c*, with no older ready ALU2
+  uop. In a cycle after *c* with ``short_wait_q`` clear it is selected, unless
+  a divide claimed its cycle, which happens once. Its ports are lent only in
+  *c*. So it is not selected in at most *c*, one run of ``short_wait_q``, the
+  claimed cycle and a second run, 1 + 5 + 1 + 5 = 12 cycles.
+- A divide, with no older ready ALU2 uop, requests in every cycle in which
+  the divider is free, and the divider is free at the latest
+  ``DIV_LATENCY`` − 1 cycles after it became ready.
+- A ready borrowing part adds its demand to every decision, whatever its
+  gates, and ``first_q`` ranks its port first in one of any ``RR_REFUSE_MAX``
+  decisions in a row. The first port gets its whole demand, so a part ready
+  from *c* holds a loan that fits in one of *c* + 1 to *c* + ``RR_REFUSE_MAX``.
+  A gate that stops it in that cycle costs another ``RR_REFUSE_MAX`` cycles:
+  the claim of an FP divide does so once, the FP divider is free at the latest
+  ``FPDIV_LATENCY`` − 1 cycles after *c*, and a load counts only cycles with
+  ``fill_pending_i`` low. The block cannot bound how long the LSU keeps
+  ``fill_pending_i`` high, and no load is selected while it is.
+
+The first port gets its whole demand unless it needs busy ports while ALU0
+and ALU1 are both held, and each of those holds lasts only until its port
+selects. The bounds of the borrowing parts hold apart from such decisions.
+
+The wait of a borrowing part for read ports alone is bounded too. Call a part
+passed over in a cycle in which it is its port's oldest requesting part apart
+from the read-port gate but is not selected. A passed-over part is ready and
+has a non-zero need, so its port has a non-zero demand in every following
+decision while the part is waiting, and ``first_q`` ranks each borrowing port
+with a demand first at least once in every (borrowing ports) decisions. A part
+is therefore passed over at most ``RR_REFUSE_MAX`` = (borrowing ports) cycles
+in a row, 4 in the full build and 2 in the management build, apart from
+decisions in which ALU0 and ALU1 are both held. The count ends in any cycle in
+which the part is not passed over: it does not request (fill pending, write
+slot taken, squash), or an older part of its port requests. rks_iq_queue
+counts this for every part and checks it with the assertion
+``a_read_port_wait_bounded``, and the rks_iq testbench counts it for every
+part.
+
+The wait of an ALU uop for a lent port is bounded in the same way. A ready uop
+makes its ports busy whether or not it requests, and busy ports are lent only
+to the first borrowing port, from ALU0 or ALU1, when fewer integer ports are
+free than that port needs. A uop is passed over first either because it
+became ready after the decision, or because its ALU port was the victim. Its
+ALU port is then held from the next cycle on and lends nothing from the
+decision of that cycle until the port selects. The loan of the cycle after
+the first pass-over was decided before the hold, so it can lend the port once
+more as the victim. A uop is therefore passed over at most two cycles in a
+row, and an ALU2 uop at most once. rks_iq_queue checks this with the assertion
+``a_alu_lend_wait_bounded``. A dependent ALU uop is selected in the cycle
+after its producer whenever it does not need a lent port, so back-to-back
+wakeup is kept. Its source from the producer is on the bypass and never needs
+a port.
 
 Load-hit speculation (rks_replay)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
