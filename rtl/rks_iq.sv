@@ -51,16 +51,22 @@ module rks_iq
   logic     [      NUM_IQ-1:0]                                    replay_again;
   logic     [             2:0]                                    alu2_free;
   logic     [             1:0]                                    fp1_free;
+  // Only INT1 holds single-cycle ALU2 uops
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [      NUM_IQ-1:0]                                    short_wait;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read-port loans, and the demand for the next cycle's, by issue port. The
   // ALU ports have no demand and the borrowing ports no busy ports.
   logic     [   NUM_PORTS-1:0][             1:0]                  alu_lent;
   logic     [   NUM_PORTS-1:0][             1:0]                  loan_int;
   logic     [   NUM_PORTS-1:0][             1:0]                  loan_fp;
+  logic                                                           loan_short;
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [   NUM_PORTS-1:0][             1:0]                  dem_int;
   logic     [   NUM_PORTS-1:0][             1:0]                  dem_fp;
   logic     [   NUM_PORTS-1:0][             1:0]                  busy;
+  logic     [   NUM_PORTS-1:0][             1:0]                  idle;
   logic     [   NUM_PORTS-1:0]                                    alu_wait;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -169,6 +175,7 @@ module rks_iq
       .alu_lent_i    (alu_lent[PORT_ALU1:PORT_ALU0]),
       .loan_int_i    (loan_int[PORT_ALU1:PORT_ALU0]),
       .loan_fp_i     (loan_fp[PORT_ALU1:PORT_ALU0]),
+      .loan_short_i  (loan_short),
       .sel_valid_o   (sel_valid[PORT_ALU1:PORT_ALU0]),
       .sel_uop_o     (sel_uop[PORT_ALU1:PORT_ALU0]),
       .sel_kill_o    (sel_kill[PORT_ALU1:PORT_ALU0]),
@@ -177,6 +184,8 @@ module rks_iq
       .dem_fp_o      (dem_fp[PORT_ALU1:PORT_ALU0]),
       .busy_o        (busy[PORT_ALU1:PORT_ALU0]),
       .alu_wait_o    (alu_wait[PORT_ALU1:PORT_ALU0]),
+      .short_wait_o  (short_wait[IQ_INT0]),
+      .idle_o        (idle[PORT_ALU1:PORT_ALU0]),
       .freed_o       (freed[IQ_INT0]),
       .sel_leave_o   (sel_leave[IQ_INT0]),
       .shadow_vec_o  (shadow_vec[IQ_INT0]),
@@ -206,6 +215,7 @@ module rks_iq
       .alu_lent_i    (alu_lent[PORT_ALU2]),
       .loan_int_i    (loan_int[PORT_ALU2]),
       .loan_fp_i     (loan_fp[PORT_ALU2]),
+      .loan_short_i  (loan_short),
       .sel_valid_o   (sel_valid[PORT_ALU2]),
       .sel_uop_o     (sel_uop[PORT_ALU2]),
       .sel_kill_o    (sel_kill[PORT_ALU2]),
@@ -214,6 +224,8 @@ module rks_iq
       .dem_fp_o      (dem_fp[PORT_ALU2]),
       .busy_o        (busy[PORT_ALU2]),
       .alu_wait_o    (alu_wait[PORT_ALU2]),
+      .short_wait_o  (short_wait[IQ_INT1]),
+      .idle_o        (idle[PORT_ALU2]),
       .freed_o       (freed[IQ_INT1]),
       .sel_leave_o   (sel_leave[IQ_INT1][0]),
       .shadow_vec_o  (shadow_vec[IQ_INT1]),
@@ -245,6 +257,7 @@ module rks_iq
       .alu_lent_i    (alu_lent[PORT_STORE:PORT_LOAD]),
       .loan_int_i    (loan_int[PORT_STORE:PORT_LOAD]),
       .loan_fp_i     (loan_fp[PORT_STORE:PORT_LOAD]),
+      .loan_short_i  (loan_short),
       .sel_valid_o   (sel_valid[PORT_STORE:PORT_LOAD]),
       .sel_uop_o     (sel_uop[PORT_STORE:PORT_LOAD]),
       .sel_kill_o    (sel_kill[PORT_STORE:PORT_LOAD]),
@@ -253,6 +266,8 @@ module rks_iq
       .dem_fp_o      (dem_fp[PORT_STORE:PORT_LOAD]),
       .busy_o        (busy[PORT_STORE:PORT_LOAD]),
       .alu_wait_o    (alu_wait[PORT_STORE:PORT_LOAD]),
+      .short_wait_o  (short_wait[IQ_MEM]),
+      .idle_o        (idle[PORT_STORE:PORT_LOAD]),
       .freed_o       (freed[IQ_MEM]),
       .sel_leave_o   (sel_leave[IQ_MEM]),
       .shadow_vec_o  (shadow_vec[IQ_MEM]),
@@ -283,6 +298,7 @@ module rks_iq
         .alu_lent_i    (alu_lent[NUM_PORTS-1:NUM_PORTS-2]),
         .loan_int_i    (loan_int[NUM_PORTS-1:NUM_PORTS-2]),
         .loan_fp_i     (loan_fp[NUM_PORTS-1:NUM_PORTS-2]),
+        .loan_short_i  (loan_short),
         .sel_valid_o   (sel_valid[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_uop_o     (sel_uop[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_kill_o    (sel_kill[NUM_PORTS-1:NUM_PORTS-2]),
@@ -291,6 +307,8 @@ module rks_iq
         .dem_fp_o      (dem_fp[NUM_PORTS-1:NUM_PORTS-2]),
         .busy_o        (busy[NUM_PORTS-1:NUM_PORTS-2]),
         .alu_wait_o    (alu_wait[NUM_PORTS-1:NUM_PORTS-2]),
+        .short_wait_o  (short_wait[NUM_IQ-1]),
+        .idle_o        (idle[NUM_PORTS-1:NUM_PORTS-2]),
         .freed_o       (freed[NUM_IQ-1]),
         .sel_leave_o   (sel_leave[NUM_IQ-1]),
         .shadow_vec_o  (shadow_vec[NUM_IQ-1]),
@@ -308,10 +326,13 @@ module rks_iq
       .dem_int_i  (dem_int[NUM_PORTS-1:NUM_ALU]),
       .dem_fp_i   (dem_fp[NUM_PORTS-1:NUM_ALU]),
       .busy_i     (busy[NUM_ALU-1:0]),
+      .idle_i     (idle[NUM_ALU-1:0]),
       .alu_wait_i (alu_wait[NUM_ALU-1:0]),
+      .alu2_hold_i(short_wait[IQ_INT1]),
       .alu_lent_o (alu_lent[NUM_ALU-1:0]),
       .loan_int_o (loan_int[NUM_PORTS-1:NUM_ALU]),
       .loan_fp_o  (loan_fp[NUM_PORTS-1:NUM_ALU]),
+      .unserved_o (loan_short),
       .sel_valid_i(sel_valid),
       .sel_uop_i  (sel_uop),
       .sel_need_i (sel_need),

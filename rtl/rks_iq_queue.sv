@@ -40,6 +40,8 @@ module rks_iq_queue
     input logic [NUM_QPORTS-1:0][1:0] alu_lent_i,
     input logic [NUM_QPORTS-1:0][1:0] loan_int_i,
     input logic [NUM_QPORTS-1:0][1:0] loan_fp_i,
+    // The first borrowing port of this cycle's loans is short (assertions only)
+    input logic                       loan_short_i,
 
     // Selects, which always have their read ports
     output logic   [NUM_QPORTS-1:0]      sel_valid_o,
@@ -52,6 +54,12 @@ module rks_iq_queue
     output logic [NUM_QPORTS-1:0][1:0] dem_fp_o,
     output logic [NUM_QPORTS-1:0][1:0] busy_o,
     output logic [NUM_QPORTS-1:0]      alu_wait_o,
+
+    // A single-cycle ALU2 uop waited in the cycle before
+    output logic short_wait_o,
+
+    // ALU read ports that no queued or dispatched uop of the port reads
+    output logic [NUM_QPORTS-1:0][1:0] idle_o,
 
     output logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] freed_o,
     output logic [NUM_QPORTS-1:0][NUM_THREADS-1:0] sel_leave_o,
@@ -71,6 +79,8 @@ module rks_iq_queue
 
   localparam int unsigned NumSrc = 3;
   localparam bit HasLoad = PORT0 == PORT_LOAD;
+  localparam bit HasAlu2 = PORT0 == PORT_ALU2;
+  localparam bit HasFp1 = (NUM_QPORTS > 1) && (PORT1 == PORT_FP1);
 
   // Entry state
   logic   [     IQ_SIZE-1:0]              valid_q;
@@ -126,6 +136,7 @@ module rks_iq_queue
   logic   [     IQ_SIZE-1:0]              grant_b;
   logic   [     IQ_SIZE-1:0]              leave_now;
   logic   [     IQ_SIZE-1:0]              leave_if_taken;
+  logic                                   short_wait_q;
 
   // Dispatch slot allocation
   logic   [RENAME_WIDTH-1:0][IQ_SIZE-1:0] wr_onehot;
@@ -223,19 +234,20 @@ module rks_iq_queue
       head_ok = !serialize_q[i] || (uop_q[i].robid == rob_head_i[uop_q[i].tid]);
       srcs_a  = is_store[i] ? src_ok[i][0] : (&src_ok[i]);
 
-      unique case (uop_q[i].port)
-        PORT_ALU2: begin
-          if (uop_q[i].uclass == UC_MUL) begin
-            gate = alu2_free_i[1];
-          end else if (uop_q[i].uclass == UC_DIV) begin
-            gate = alu2_free_i[2];
-          end else begin
-            gate = alu2_free_i[0];
-          end
+      // Decode the write-slot gates only in the queue that holds their port
+      if (HasAlu2) begin
+        if (uop_q[i].uclass == UC_MUL) begin
+          gate = alu2_free_i[1] && !short_wait_q;
+        end else if (uop_q[i].uclass == UC_DIV) begin
+          gate = alu2_free_i[2];
+        end else begin
+          gate = alu2_free_i[0];
         end
-        PORT_FP1: gate = (uop_q[i].uclass == UC_FP_DIV) ? fp1_free_i[1] : fp1_free_i[0];
-        default:  gate = 1'b1;
-      endcase
+      end else if (HasFp1 && port_idx[i]) begin
+        gate = (uop_q[i].uclass == UC_FP_DIV) ? fp1_free_i[1] : fp1_free_i[0];
+      end else begin
+        gate = 1'b1;
+      end
 
       a_ready[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
                    (spec_ok || (a_vec[i] == '0)) && head_ok &&
@@ -275,6 +287,27 @@ module rks_iq_queue
       .busy_o     (busy_o),
       .wait_o     (alu_wait_o)
   );
+
+  // Find the ALU read ports that no waiting entry and no uop at DS reads, so
+  // that no ALU uop can request them in the next cycle
+  always_comb begin
+    for (int p = 0; p < NUM_QPORTS; p++) begin
+      idle_o[p] = '0;
+      if ((qport(p) == PORT_ALU0) || (qport(p) == PORT_ALU1) || (qport(p) == PORT_ALU2)) begin
+        idle_o[p] = '1;
+        for (int i = 0; i < IQ_SIZE; i++) begin
+          if (valid_q[i] && (part_a_q[i] == PART_WAIT) && (uop_q[i].port == qport(p))) begin
+            idle_o[p] = idle_o[p] & ~src_valid[i][1:0];
+          end
+        end
+        for (int k = 0; k < RENAME_WIDTH; k++) begin
+          if (wr_uop_i[k].valid && (wr_uop_i[k].port == qport(p))) begin
+            idle_o[p] = idle_o[p] & ~{wr_uop_i[k].psrc2.valid, wr_uop_i[k].psrc1.valid};
+          end
+        end
+      end
+    end
+  end
 
   // Requests of each port. On the store port any address part goes ahead of
   // older data parts, because loads wait for older store addresses.
@@ -325,6 +358,36 @@ module rks_iq_queue
       grant_b[i] = granted && !a_req[i];
     end
   end
+
+  // Hold back multiplies and ALU2's read-port loans in the cycle after a
+  // ready single-cycle ALU2 uop was not selected. Without it, multiplies
+  // selected in every cycle claim every write slot that uop needs.
+  if (HasAlu2) begin : g_short_wait
+    logic [IQ_SIZE-1:0] single;
+    logic               short_ready;
+    logic               short_sel;
+
+    always_comb begin
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        single[i] = (uop_q[i].uclass != UC_MUL) && (uop_q[i].uclass != UC_DIV);
+      end
+    end
+
+    assign short_ready = (a_ready & ~kill & single) != '0;
+    assign short_sel   = (grant_a & single) != '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        short_wait_q <= 1'b0;
+      end else begin
+        short_wait_q <= short_ready && !short_sel;
+      end
+    end
+  end else begin : g_no_short_wait
+    assign short_wait_q = 1'b0;
+  end
+
+  assign short_wait_o = short_wait_q;
 
   // Payload of the selected uops. A killed entry may be selected in the squash
   // cycle, and sel_kill_o lets the stage registers behind the select drop it.
@@ -587,6 +650,89 @@ module rks_iq_queue
                     !valid_q[i] || is_alu_port[i] || (32'(passed_q[i]) <= RR_REFUSE_MAX))
     `RKS_ASSERT_INV(a_alu_lend_wait_bounded,
                     !valid_q[i] || !is_alu_port[i] || (32'(passed_q[i]) <= AluLendWaitMax))
+  end
+
+  // Count the cycles in a row in which the oldest ready part A of a port is
+  // not selected. Ready ignores the write slots, dividers, fill-pending and
+  // read ports; killed entries count as older ready parts. A load counts only
+  // cycles with fill-pending low, and a borrowing part only cycles whose loans
+  // left no first port short. Store parts keep the pass-over bound.
+  localparam int unsigned ShortWaitMax = 4;
+  localparam int unsigned MulWaitMax = 12;
+  localparam int unsigned ShortRunMax = 5;
+
+  logic        [IQ_SIZE-1:0] ready_oldest;
+  logic        [IQ_SIZE-1:0] ready_waiting;
+  logic        [        6:0] ready_wait_q  [IQ_SIZE];
+  int unsigned               ready_wait_max[IQ_SIZE];
+
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      logic [IQ_SIZE-1:0] same_port;
+      for (int j = 0; j < IQ_SIZE; j++) begin
+        same_port[j] = uop_q[j].port == uop_q[i].port;
+      end
+      ready_oldest[i] = a_ready[i] && ((a_ready & same_port & older[i]) == '0);
+      ready_waiting[i] = ready_oldest[i] && !kill[i] && !grant_a[i] && !is_store[i] &&
+                         !((uop_q[i].port == PORT_LOAD) && fill_pending_i) &&
+                         !(!is_alu_port[i] && loan_short_i);
+      unique case (uop_q[i].port)
+        PORT_ALU0, PORT_ALU1: ready_wait_max[i] = AluLendWaitMax;
+        PORT_ALU2: begin
+          if (uop_q[i].uclass == UC_MUL) begin
+            ready_wait_max[i] = MulWaitMax;
+          end else if (uop_q[i].uclass == UC_DIV) begin
+            ready_wait_max[i] = DIV_LATENCY - 1;
+          end else begin
+            ready_wait_max[i] = ShortWaitMax;
+          end
+        end
+        PORT_FP1: begin
+          if (uop_q[i].uclass == UC_FP_DIV) begin
+            ready_wait_max[i] = FPDIV_LATENCY - 1 + RR_REFUSE_MAX;
+          end else begin
+            ready_wait_max[i] = 2 * RR_REFUSE_MAX;
+          end
+        end
+        default: ready_wait_max[i] = RR_REFUSE_MAX;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_wait_q <= '{default: '0};
+    end else begin
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        if (!ready_waiting[i]) begin
+          ready_wait_q[i] <= '0;
+        end else if (ready_wait_q[i] != '1) begin
+          ready_wait_q[i] <= ready_wait_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < IQ_SIZE; i++) begin : g_ready_wait_assert
+    `RKS_ASSERT_INV(a_ready_wait_bounded,
+                    !valid_q[i] || (32'(ready_wait_q[i]) <= ready_wait_max[i]))
+  end
+
+  // Count the cycles in a row with a single-cycle ALU2 uop waiting
+  if (HasAlu2) begin : g_short_run
+    logic [2:0] short_run_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        short_run_q <= '0;
+      end else if (!short_wait_q) begin
+        short_run_q <= '0;
+      end else if (short_run_q != '1) begin
+        short_run_q <= short_run_q + 1'b1;
+      end
+    end
+
+    `RKS_ASSERT_INV(a_short_wait_bounded, 32'(short_run_q) <= ShortRunMax)
   end
 `endif
 

@@ -16,14 +16,22 @@ module rks_iq_read
     input logic [NUM_PORTS-NUM_ALU-1:0][1:0] dem_int_i,
     input logic [NUM_PORTS-NUM_ALU-1:0][1:0] dem_fp_i,
     input logic [    NUM_IQ_INT_RD-1:0]      busy_i,
+    // Integer ports that no ALU uop can request in the next cycle
+    input logic [    NUM_IQ_INT_RD-1:0]      idle_i,
 
     // ALU ports whose requesting uop needs a port lent away
     input logic [NUM_ALU-1:0] alu_wait_i,
+
+    // A single-cycle ALU2 uop waits, so ALU2 lends no port
+    input logic alu2_hold_i,
 
     // Loans of this cycle, from flops
     output logic [          NUM_ALU-1:0][1:0] alu_lent_o,
     output logic [NUM_PORTS-NUM_ALU-1:0][1:0] loan_int_o,
     output logic [NUM_PORTS-NUM_ALU-1:0][1:0] loan_fp_o,
+    // The first borrowing port got none of its integer demand, because ALU0
+    // and ALU1 were held (read by assertions)
+    output logic                              unserved_o,
 
     // Selects of this cycle, and the sources that need a register-file port
     input logic   [NUM_PORTS-1:0]      sel_valid_i,
@@ -41,6 +49,7 @@ module rks_iq_read
   localparam int unsigned FpFull = 3;
   localparam int unsigned ReqFp0 = (int'(PORT_FP0) - NUM_ALU) % NumReq;
   localparam int unsigned ReqFp1 = (int'(PORT_FP1) - NUM_ALU) % NumReq;
+  localparam int unsigned NumVictim = NUM_ALU - 1;
 
   // Ports not read by an ALU uop go first, second sources before first ones
   localparam int unsigned FreeOrder[NUM_IQ_INT_RD] = '{3, 5, 1, 2, 4, 0};
@@ -65,6 +74,8 @@ module rks_iq_read
   logic [              1:0]                    victim_q;
   logic [              1:0]                    victim_d;
   logic                                        busy_lent;
+  logic                                        loan_short_q;
+  logic [      NUM_ALU-1:0]                    held;
 
   // ---------------------------------------------------------------------------
   // Loans of the next cycle
@@ -77,6 +88,9 @@ module rks_iq_read
   sum_t [       NumReq-1:0]                    int_before;
   sum_t [       NumReq-1:0]                    fp_before;
   logic [NUM_IQ_INT_RD-1:0]                    int_free;
+  logic [NUM_IQ_INT_RD-1:0]                    idle_free;
+  sum_t                                        dem_total;
+  logic [       NumReq-1:0]                    int_default;
   sum_t [NUM_IQ_INT_RD-1:0]                    free_rank;
   sum_t                                        free_count;
   logic [              1:0]                    victim;
@@ -132,31 +146,46 @@ module rks_iq_read
     end
   end
 
-  // Number the ports that are neither busy nor held in the free order
+  // Number the ports that are neither busy nor held, idle ones first, each
+  // group in the free order
   always_comb begin
     sum_t seen;
     seen = '0;
+    for (int a = 0; a < NUM_ALU; a++) begin
+      held[a] = hold_q[a] || ((a == int'(PORT_ALU2)) && alu2_hold_i);
+    end
     for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
-      int_free[j] = !busy_i[j] && !hold_q[j/2];
+      int_free[j]  = !busy_i[j] && !held[j/2];
+      idle_free[j] = int_free[j] && idle_i[j];
     end
     free_rank = '0;
     for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
-      free_rank[FreeOrder[k]] = seen;
-      seen                    = seen + sum_t'(int_free[FreeOrder[k]]);
+      if (idle_free[FreeOrder[k]]) begin
+        free_rank[FreeOrder[k]] = seen;
+      end
+      seen = seen + sum_t'(idle_free[FreeOrder[k]]);
+    end
+    for (int k = 0; k < NUM_IQ_INT_RD; k++) begin
+      if (!idle_free[FreeOrder[k]]) begin
+        free_rank[FreeOrder[k]] = seen;
+      end
+      seen = seen + sum_t'(int_free[FreeOrder[k]] && !idle_free[FreeOrder[k]]);
     end
     free_count = seen;
   end
 
-  // Pick the first ALU port from the victim pointer that is not held
+  // Pick ALU0 or ALU1 from the victim pointer, whichever is not held. ALU2
+  // never lends a busy port, so its uops lose a port only in their first
+  // ready cycle, which its write-slot rule relies on.
   always_comb begin
     logic [2:0] alu;
     victim    = victim_q;
     victim_ok = 1'b0;
     alu       = '0;
-    for (int k = NUM_ALU - 1; k >= 0; k--) begin
+    for (int k = NumVictim - 1; k >= 0; k--) begin
       alu = {1'b0, victim_q} + 3'(k);
-      if (alu >= 3'(NUM_ALU)) begin
-        alu = alu - 3'(NUM_ALU);
+      if (alu >= 3'(NumVictim)) begin
+        alu = alu - 3'(NumVictim);
       end
       if (!hold_q[alu[1:0]]) begin
         victim    = alu[1:0];
@@ -193,6 +222,24 @@ module rks_iq_read
     busy_lent  = first_short && victim_ok;
   end
 
+  // Rank of each borrowing port for the idle ports lent by default
+  function automatic int unsigned default_rank(int unsigned q);
+    if (HAS_FP && (q == ReqFp1)) begin
+      return 2;
+    end else if (HAS_FP && (q == ReqFp0)) begin
+      return 3;
+    end
+    return q;
+  endfunction
+
+  // Sum every demand; idle ports ranked past it are left over
+  always_comb begin
+    dem_total = '0;
+    for (int q = 0; q < NumReq; q++) begin
+      dem_total = dem_total + sum_t'(dem_int_i[q]);
+    end
+  end
+
   // Give each port its whole demand from its slice of the free ports, or
   // nothing, and its whole FP demand from its slice of the FP ports
   always_comb begin
@@ -215,6 +262,19 @@ module rks_iq_read
         end
         int_cnt_d[q] = dem_int_i[q];
       end
+
+      // Lend an idle port left over after the whole demand by default, one
+      // to each borrowing port in the order load, store, FP1, FP0. An idle
+      // port cannot refuse an ALU uop, and a part that becomes ready in the
+      // next cycle, which no demand counts yet, can use it.
+      int_default[q] = 1'b0;
+      for (int j = 0; j < NUM_IQ_INT_RD; j++) begin
+        if (idle_free[j] && (free_rank[j] == (dem_total + sum_t'(default_rank(q))))) begin
+          loan_int_d[q][j] = 1'b1;
+          int_default[q]   = 1'b1;
+        end
+      end
+      int_cnt_d[q] = int_cnt_d[q] + cnt_t'(int_default[q]);
       if (fp_fits[q]) begin
         for (int j = 0; j < NUM_IQ_FP_RD; j++) begin
           loan_fp_d[q][j] = (sum_t'(j) >= fp_before[q]) &&
@@ -261,7 +321,7 @@ module rks_iq_read
     end
     victim_d = victim_q;
     if (busy_lent) begin
-      victim_d = (victim == 2'(NUM_ALU - 1)) ? '0 : victim + 1'b1;
+      victim_d = (victim == 2'(NumVictim - 1)) ? '0 : victim + 1'b1;
     end
     for (int a = 0; a < NUM_ALU; a++) begin
       hold_d[a] = (hold_q[a] || alu_wait_i[a]) && !sel_valid_i[a] && (busy_i[2*a+:2] != '0);
@@ -270,23 +330,25 @@ module rks_iq_read
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loan_int_q <= '0;
-      loan_fp_q  <= '0;
-      int_cnt_q  <= '0;
-      fp_cnt_q   <= '0;
-      lent_q     <= '0;
-      hold_q     <= '0;
-      first_q    <= '0;
-      victim_q   <= 2'(PORT_ALU1);
+      loan_int_q   <= '0;
+      loan_fp_q    <= '0;
+      int_cnt_q    <= '0;
+      fp_cnt_q     <= '0;
+      lent_q       <= '0;
+      hold_q       <= '0;
+      first_q      <= '0;
+      victim_q     <= 2'(PORT_ALU1);
+      loan_short_q <= 1'b0;
     end else begin
-      loan_int_q <= loan_int_d;
-      loan_fp_q  <= loan_fp_d;
-      int_cnt_q  <= int_cnt_d;
-      fp_cnt_q   <= fp_cnt_d;
-      lent_q     <= lent_d;
-      hold_q     <= hold_d;
-      first_q    <= first_d;
-      victim_q   <= victim_d;
+      loan_int_q   <= loan_int_d;
+      loan_fp_q    <= loan_fp_d;
+      int_cnt_q    <= int_cnt_d;
+      fp_cnt_q     <= fp_cnt_d;
+      lent_q       <= lent_d;
+      hold_q       <= hold_d;
+      first_q      <= first_d;
+      victim_q     <= victim_d;
+      loan_short_q <= first_short && !victim_ok;
     end
   end
 
@@ -298,6 +360,7 @@ module rks_iq_read
 
   assign loan_int_o = int_cnt_q;
   assign loan_fp_o  = fp_cnt_q;
+  assign unserved_o = loan_short_q;
 
   // ---------------------------------------------------------------------------
   // Read ports of every source

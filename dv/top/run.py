@@ -187,7 +187,8 @@ REVIEW_GAP_LIMITS = {
 
 # ALU2 starvation behind multiply chains (Design review, R8-5): threads 0 to 2 each run a
 # dependent multiply chain, which together can select a multiply on ALU2 in every cycle, and
-# thread 3 runs independent single-cycle ALU uops, one of every full group bound to ALU2. Its
+# thread 3 runs independent single-cycle ALU uops, one of every full group bound to ALU2. In
+# the management build thread 0 runs the three chains and thread 1 the ALU uops. Its
 # commit gaps are judged against PROGRESS_BOUND of the Interface page (Rename progress).
 # Beyond its reserves its head uop needs only ROB room, which once its partition is full only
 # its own commits give back. That rule counts from the cycle the room exists, so it does not
@@ -201,10 +202,13 @@ TESTS += [
     ("review_mul_chains", ["full"], ["mul_chain", "mul_chain", "mul_chain", "alu2_stream"],
      ["+class=wait", "+wait_thread=3", f"+wait_bound={PROGRESS_BOUND}", "+progress_check=1",
       "+miss=0", "+mispredict=0", "+slot_empty=0"]),
+    ("review_mul_chains", ["mgmt"], ["mul_chain3", "alu2_stream"],
+     ["+class=wait", "+wait_thread=1", f"+wait_bound={PROGRESS_BOUND}", "+progress_check=1",
+      "+miss=0", "+mispredict=0", "+slot_empty=0"]),
     ("replay_pairs", ["full"], ["replay_pair"],
      ["+miss=0", "+miss_latency=0", "+mispredict=0", "+slot_empty=0"]),
 ]
-PROGRAMS += ["mul_chain.S", "alu2_stream.S", "replay_pair.S"]
+PROGRAMS += ["mul_chain.S", "mul_chain3.S", "alu2_stream.S", "replay_pair.S"]
 PROGRAMS += ["load_stream.S", "older_jump.S", "older_jump_peer.S"]
 TESTS += [
     # Fill pending while four threads stream independent loads, with 5% random misses filled
@@ -295,9 +299,6 @@ KNOWN_FAILING = {
     "recovery_rename_loss_two_pending_mgmt": "one recovery renames in R + 5, because the thread"
                                              " holds more than its reserve and no integer register"
                                              " can be admitted in R + 3",
-    "review_mul_chains_full": "three multiply chains take every ALU2 write slot, so thread 3's"
-                              " single-cycle ALU2 uops are never selected until the chains end"
-                              " (Design review, R8-5)",
     "recovery_older_jump_full": "a recovery whose thread has an older jump resolving correctly in"
                                 " R + 3 renames in R + 5 while another thread renames in R + 4"
                                 " (review finding R6-4)",

@@ -123,6 +123,7 @@ module tb_rks_iq;
   int           n_squash;
   int           n_killed_sel;
   int           n_hold;
+  int           n_short_wait;
   int           n_store_data_first;
 
   function automatic void fail(string msg);
@@ -509,6 +510,10 @@ module tb_rks_iq;
       end
       if (model.arb.hold[a]) n_hold++;
     end
+    if (dut.u_int1.short_wait_q !== model.short_wait) begin
+      fail($sformatf("short_wait_q %b, expected %b", dut.u_int1.short_wait_q, model.short_wait));
+    end
+    if (model.short_wait) n_short_wait++;
   endtask
 
   // Environment state after the clock edge
@@ -962,8 +967,7 @@ module tb_rks_iq;
 
   // Three dependent multiply chains select on ALU2 in every cycle, so every
   // write slot of a single-cycle ALU2 uop is claimed two cycles ahead. The
-  // uop should reach RR within a bound of slot refusals. Review finding R8-5
-  // is open, so a longer wait is reported as a known failure.
+  // uop must reach RR within a bound of slot refusals.
   task automatic case_alu2_three_chains();
     localparam int ChainLength = 4;
     localparam int Chains = 3;
@@ -988,14 +992,12 @@ module tb_rks_iq;
     ua = find(0, a);
     repeat (3 * Chains * ChainLength) step();
     if (ua == null || ua.issues == 0) begin
-      $display("KNOWN: single-cycle ALU2 uop beside three multiply chains was not selected (R8-5)");
+      fail("single-cycle ALU2 uop beside three multiply chains was not selected");
     end else begin
       waited = ua.first_issue - ua.ds_cycle;
       $display("INFO: single-cycle ALU2 uop reached RR %0d cycles after DS (bound %0d)", waited,
                WaitMax);
-      if (waited > WaitMax) begin
-        $display("KNOWN: single-cycle ALU2 uop waited too long beside multiply chains (R8-5)");
-      end
+      if (waited > WaitMax) fail("single-cycle ALU2 uop waited too long beside multiply chains");
     end
     drain();
   endtask
@@ -1106,7 +1108,13 @@ module tb_rks_iq;
              n_spec_sel, model.n_passed, n_squash, n_store_data_first);
     $display("INFO: %0d selects of killed entries, %0d cycles with a busy ALU port lent, %0d ALU uops passed over",
              n_killed_sel, model.arb.n_busy_lent, model.n_alu_passed);
-    $display("INFO: %0d ALU port cycles held", n_hold);
+    $display("INFO: %0d ALU port cycles held, %0d cycles with a single-cycle ALU2 uop waiting",
+             n_hold, n_short_wait);
+    for (int k = 0; k < NUM_WAIT_KINDS; k++) begin
+      $display("INFO: oldest ready %s part unselected at most %0d cycles in a row (bound %0d)",
+               WAIT_NAME[k], model.max_wait[k], WAIT_BOUND[k]);
+      if (model.max_wait[k] > WAIT_BOUND[k]) fail($sformatf("%s wait exceeds its bound", WAIT_NAME[k]));
+    end
     $display("INFO: at most %0d cycles in a row passed over (bound %0d), ALU uops %0d (bound 2)",
              model.max_passed, RR_REFUSE_MAX, model.max_alu_passed);
     if (model.max_passed > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
@@ -1114,6 +1122,7 @@ module tb_rks_iq;
     $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
     if (n_spec_sel == 0 || model.n_passed == 0 || n_squash == 0 || n_store_data_first == 0 ||
         n_killed_sel == 0 || model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 ||
+        n_short_wait == 0 ||
         (HAS_FP && (n_fp_illegal == 0))) begin
       fail("a case class was never reached");
     end

@@ -12,6 +12,42 @@ package tb_rks_iq_model;
 
   localparam int NUM_REQ = NUM_PORTS - NUM_ALU;
 
+  // Kinds of waiting part and the most cycles in a row the oldest ready part
+  // of its port may go unselected
+  typedef enum int {
+    WAIT_ALU,
+    WAIT_SHORT,
+    WAIT_MUL,
+    WAIT_DIV,
+    WAIT_LOAD,
+    WAIT_FP0,
+    WAIT_FP1,
+    WAIT_FPDIV,
+    WAIT_NONE
+  } wait_kind_e;
+
+  localparam int NUM_WAIT_KINDS = 8;
+  localparam int WAIT_BOUND[NUM_WAIT_KINDS] = '{
+      2,
+      4,
+      12,
+      DIV_LATENCY - 1,
+      RR_REFUSE_MAX,
+      RR_REFUSE_MAX,
+      2 * RR_REFUSE_MAX,
+      FPDIV_LATENCY - 1 + RR_REFUSE_MAX
+  };
+  localparam string WAIT_NAME[NUM_WAIT_KINDS] = '{
+      "ALU0/ALU1",
+      "ALU2 single-cycle",
+      "multiply",
+      "divide",
+      "load",
+      "FP0",
+      "FP1 2-cycle",
+      "FP1 divide"
+  };
+
   // Inputs of one cycle
   typedef struct {
     rn_uop_t      ds_uop[RENAME_WIDTH];
@@ -44,6 +80,7 @@ package tb_rks_iq_model;
     longint  early[3];  // cycle of the ALU, multiply, divide or load wakeup
     int      passed;    // cycles in a row passed over for its read ports
     int      passed_total;
+    int      ready_wait;  // cycles in a row the oldest ready part, not selected
   endclass
 
   // Delayed wakeup of a multiply, divide or load
@@ -82,6 +119,8 @@ package tb_rks_iq_model;
     int       max_alu_passed;
     int       n_passed;
     int       n_alu_passed;
+    bit       short_wait;
+    int       max_wait            [NUM_WAIT_KINDS];
 
     // Selection of the current cycle
     entry_c   sel                 [NUM_PORTS];
@@ -102,6 +141,7 @@ package tb_rks_iq_model;
       max_alu_passed = 0;
       n_passed       = 0;
       n_alu_passed   = 0;
+      foreach (max_wait[k]) max_wait[k] = 0;
       reset();
     endfunction
 
@@ -114,6 +154,7 @@ package tb_rks_iq_model;
       cycle         = 0;
       div_free_at   = 0;
       fpdiv_free_at = 0;
+      short_wait    = 1'b0;
       foreach (iss_reg[p]) iss_reg[p] = '0;
       foreach (release_reg[q, t]) release_reg[q][t] = 0;
       // Keep the count of busy lends across resets
@@ -149,6 +190,22 @@ package tb_rks_iq_model;
 
     static function int fp1_latency(uop_class_e c);
       return (c == UC_FP_DIV) ? 3 + FPDIV_LATENCY : 3 + FP1_LATENCY;
+    endfunction
+
+    static function bit is_short(entry_c e);
+      return e.uop.port == PORT_ALU2 && e.uop.uclass != UC_MUL && e.uop.uclass != UC_DIV;
+    endfunction
+
+    static function wait_kind_e wait_kind(entry_c e);
+      case (e.uop.port)
+        PORT_ALU0, PORT_ALU1: return WAIT_ALU;
+        PORT_ALU2:
+        return (e.uop.uclass == UC_MUL) ? WAIT_MUL : (e.uop.uclass == UC_DIV) ? WAIT_DIV : WAIT_SHORT;
+        PORT_LOAD: return WAIT_LOAD;
+        PORT_STORE: return WAIT_NONE;
+        PORT_FP0: return WAIT_FP0;
+        default: return (e.uop.uclass == UC_FP_DIV) ? WAIT_FPDIV : WAIT_FP1;
+      endcase
     endfunction
 
     // Sources a part needs: part A of a store only the base, part B the data
@@ -244,6 +301,20 @@ package tb_rks_iq_model;
       end
       foreach (busy[j]) busy[j] = 1'b0;
       foreach (alu_wait[a]) alu_wait[a] = 1'b0;
+
+      // ALU read ports that no waiting entry and no uop at DS reads
+      foreach (arb.idle[j]) arb.idle[j] = 1'b1;
+      foreach (entries[i]) begin
+        entry_c e = entries[i];
+        if (!is_alu_port(e.uop.port) || e.a != PART_WAIT) continue;
+        for (int s = 0; s < 2; s++) if (src(e.uop, s).valid) arb.idle[2*int'(e.uop.port)+s] = 1'b0;
+      end
+      foreach (in.ds_uop[k]) begin
+        if (!in.ds_uop[k].valid || !is_alu_port(in.ds_uop[k].port)) continue;
+        for (int s = 0; s < 2; s++) begin
+          if (src(in.ds_uop[k], s).valid) arb.idle[2*int'(in.ds_uop[k].port)+s] = 1'b0;
+        end
+      end
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
@@ -293,6 +364,7 @@ package tb_rks_iq_model;
         PORT_ALU2: begin
           if (alu2_claim.exists(cycle + alu2_latency(e.uop.uclass))) return 1'b0;
           if (e.uop.uclass == UC_DIV && cycle < div_free_at) return 1'b0;
+          if (e.uop.uclass == UC_MUL && short_wait) return 1'b0;
         end
         PORT_FP1: begin
           if (fp1_claim.exists(cycle + fp1_latency(e.uop.uclass))) return 1'b0;
@@ -443,7 +515,41 @@ package tb_rks_iq_model;
           e.passed = 0;
         end
       end
-      arb.decide(dem_int, dem_fp, busy);
+      // Oldest ready part of each port not selected, and single-cycle ALU2
+      // uops left waiting
+      begin
+        bit short_ready = 1'b0;
+        bit short_sel = sel[PORT_ALU2] != null && is_short(sel[PORT_ALU2]);
+        foreach (entries[i]) begin
+          entry_c     e = entries[i];
+          wait_kind_e k = wait_kind(e);
+          bit         ready = raw_request(e, 0, in, 1'b1);
+          bit         oldest = ready;
+          bit         live = !squash_hit(in.squash, e.uop.tid, e.uop.robid);
+          if (ready && live && is_short(e)) short_ready = 1'b1;
+          foreach (entries[j]) begin
+            if (entries[j].uop.port == e.uop.port && entries[j].seq < e.seq &&
+                raw_request(entries[j], 0, in, 1'b1)) begin
+              oldest = 1'b0;
+            end
+          end
+          if (k != WAIT_NONE && oldest && live && !(sel[int'(e.uop.port)] == e && !sel_b[int'(e.uop.port)]) &&
+              !(e.uop.port == PORT_LOAD && in.fill_pending) &&
+              !(!is_alu_port(e.uop.port) && arb.unserved)) begin
+            e.ready_wait++;
+            if (e.ready_wait > max_wait[k]) max_wait[k] = e.ready_wait;
+            if (e.ready_wait == WAIT_BOUND[k] + 1) begin
+              $display("INFO: model: cycle %0d %s part t%0d rob%0d unselected %0d cycles, hold %b%b%b short %b victim %0d first %0d",
+                       cycle, WAIT_NAME[k], e.uop.tid, e.uop.robid, e.ready_wait, arb.hold[0],
+                       arb.hold[1], arb.hold[2], short_wait, arb.victim, arb.first);
+            end
+          end else begin
+            e.ready_wait = 0;
+          end
+        end
+        arb.decide(dem_int, dem_fp, busy, short_wait);
+        short_wait = short_ready && !short_sel;
+      end
       begin
         bit sel_alu[NUM_ALU];
         foreach (sel_alu[a]) sel_alu[a] = sel[a] != null;

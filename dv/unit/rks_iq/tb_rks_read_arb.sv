@@ -7,9 +7,11 @@ package tb_rks_read_arb;
 
   // Integer ports lent without a busy ALU reader, in this order
   localparam int FREE_ORDER[NUM_IQ_INT_RD] = '{3, 5, 1, 2, 4, 0};
+  localparam int NUM_VICTIM = NUM_ALU - 1;
 
   // Lend read ports to the load, store and FP ports one cycle ahead, as rks_iq
-  // does: decide() at the end of a cycle sets the loans of the next one
+  // does: decide() at the end of a cycle sets the loans of the next one. Only
+  // ALU0 and ALU1 lend busy ports.
   class arb_model;
     int first;
     int victim;
@@ -17,6 +19,10 @@ package tb_rks_read_arb;
     bit loan_fp    [NUM_REQ][ NUM_IQ_FP_RD];
     int n_busy_lent;
     bit hold       [NUM_ALU];
+    // Integer ports that no ALU uop can request next cycle, set before decide()
+    bit idle       [NUM_IQ_INT_RD];
+    // The first port of the current loans got none of its integer demand
+    bit unserved;
 
     function new();
       first       = 0;
@@ -25,6 +31,16 @@ package tb_rks_read_arb;
       foreach (loan_int[q, j]) loan_int[q][j] = 1'b0;
       foreach (loan_fp[q, j]) loan_fp[q][j] = 1'b0;
       foreach (hold[a]) hold[a] = 1'b0;
+      foreach (idle[j]) idle[j] = 1'b0;
+      unserved = 1'b0;
+    endfunction
+
+    // Order of the borrowing ports for idle ports lent by default: load,
+    // store, FP1, FP0
+    static function int default_rank(int q);
+      if (HAS_FP && q == (int'(PORT_FP1) - NUM_ALU)) return 2;
+      if (HAS_FP && q == (int'(PORT_FP0) - NUM_ALU)) return 3;
+      return q;
     endfunction
 
     // Integer port j is lent to a borrowing port in this cycle
@@ -82,9 +98,10 @@ package tb_rks_read_arb;
 
     // Loans of the next cycle from this cycle's demand, busy and held ALU
     // ports. Each port gets its slice of the free ports behind the demand
-    // ranked ahead of it, whole or not at all.
+    // ranked ahead of it, whole or not at all. ALU2 counts as held while a
+    // single-cycle uop of it waits.
     function automatic void decide(int dem_int[NUM_REQ], int dem_fp[NUM_REQ],
-                                   bit busy[NUM_IQ_INT_RD]);
+                                   bit busy[NUM_IQ_INT_RD], bit alu2_hold = 1'b0);
       int f;
       int rank      [NUM_REQ];
       int free_rank [NUM_IQ_INT_RD];
@@ -103,19 +120,24 @@ package tb_rks_read_arb;
       end
       foreach (rank[q]) rank[q] = (q + NUM_REQ - ((f < 0) ? first : f)) % NUM_REQ;
 
+      // Free ports are numbered idle ones first, each group in the free order
       n_free = 0;
       foreach (FREE_ORDER[k]) begin
         int j = FREE_ORDER[k];
-        free[j] = !busy[j] && !hold[j/2];
-        free_rank[j] = n_free;
-        if (free[j]) n_free++;
+        free[j] = !busy[j] && !hold[j/2] && !(j / 2 == int'(PORT_ALU2) && alu2_hold);
+        if (free[j] && idle[j]) free_rank[j] = n_free++;
+      end
+      foreach (FREE_ORDER[k]) begin
+        int j = FREE_ORDER[k];
+        if (free[j] && !idle[j]) free_rank[j] = n_free++;
       end
       v = -1;
-      for (int k = 0; k < NUM_ALU; k++) begin
-        int a = (victim + k) % NUM_ALU;
+      for (int k = 0; k < NUM_VICTIM; k++) begin
+        int a = (victim + k) % NUM_VICTIM;
         if (v < 0 && !hold[a]) v = a;
       end
 
+      unserved = f >= 0 && dem_int[f] > n_free && v < 0;
       fp_total = 0;
       foreach (fp_granted[q]) fp_granted[q] = 0;
       for (int q = 0; q < NUM_REQ; q++) begin
@@ -133,7 +155,7 @@ package tb_rks_read_arb;
             foreach (free[j]) if (free[j]) loan_int[q][j] = 1'b1;
             if (busy[2*v]) loan_int[q][2*v] = 1'b1;
             if (busy[2*v+1] && (short_by > 1 || !busy[2*v])) loan_int[q][2*v+1] = 1'b1;
-            victim = (v + 1) % NUM_ALU;
+            victim = (v + 1) % NUM_VICTIM;
             n_busy_lent++;
           end
         end else if (int_before + dem_int[q] <= n_free) begin
@@ -145,6 +167,19 @@ package tb_rks_read_arb;
           for (int j = fp_before; j < fp_before + dem_fp[q]; j++) loan_fp[q][j] = 1'b1;
           fp_granted[q] = dem_fp[q];
           fp_total += dem_fp[q];
+        end
+      end
+
+      // Idle ports left over after every demand, one to each borrowing port
+      begin
+        int dem_total = 0;
+        foreach (dem_int[q]) dem_total += dem_int[q];
+        for (int q = 0; q < NUM_REQ; q++) begin
+          foreach (free[j]) begin
+            if (free[j] && idle[j] && free_rank[j] == dem_total + default_rank(q)) begin
+              loan_int[q][j] = 1'b1;
+            end
+          end
         end
       end
 
