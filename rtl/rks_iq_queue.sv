@@ -655,14 +655,15 @@ module rks_iq_queue
   // Count the cycles in a row in which the oldest ready part A of a port is
   // not selected. Ready ignores the write slots, dividers, fill-pending and
   // read ports; killed entries count as older ready parts. A load counts only
-  // cycles with fill-pending low, and a borrowing part only cycles whose loans
-  // left no first port short. Store parts keep the pass-over bound.
+  // cycles with fill-pending low, and a borrowing part skips cycles whose
+  // loans left the first port short. Store parts keep the pass-over bound.
   localparam int unsigned ShortWaitMax = 4;
   localparam int unsigned MulWaitMax = 12;
   localparam int unsigned ShortRunMax = 5;
 
   logic        [IQ_SIZE-1:0] ready_oldest;
   logic        [IQ_SIZE-1:0] ready_waiting;
+  logic        [IQ_SIZE-1:0] ready_paused;
   logic        [        6:0] ready_wait_q  [IQ_SIZE];
   int unsigned               ready_wait_max[IQ_SIZE];
 
@@ -674,8 +675,8 @@ module rks_iq_queue
       end
       ready_oldest[i] = a_ready[i] && ((a_ready & same_port & older[i]) == '0);
       ready_waiting[i] = ready_oldest[i] && !kill[i] && !grant_a[i] && !is_store[i] &&
-                         !((uop_q[i].port == PORT_LOAD) && fill_pending_i) &&
-                         !(!is_alu_port[i] && loan_short_i);
+                         !((uop_q[i].port == PORT_LOAD) && fill_pending_i);
+      ready_paused[i] = ready_waiting[i] && !is_alu_port[i] && loan_short_i;
       unique case (uop_q[i].port)
         PORT_ALU0, PORT_ALU1: ready_wait_max[i] = AluLendWaitMax;
         PORT_ALU2: begin
@@ -706,7 +707,7 @@ module rks_iq_queue
       for (int i = 0; i < IQ_SIZE; i++) begin
         if (!ready_waiting[i]) begin
           ready_wait_q[i] <= '0;
-        end else if (ready_wait_q[i] != '1) begin
+        end else if (!ready_paused[i] && (ready_wait_q[i] != '1)) begin
           ready_wait_q[i] <= ready_wait_q[i] + 1'b1;
         end
       end

@@ -75,6 +75,7 @@ module rks_iq_read
   logic [              1:0]                    victim_d;
   logic                                        busy_lent;
   logic                                        loan_short_q;
+  logic                                        unserved;
   logic [      NUM_ALU-1:0]                    held;
 
   // ---------------------------------------------------------------------------
@@ -307,25 +308,25 @@ module rks_iq_read
     end
   end
 
-  // Move the pointers past the port served first and the ALU port lent, and
-  // hold an ALU port whose uop was passed over until it selects or has no
-  // ready uop
+  // Move the pointers past the port served first and the ALU port lent. A
+  // first port left short because ALU0 and ALU1 are held keeps its rank, and
+  // both holds end within two decisions. Hold an ALU port for the decision
+  // after a cycle in which one of its requesting uops needed a lent port.
   always_comb begin
     lent_d = '0;
     for (int q = 0; q < NumReq; q++) begin
       lent_d = lent_d | loan_int_d[q];
     end
-    first_d = first_q;
-    if (found) begin
+    unserved = first_short && !victim_ok;
+    first_d  = first_q;
+    if (found && !unserved) begin
       first_d = (first == ReqW'(NumReq - 1)) ? '0 : first + 1'b1;
     end
     victim_d = victim_q;
     if (busy_lent) begin
       victim_d = (victim == 2'(NumVictim - 1)) ? '0 : victim + 1'b1;
     end
-    for (int a = 0; a < NUM_ALU; a++) begin
-      hold_d[a] = (hold_q[a] || alu_wait_i[a]) && !sel_valid_i[a] && (busy_i[2*a+:2] != '0);
-    end
+    hold_d = alu_wait_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,7 +349,7 @@ module rks_iq_read
       hold_q       <= hold_d;
       first_q      <= first_d;
       victim_q     <= victim_d;
-      loan_short_q <= first_short && !victim_ok;
+      loan_short_q <= unserved;
     end
   end
 

@@ -534,9 +534,9 @@ package tb_rks_iq_model;
             end
           end
           if (k != WAIT_NONE && oldest && live && !(sel[int'(e.uop.port)] == e && !sel_b[int'(e.uop.port)]) &&
-              !(e.uop.port == PORT_LOAD && in.fill_pending) &&
-              !(!is_alu_port(e.uop.port) && arb.unserved)) begin
-            e.ready_wait++;
+              !(e.uop.port == PORT_LOAD && in.fill_pending)) begin
+            // Cycles whose loans left the first port short are not counted
+            if (is_alu_port(e.uop.port) || !arb.unserved) e.ready_wait++;
             if (e.ready_wait > max_wait[k]) max_wait[k] = e.ready_wait;
             if (e.ready_wait == WAIT_BOUND[k] + 1) begin
               $display("INFO: model: cycle %0d %s part t%0d rob%0d unselected %0d cycles, hold %b%b%b short %b victim %0d first %0d",
@@ -550,11 +550,7 @@ package tb_rks_iq_model;
         arb.decide(dem_int, dem_fp, busy, short_wait);
         short_wait = short_ready && !short_sel;
       end
-      begin
-        bit sel_alu[NUM_ALU];
-        foreach (sel_alu[a]) sel_alu[a] = sel[a] != null;
-        arb.update_hold(alu_wait, sel_alu, busy);
-      end
+      arb.update_hold(alu_wait);
 
       // Delayed wakeups: kill, mask, add this cycle's selects
       for (int i = pend.size() - 1; i >= 0; i--) begin

@@ -89,11 +89,10 @@ package tb_rks_read_arb;
       return -1;
     endfunction
 
-    // Hold an ALU port whose requesting uop needed a lent port until the port
-    // selects or has no ready uop
-    function automatic void update_hold(bit wait_alu[NUM_ALU], bit sel_alu[NUM_ALU],
-                                        bit busy[NUM_IQ_INT_RD]);
-      foreach (hold[a]) hold[a] = (hold[a] || wait_alu[a]) && !sel_alu[a] && (busy[2*a] || busy[2*a+1]);
+    // Hold an ALU port for the decision after a cycle in which one of its
+    // requesting uops needed a lent port
+    function automatic void update_hold(bit wait_alu[NUM_ALU]);
+      foreach (hold[a]) hold[a] = wait_alu[a];
     endfunction
 
     // Loans of the next cycle from this cycle's demand, busy and held ALU
@@ -193,7 +192,8 @@ package tb_rks_read_arb;
           else loan_fp[q0][j] = 1'b1;
         end
       end
-      if (f >= 0) first = (f + 1) % NUM_REQ;
+      // A first port left short because ALU0 and ALU1 are held keeps its rank
+      if (f >= 0 && !unserved) first = (f + 1) % NUM_REQ;
     endfunction
   endclass
 
