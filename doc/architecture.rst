@@ -580,8 +580,8 @@ frees an entry at the select of its last part, or later for an entry held in a
 load shadow.
 
 While ``fill_pending_i`` is high, rks_iq selects no load, so a load-issue cycle
-is empty four cycles after the input rises and the LSU can deliver its fill in
-the matching result cycle. The input arrives late in the cycle, so the memory
+is left empty within the bound that :doc:`interface` gives for the load port,
+and the LSU can deliver its fill in the matching result cycle. The input arrives late in the cycle, so the memory
 queue applies it to the load port's grant after the age-matrix select and
 never to the requests. The other queues do not read it, and it has no path to
 the wakeups or to the ready bits and load-dependency vectors of any queue.
@@ -942,11 +942,10 @@ next cycle's ``iq_release_o``. A killed entry still requests in the squash
 cycle and can be selected. The select then drives its single-cycle wakeup, but
 the issue register and the multiply, divide and load wakeup pipes do not take
 it. Each pipe stage drops a killed uop from its next state, while a wakeup
-already on the last stage in the squash cycle is still sent. A divide selected in
-*n* blocks the next divide until *n* + ``DIV_LATENCY``, and an FP divide or
-square root the next one until *n* + ``FPDIV_LATENCY``, even when squashed. A
-cancelled multiply keeps the ALU2 write slot it claimed, and its reissue claims
-a new one. Loads that write x0, and AMO, LR and SC, take no shadow slot.
+already on the last stage in the squash cycle is still sent. The divider and
+the FP divider stay busy after a squash of their divide, for the cycles given
+in `Shared ports and wait bounds`_. A cancelled multiply keeps the ALU2 write
+slot it claimed, and its reissue claims a new one. Loads that write x0, and AMO, LR and SC, take no shadow slot.
 
 A source needs a register-file port unless it is x0, unused by its part, or
 sure to come from the bypass. A source is sure to come from the bypass when an
@@ -982,7 +981,7 @@ these registers:
        *j* / 2 may not read it
    * - ``hold_q[a]``
      - ALU port *a* lends neither of its integer read ports, because a uop of
-       it needed a lent port and the port has selected nothing since
+       it needed a lent port in *n* − 1
    * - ``short_wait_q``
      - A single-cycle ALU2 uop waited in *n* − 1. ALU2 lends neither of its
        ports, and INT1 selects no multiply
@@ -1008,8 +1007,9 @@ The decision in *n* − 1 uses two estimates of what the queues will request in
 by its squash. The read-port gate, the ALU2 and FP1 write-slot gates, the
 divider gates and ``fill_pending_i`` are ignored, so a part that these gates
 hold back in *n* − 1 still counts. A load that waits for an older store
-address does not count. Both count a source as needing a port in *n* unless an
-ALU, multiply, divide or load wakeup made it ready in *n* − 2:
+address does not count. Both count a source as needing a port in *n* unless the
+ALU, multiply, divide or load wakeup that set its ready bit was sent in
+*n* − 2, so that it is on bypass level 2 in *n*:
 
 - The demand of a borrowing port is the largest integer need and,
   separately, the largest FP need of its ready parts. On the store port
@@ -1017,19 +1017,26 @@ ALU, multiply, divide or load wakeup made it ready in *n* − 2:
   whose demand is FP only has a non-zero demand.
 - Integer read port *j* is busy when a ready uop of ALU port *j* / 2 needs it.
 
-``hold_q[a]`` is set at the end of a cycle in which ALU port *a* selects
-nothing while a requesting uop of it needs a port that ``lent_q`` marks. It
-stays set until ALU port *a* selects a uop or has no ready uop that needs a
-port. An integer read port is
+``hold_q[a]`` is set at the end of every cycle in which a requesting uop of
+ALU port *a*, not killed by the squash of that cycle, needs a port that
+``lent_q`` marks, whether or not the port selects another uop, and it is clear
+after any other cycle. An integer read port is
 free for the decision when it is neither busy nor owned by a held ALU port,
-and ALU2 counts as held while ``short_wait_q`` is set.
+and ALU2 counts as held while ``short_wait_q`` is set. A free port is idle
+when no entry of its ALU port that waits for its select reads it and no uop at
+DS bound to that ALU port reads it, so no ALU uop can request it in the next
+cycle. The queues form the idle mask from their entries and the DS slots, not
+from ready bits.
 
 Every borrowing port's loan is formed at once, not one port after another:
 
 #. The first borrowing port with a non-zero demand at or after ``first_q``
    ranks first, and the others follow in port order after it, wrapping
-   around. ``first_q`` moves to the port after the first one.
-#. The free integer ports are numbered in the order 3, 5, 1, 2, 4, 0. A port
+   around. ``first_q`` moves to the port after the first one, unless the
+   first port gets none of its integer demand (step 3), in which case it
+   ranks first again in the next decision.
+#. The free integer ports are numbered idle ones first, then the others, each
+   group in the order 3, 5, 1, 2, 4, 0. A port
    whose integer demand is *d* and whose higher-ranked ports have a total
    integer demand of *s* gets the free ports numbered *s* to *s* + *d* − 1
    if *s* + *d* is no more than the number of free ports, and no integer port
@@ -1037,8 +1044,13 @@ Every borrowing port's loan is formed at once, not one port after another:
 #. If the first port's integer demand exceeds the free ports, it gets every
    free port and the ports it still misses from the busy ports of ALU0 or
    ALU1, port 2k before 2k + 1. That ALU port is ``victim_q``, or the other
-   one if ``victim_q`` is held. ``victim_q`` then moves to the other one. If
-   both are held, no busy port is lent. The busy ports of ALU2 are never lent.
+   one if ``victim_q`` is held. ``victim_q`` then points to the ALU port whose
+   ports were not lent. If both are held, no busy port is lent and the first
+   port gets no integer port. The busy ports of ALU2 are never lent.
+#. Idle ports numbered from the sum of every borrowing port's integer demand
+   on are left over and are lent by default, one to each borrowing port: the
+   first to the load port, the next ones to the store port, FP1 and FP0. A
+   first port that is short of free ports leaves none over.
 #. FP ports are given in the same way over FP ports 0 to 3. A port whose FP
    demand is *d* and whose higher-ranked ports have a total FP demand of *s*
    gets FP ports *s* to *s* + *d* − 1 if *s* + *d* is at most 4, and no FP
@@ -1049,8 +1061,10 @@ Every borrowing port's loan is formed at once, not one port after another:
    and FP1 gets ports 1 and 3, so an FP part with at most two FP sources that
    becomes ready in *n* fits in *n* whenever nothing else reads FP registers.
 
-A port that no borrowing port gets is not lent, so an ALU uop keeps both of
-its ports whenever the borrowing ports ask for nothing. On the store port the
+A free port that is not idle and that no demand takes is not lent, so a
+waiting ALU uop keeps both of its ports whenever the borrowing ports ask for
+nothing. A load, store or FP part that becomes ready in *n* can use an idle
+port lent by default in *n*. On the store port the
 address-first rule applies to the parts that fit the loan, so a data part that
 fits is selected ahead of an address part that does not.
 
@@ -1061,23 +1075,24 @@ uops, one on each ALU port, with both sources in the register file. The queues
 hold nothing else and ``first_q`` points at the load port.
 
 - In *d* + 1 no integer port is lent, because the decision in *d* saw no
-  ready part. The three ALU uops are selected with their own ports, and the
+  ready part and the three ALU uops at DS read all six ports. The three ALU uops are selected with their own ports, and the
   three borrowing parts are passed over.
 - The decision in *d* + 1 sees all six integer ports busy and a demand of one
   integer port at the load, store and FP1 ports. The load port ranks first
   and gets port 2 (``victim_q`` at ALU1, which then moves to ALU0). No free
   port is left for the store and FP1 ports.
 - In *d* + 2 the load is selected and reads port 2. The decision in *d* + 2
-  sees no busy port. The store port ranks first and gets port 3, FP1 gets
-  port 5 and the load port gets port 1.
+  sees no busy port and all six idle. The store port ranks first and gets
+  port 3, FP1 gets port 5 and the load port gets port 1. The idle ports 2, 4
+  and 0 are left over and go by default to the load, store and FP1 ports.
 - In *d* + 3 the store address part reads port 3 and the conversion reads
-  port 5. Port 1 stays idle because the load has gone.
+  port 5. The other lent ports stay idle because no part needs them.
 
 If a fourth two-source ALU uop of ALU1 is also ready from *d* + 1, it is
 passed over in *d* + 2 because port 2 is lent, and ALU1 is held from *d* + 3.
 Its ports 2 and 3 are busy in the decision of *d* + 2, so the store port gets
-port 5 instead, FP1 gets port 1 and the load port gets port 4, and the ALU uop
-is selected in *d* + 3.
+port 5 instead, FP1 gets port 1, the load port gets port 4 and, by default,
+port 0, and the ALU uop is selected in *d* + 3.
 
 A load, store or FP part is never cancelled after its select, because these
 ports only select parts with empty load-dependency vectors. An ALU uop issued
@@ -1141,8 +1156,10 @@ uop needs. One rule of INT1, tied to the read-port loans, prevents it:
 
 #. ``short_wait_q`` is set at the end of every cycle in which a single-cycle
    ALU2 uop is ready and not killed, and INT1 selects no single-cycle uop. A
-   killed single-cycle uop that is selected counts as selected. Ready here
-   ignores the write slot and the read ports. While ``short_wait_q`` is set,
+   single-cycle uop selected in the cycle counts as selected even if the
+   squash or a load-miss cancel of that cycle hits it. Ready is defined with
+   the bounds below and ignores the write slot and the read ports. While
+   ``short_wait_q`` is set,
    no multiply requests, and ALU2 counts as held in the loan decision, so it
    lends neither of its ports. Divides are not held back.
 #. ALU2 is never the victim of a loan. Its ports are lent only when they are
@@ -1181,9 +1198,11 @@ meets the chains moves them back by at most three cycles.
 The wait of a part is bounded. The table gives, for each kind of part, the
 most cycles in a row in which the part is ready, no older part of its port is
 ready (killed parts included) and the part is not selected. Ready means that
-its sources are ready and not cancelled and that the ROB-head and
-store-address rules are met, ignoring the write slots, the dividers,
-``fill_pending_i`` and the read ports. A part behind older ready parts of its
+the part still waits for its select, that its sources are ready and not
+cancelled and that the ROB-head and store-address rules are met, ignoring the
+write slots, the dividers, ``fill_pending_i`` and the read ports. A part that
+was selected, including one held in a load shadow, is not ready until a
+cancel returns it to waiting. A part behind older ready parts of its
 port waits for those first, and each of them is bounded in the same way. A
 cancel or squash that makes the part not ready ends the count, and the count
 starts again when the part is ready again. rks_iq_queue counts these cycles
@@ -1210,7 +1229,7 @@ checks the bounds of the table.
      - ``DIV_LATENCY`` − 1 = 65
      - 65
    * - Load, counting only cycles with ``fill_pending_i`` low (a cycle with
-       it high starts the count again)
+       it high starts the count again, see Design review, R8-10)
      - ``RR_REFUSE_MAX`` = 4
      - 2
    * - FP0 part
@@ -1230,11 +1249,13 @@ rule above:
 - ALU0 and ALU1 uops have no gate but the read ports, and the lent-port bound
   below allows two cycles.
 - Take the oldest ready single-cycle ALU2 uop S, ready from *c*. Its ports can
-  be lent only in *c*. If a younger single-cycle uop is selected in *c*,
-  because S did not fit, no multiply is selected in *c*, and S is selected in
-  *c* + 1 or *c* + 2. Otherwise ``short_wait_q`` is set from *c* + 1 until S is
-  selected, so only the multiplies of *c* − 2 to *c* and one divide claim can
-  refuse it, in *c* to *c* + 3. S is selected by *c* + 4.
+  be lent only in *c*. After *c* no other single-cycle uop is selected before
+  S, because S fits and every single-cycle uop is refused whenever S is. So
+  ``short_wait_q`` is set from *c* + 2 at the latest, and from *c* + 1 unless a
+  younger single-cycle uop was selected in *c*, in which case no multiply was
+  selected in *c*. Multiplies of three of the cycles *c* − 2 to *c* + 1 and one
+  divide claim can refuse S, in four of the cycles *c* to *c* + 3, and S is
+  selected by *c* + 4.
 - In at most five cycles in a row a single-cycle ALU2 uop is ready and INT1
   selects none. From the second such cycle no multiply is selected and from
   the third ALU2 lends no port, so only the multiplies of the first three
@@ -1260,8 +1281,13 @@ rule above:
   ``fill_pending_i`` high, and no load is selected while it is.
 
 The first port gets its whole demand unless it needs busy ports while ALU0
-and ALU1 are both held, and each of those holds lasts only until its port
-selects. The bounds of the borrowing parts hold apart from such decisions.
+and ALU1 are both held. It then keeps its rank (step 1). A hold lasts for the
+decision after each pass-over, and while both ALU ports are held none of their
+ports is lent, so both are clear two decisions later at the latest and the
+first port gets its demand then. Such decisions therefore come at most two in
+a row. The bounds of the borrowing parts do not count the cycles whose loans
+were decided with the first port short in this way (the count pauses), and
+``a_ready_wait_bounded`` does the same.
 
 The wait of a borrowing part for read ports alone is bounded too. Call a part
 passed over in a cycle in which it is its port's oldest requesting part apart
@@ -1271,7 +1297,7 @@ decision while the part is waiting, and ``first_q`` ranks each borrowing port
 with a demand first at least once in every (borrowing ports) decisions. A part
 is therefore passed over at most ``RR_REFUSE_MAX`` = (borrowing ports) cycles
 in a row, 4 in the full build and 2 in the management build, apart from
-decisions in which ALU0 and ALU1 are both held. The count ends in any cycle in
+decisions that leave the first port short. The count ends in any cycle in
 which the part is not passed over: it does not request (fill pending, write
 slot taken, squash), or an older part of its port requests. rks_iq_queue
 counts this for every part and checks it with the assertion
@@ -1282,12 +1308,12 @@ The wait of an ALU uop for a lent port is bounded in the same way. A ready uop
 makes its ports busy whether or not it requests, and busy ports are lent only
 to the first borrowing port, from ALU0 or ALU1, when fewer integer ports are
 free than that port needs. A uop is passed over first either because it
-became ready after the decision, or because its ALU port was the victim. Its
-ALU port is then held from the next cycle on and lends nothing from the
-decision of that cycle until the port selects. The loan of the cycle after
-the first pass-over was decided before the hold, so it can lend the port once
-more as the victim. A uop is therefore passed over at most two cycles in a
-row, and an ALU2 uop at most once. rks_iq_queue checks this with the assertion
+became ready after the decision, or because its ALU port was the victim. A
+pass-over in *x* holds its ALU port in the decision of *x* + 1, whether or not
+the port selects another uop, so none of its ports is lent in *x* + 2. The
+loan of *x* + 1 was decided before the hold, so it can lend the port once more
+as the victim. A uop is therefore passed over at most two cycles in a row,
+and an ALU2 uop at most once. A killed uop sets no hold. rks_iq_queue checks this with the assertion
 ``a_alu_lend_wait_bounded``. A dependent ALU uop is selected in the cycle
 after its producer whenever it does not need a lent port, so back-to-back
 wakeup is kept. Its source from the producer is on the bypass and never needs

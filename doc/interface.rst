@@ -771,9 +771,11 @@ Where requests meet
      - Never in one cycle, for the same reason. Every accrual of an older uop
        is seen by the CSR uop
    * - A single-cycle ALU2 uop and multiplies claim ALU2's write port
-     - The multiply selected first keeps its cycle. Dependent multiply
-       chains can refuse a single-cycle uop its cycle until they end
-       (Design review, R8-5)
+     - The uop selected first keeps its cycle. After a cycle in which a ready
+       single-cycle ALU2 uop was not selected, no multiply is selected. A
+       single-cycle uop with no older ready ALU2 uop is passed over in at
+       most four cycles in a row (Shared ports and wait bounds in
+       :doc:`architecture`)
    * - A 2-cycle result and a divide or square root result on FP port 1
      - Never in one cycle (the block reserves port 1's result cycles at
        select)
