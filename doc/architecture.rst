@@ -162,9 +162,9 @@ Only one divide is in flight. rks_iq keeps the divider busy for the whole
 latency, also after a squash of the divide.
 
 A multiply selected in *n* claims the WB cycle that a single-cycle uop
-selected in *n* + 2 needs, so three dependent multiply chains, each selecting
-every third cycle, can take every cycle a single-cycle ALU2 uop needs. That
-uop then waits until the chains end (Design review, R8-5, open).
+selected in *n* + 2 needs. The rule that keeps multiplies from taking every
+such cycle, and the wait bound of every kind of uop, are given in `Shared
+ports and wait bounds`_.
 
 .. list-table:: Memory and FP ports
    :header-rows: 1
@@ -594,8 +594,8 @@ frees an entry at the select of its last part, or later for an entry held in a
 load shadow.
 
 While ``fill_pending_i`` is high, rks_iq selects no load, so a load-issue cycle
-is empty four cycles after the input rises and the LSU can deliver its fill in
-the matching result cycle. The input arrives late in the cycle, so the memory
+is left empty within the bound that :doc:`interface` gives for the load port,
+and the LSU can deliver its fill in the matching result cycle. The input arrives late in the cycle, so the memory
 queue applies it to the load port's grant after the age-matrix select and
 never to the requests. The other queues do not read it, and it has no path to
 the wakeups or to the ready bits and load-dependency vectors of any queue.
@@ -971,11 +971,10 @@ next cycle's ``iq_release_o``. A killed entry still requests in the squash
 cycle and can be selected. The select then drives its single-cycle wakeup, but
 the issue register and the multiply, divide and load wakeup pipes do not take
 it. Each pipe stage drops a killed uop from its next state, while a wakeup
-already on the last stage in the squash cycle is still sent. A divide selected in
-*n* blocks the next divide until *n* + ``DIV_LATENCY``, and an FP divide or
-square root the next one until *n* + ``FPDIV_LATENCY``, even when squashed. A
-cancelled multiply keeps the ALU2 write slot it claimed, and its reissue claims
-a new one. Loads that write x0, and AMO, LR and SC, take no shadow slot.
+already on the last stage in the squash cycle is still sent. The divider and
+the FP divider stay busy after a squash of their divide, for the cycles given
+in `Shared ports and wait bounds`_. A cancelled multiply keeps the ALU2 write
+slot it claimed, and its reissue claims a new one. Loads that write x0, and AMO, LR and SC, take no shadow slot.
 
 The requests read neither ``ld_clear_i`` nor ``ld_cancel_i``, because both
 reach every source of every entry and arrive late through that fan-out. A part
@@ -1029,11 +1028,14 @@ these registers:
        *j* / 2 may not read it
    * - ``hold_q[a]``
      - ALU port *a* lends neither of its integer read ports, because a uop of
-       it needed a lent port and the port has selected nothing since
+       it needed a lent port in *n* − 1
+   * - ``short_wait_q``
+     - A single-cycle ALU2 uop waited in *n* − 1. ALU2 lends neither of its
+       ports, and INT1 selects no multiply
    * - ``first_q``
      - Round-robin pointer over the borrowing ports, reset to the load port
    * - ``victim_q``
-     - Round-robin pointer over the ALU ports whose busy ports may be lent,
+     - Round-robin pointer over ALU0 and ALU1, whose busy ports may be lent,
        reset to ALU1
 
 A part of a borrowing port requests in *n* as before, and it is selected only
@@ -1052,8 +1054,9 @@ The decision in *n* − 1 uses two estimates of what the queues will request in
 by its squash. The read-port gate, the ALU2 and FP1 write-slot gates, the
 divider gates and ``fill_pending_i`` are ignored, so a part that these gates
 hold back in *n* − 1 still counts. A load that waits for an older store
-address does not count. Both count a source as needing a port in *n* unless an
-ALU, multiply, divide or load wakeup made it ready in *n* − 2:
+address does not count. Both count a source as needing a port in *n* unless the
+ALU, multiply, divide or load wakeup that set its ready bit was sent in
+*n* − 2, so that it is on bypass level 2 in *n*:
 
 - The demand of a borrowing port is the largest integer need and,
   separately, the largest FP need of its ready parts. On the store port
@@ -1061,27 +1064,40 @@ ALU, multiply, divide or load wakeup made it ready in *n* − 2:
   whose demand is FP only has a non-zero demand.
 - Integer read port *j* is busy when a ready uop of ALU port *j* / 2 needs it.
 
-``hold_q[a]`` is set at the end of a cycle in which ALU port *a* selects
-nothing while a requesting uop of it needs a port that ``lent_q`` marks. It
-stays set until ALU port *a* selects a uop or has no ready uop that needs a
-port. An integer read port is
-free for the decision when it is neither busy nor owned by a held ALU port.
+``hold_q[a]`` is set at the end of every cycle in which a requesting uop of
+ALU port *a*, not killed by the squash of that cycle, needs a port that
+``lent_q`` marks, whether or not the port selects another uop, and it is clear
+after any other cycle. An integer read port is
+free for the decision when it is neither busy nor owned by a held ALU port,
+and ALU2 counts as held while ``short_wait_q`` is set. A free port is idle
+when no entry of its ALU port that waits for its select reads it and no uop at
+DS bound to that ALU port reads it, so no ALU uop can request it in the next
+cycle. The queues form the idle mask from their entries and the DS slots, not
+from ready bits.
 
 Every borrowing port's loan is formed at once, not one port after another:
 
 #. The first borrowing port with a non-zero demand at or after ``first_q``
    ranks first, and the others follow in port order after it, wrapping
-   around. ``first_q`` moves to the port after the first one.
-#. The free integer ports are numbered in the order 3, 5, 1, 2, 4, 0. A port
+   around. ``first_q`` moves to the port after the first one, unless the
+   first port gets none of its integer demand (step 3), in which case it
+   ranks first again in the next decision.
+#. The free integer ports are numbered idle ones first, then the others, each
+   group in the order 3, 5, 1, 2, 4, 0. A port
    whose integer demand is *d* and whose higher-ranked ports have a total
    integer demand of *s* gets the free ports numbered *s* to *s* + *d* − 1
    if *s* + *d* is no more than the number of free ports, and no integer port
    otherwise.
 #. If the first port's integer demand exceeds the free ports, it gets every
-   free port and the ports it still misses from the busy ports of one ALU
-   port, port 2k before 2k + 1. That ALU port is ``victim_q``, or the next one
-   after it that is not held. ``victim_q`` then moves to the ALU port after
-   the one lent. If all three ALU ports are held, no busy port is lent.
+   free port and the ports it still misses from the busy ports of ALU0 or
+   ALU1, port 2k before 2k + 1. That ALU port is ``victim_q``, or the other
+   one if ``victim_q`` is held. ``victim_q`` then points to the ALU port whose
+   ports were not lent. If both are held, no busy port is lent and the first
+   port gets no integer port. The busy ports of ALU2 are never lent.
+#. Idle ports numbered from the sum of every borrowing port's integer demand
+   on are left over and are lent by default, one to each borrowing port: the
+   first to the load port, the next ones to the store port, FP1 and FP0. A
+   first port that is short of free ports leaves none over.
 #. FP ports are given in the same way over FP ports 0 to 3. A port whose FP
    demand is *d* and whose higher-ranked ports have a total FP demand of *s*
    gets FP ports *s* to *s* + *d* − 1 if *s* + *d* is at most 4, and no FP
@@ -1092,8 +1108,10 @@ Every borrowing port's loan is formed at once, not one port after another:
    and FP1 gets ports 1 and 3, so an FP part with at most two FP sources that
    becomes ready in *n* fits in *n* whenever nothing else reads FP registers.
 
-A port that no borrowing port gets is not lent, so an ALU uop keeps both of
-its ports whenever the borrowing ports ask for nothing. On the store port the
+A free port that is not idle and that no demand takes is not lent, so a
+waiting ALU uop keeps both of its ports whenever the borrowing ports ask for
+nothing. A load, store or FP part that becomes ready in *n* can use an idle
+port lent by default in *n*. On the store port the
 address-first rule applies to the parts that fit the loan, so a data part that
 fits is selected ahead of an address part that does not.
 
@@ -1104,56 +1122,24 @@ uops, one on each ALU port, with both sources in the register file. The queues
 hold nothing else and ``first_q`` points at the load port.
 
 - In *d* + 1 no integer port is lent, because the decision in *d* saw no
-  ready part. The three ALU uops are selected with their own ports, and the
+  ready part and the three ALU uops at DS read all six ports. The three ALU uops are selected with their own ports, and the
   three borrowing parts are passed over.
 - The decision in *d* + 1 sees all six integer ports busy and a demand of one
   integer port at the load, store and FP1 ports. The load port ranks first
-  and gets port 2 (``victim_q`` at ALU1, which then moves to ALU2). No free
+  and gets port 2 (``victim_q`` at ALU1, which then moves to ALU0). No free
   port is left for the store and FP1 ports.
 - In *d* + 2 the load is selected and reads port 2. The decision in *d* + 2
-  sees no busy port. The store port ranks first and gets port 3, FP1 gets
-  port 5 and the load port gets port 1.
+  sees no busy port and all six idle. The store port ranks first and gets
+  port 3, FP1 gets port 5 and the load port gets port 1. The idle ports 2, 4
+  and 0 are left over and go by default to the load, store and FP1 ports.
 - In *d* + 3 the store address part reads port 3 and the conversion reads
-  port 5. Port 1 stays idle because the load has gone.
+  port 5. The other lent ports stay idle because no part needs them.
 
 If a fourth two-source ALU uop of ALU1 is also ready from *d* + 1, it is
 passed over in *d* + 2 because port 2 is lent, and ALU1 is held from *d* + 3.
 Its ports 2 and 3 are busy in the decision of *d* + 2, so the store port gets
-port 5 instead, FP1 gets port 1 and the load port gets port 4, and the ALU uop
-is selected in *d* + 3.
-
-The wait of a borrowing part is bounded. Call a part passed over in a cycle
-in which it is its port's oldest requesting part apart from the read-port gate
-but is not selected. A passed-over part is ready and has a non-zero need, so
-its port has a non-zero demand in every following decision while the part is
-waiting, and ``first_q`` ranks each borrowing port with a demand first at
-least once in every (borrowing ports) decisions. The first port gets every
-port it needs unless all three ALU ports are held. A part is therefore passed
-over at most ``RR_REFUSE_MAX`` = (borrowing ports) cycles in a row, 4 in the
-full build and 2 in the management build, apart from decisions in which all
-three ALU ports are held. The count ends in any cycle in which the part is not
-passed over: it does not request (fill pending, write slot taken, squash), or
-an older part of its port requests. The bound therefore covers the wait for
-read ports only, not the wait behind older parts or behind the gates.
-rks_iq_queue counts this for every part and checks it with the assertion
-``a_read_port_wait_bounded``, and the rks_iq testbench counts it for every
-part.
-
-The wait of an ALU uop for a lent port is bounded too. A ready uop makes its
-ports busy whether or not it requests, and busy ports are lent only to the
-first borrowing port, from one ALU port, when fewer than two integer ports
-are free. A uop is passed over first either because it became ready after the
-decision, or because its ALU port was the victim. Its ALU port is then held
-from the next cycle on and lends nothing from the decision of that cycle
-until the port selects. The loan of the cycle after the first pass-over was
-decided before the hold, so it can lend the port once more as the victim.
-A uop that keeps requesting is therefore passed over at most two cycles in a
-row, and a uop that requests only in some cycles (ALU2 write slot taken) is
-passed over at most twice before it is selected. rks_iq_queue checks the
-first bound with the assertion ``a_alu_lend_wait_bounded``. A dependent ALU
-uop is selected in the cycle after its producer whenever it does not need a
-lent port, so back-to-back wakeup is kept. Its source from the producer is on
-the bypass and never needs a port.
+port 5 instead, FP1 gets port 1, the load port gets port 4 and, by default,
+port 0, and the ALU uop is selected in *d* + 3.
 
 A load, store or FP part issues only with an empty load-dependency vector. A
 part selected in the resolution cycle of its last bit and dropped there on a
@@ -1168,6 +1154,218 @@ drops, and the decision in *n* leaves killed parts out.
 An entry whose part is selected leaves the queue if that was its last part
 and it is not held in a load shadow. The queues count the entries that leave
 per thread, and rks_iq registers the counts as ``iq_release_o``.
+
+Shared ports and wait bounds
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Besides the read ports, five resources are shared by parts that different
+selects or queues choose. rks_iq claims each one at select, and a part whose
+claim would fail does not request:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 42 38
+
+   * - Resource
+     - Claimed by a part selected in *n*
+     - The part does not request in *t* while
+   * - ALU2 write port
+     - Cycle *n* + 3 for a single-cycle uop, *n* + 5 for a multiply,
+       *n* + 68 for a divide
+     - its cycle is claimed, or it is a multiply and ``short_wait_q`` is set
+   * - Divider
+     - Cycles *n* to *n* + ``DIV_LATENCY`` − 1, also after a squash
+     - it is a divide and the divider is busy
+   * - FP port 1 result path
+     - Cycle *n* + 5 for a 2-cycle operation, *n* + 23 for a divide or
+       square root
+     - its cycle is claimed
+   * - FP divider
+     - Cycles *n* to *n* + ``FPDIV_LATENCY`` − 1, also after a squash
+     - it is a divide or square root and the divider is busy
+   * - LSU result port
+     - Cycle *n* + 7 for a load. A fill takes a cycle that no load claimed
+     - ``fill_pending_i`` is high, applied to the load grant after the select
+
+A claim can refuse only a part selected later that needs the same cycle. A
+single-cycle ALU2 uop in *t* is refused by a multiply selected in *t* − 2 or a
+divide selected in *t* − 65, and a multiply in *t* only by a divide selected
+in *t* − 63. Nothing selected before a divide claims its cycle *n* + 68, so a
+divide waits only for the divider. On FP port 1 a 2-cycle operation in *t* is
+refused only by a divide or square root selected in *t* − 18, and a divide or
+square root waits only for the FP divider. Two divides are at least
+``DIV_LATENCY`` cycles apart, so in any ``DIV_LATENCY`` cycles a divide claim
+refuses a single-cycle uop in one cycle and a multiply in one cycle. FP port 1
+behaves the same way with ``FPDIV_LATENCY``.
+
+Multiplies selected in every cycle, for example three dependent chains that
+each select every third cycle, would claim every cycle that a single-cycle
+uop needs. One rule of INT1, tied to the read-port loans, prevents it:
+
+#. ``short_wait_q`` is set at the end of every cycle in which a single-cycle
+   ALU2 uop is ready and not killed, and INT1 selects no single-cycle uop. A
+   single-cycle uop selected in the cycle counts as selected even if the
+   squash or a load-miss cancel of that cycle hits it. Ready is defined with
+   the bounds below and ignores the write slot and the read ports. While
+   ``short_wait_q`` is set,
+   no multiply requests, and ALU2 counts as held in the loan decision, so it
+   lends neither of its ports. Divides are not held back.
+#. ALU2 is never the victim of a loan. Its ports are lent only when they are
+   free in the decision: no ready ALU2 uop needs them, ALU2 is not held and
+   ``short_wait_q`` is clear.
+
+An ALU2 uop can therefore find a read port lent only in the first cycle in
+which it is ready, because the decision of the cycle before did not count it.
+All single-cycle uops claim the cycle three after their select, so while the
+oldest ready single-cycle uop is refused its write slot, every other one is
+refused too.
+
+A worked case: chains A, B and C select multiplies in *c* − 2, *c* − 1 and *c*,
+and a single-cycle uop S of another thread is ready from *c* with both sources
+in the register file. The cycles *c* + 3 to *c* + 5 are claimed, so S does not
+request in *c* to *c* + 2. ``short_wait_q`` is set from *c* + 1, so the next
+multiplies of A, B and C, ready in *c* + 1 to *c* + 3, do not request. In
+*c* + 3 the cycle *c* + 6 is free and ALU2 lent no port for *c* + 3, so S is
+selected. ``short_wait_q`` clears in *c* + 4, and the three multiplies are
+selected in *c* + 4 to *c* + 6, oldest first. Every single-cycle uop that
+meets the chains moves them back by at most three cycles.
+
+- With a divide selected in *c* − 62 the cycle *c* + 6 is claimed as well, S
+  is refused in *c* + 3 too and is selected in *c* + 4. A divide selected
+  while S waits takes one cycle of INT1's select and claims a cycle 65 cycles
+  later.
+- If S became ready in *c* and the decision of *c* − 1 lent port 5, S does not
+  fit in *c*. From the decision of *c* its ports are busy, and ALU2 is never
+  a victim, so it fits from *c* + 1.
+- A squash that kills a chain in the middle drops its queued multiplies at
+  the edge. A killed multiply selected in the squash cycle keeps its claim,
+  which stays unused. A load-miss cancel of a multiply issued in a load
+  shadow returns it to waiting. Its first claim stays, and its reissue claims
+  again under the same rule.
+
+The wait of a part is bounded. The table gives, for each kind of part, the
+most cycles in a row in which the part is ready, no older part of its port is
+ready (killed parts included) and the part is not selected. Ready means that
+the part still waits for its select, that its sources are ready and not
+cancelled and that the ROB-head and store-address rules are met, ignoring the
+write slots, the dividers, ``fill_pending_i`` and the read ports. A part that
+was selected, including one held in a load shadow, is not ready until a
+cancel returns it to waiting. A part behind older ready parts of its
+port waits for those first, and each of them is bounded in the same way. A
+cancel or squash that makes the part not ready ends the count, and the count
+starts again when the part is ready again. rks_iq_queue counts these cycles
+for the part A of every entry, and the assertion ``a_ready_wait_bounded``
+checks the bounds of the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Waiting part
+     - Full build
+     - Management build
+   * - ALU0 or ALU1 uop
+     - 2
+     - 2
+   * - ALU2 single-cycle uop
+     - 4
+     - 4
+   * - ALU2 multiply
+     - 12
+     - 12
+   * - ALU2 divide
+     - ``DIV_LATENCY`` − 1 = 65
+     - 65
+   * - Load, counting only cycles with ``fill_pending_i`` low (a cycle with
+       it high starts the count again, see Design review, R8-10)
+     - ``RR_REFUSE_MAX`` = 4
+     - 2
+   * - FP0 part
+     - ``RR_REFUSE_MAX`` = 4
+     - none
+   * - FP1 2-cycle operation
+     - 2 x ``RR_REFUSE_MAX`` = 8
+     - none
+   * - FP1 divide or square root
+     - ``FPDIV_LATENCY`` − 1 + ``RR_REFUSE_MAX`` = 23
+     - none
+
+Store parts are bounded by the pass-over count below instead, because a ready
+address part goes ahead of every older data part. The bounds follow from the
+rule above:
+
+- ALU0 and ALU1 uops have no gate but the read ports, and the lent-port bound
+  below allows two cycles.
+- Take the oldest ready single-cycle ALU2 uop S, ready from *c*. Its ports can
+  be lent only in *c*. After *c* no other single-cycle uop is selected before
+  S, because S fits and every single-cycle uop is refused whenever S is. So
+  ``short_wait_q`` is set from *c* + 2 at the latest, and from *c* + 1 unless a
+  younger single-cycle uop was selected in *c*, in which case no multiply was
+  selected in *c*. Multiplies of three of the cycles *c* − 2 to *c* + 1 and one
+  divide claim can refuse S, in four of the cycles *c* to *c* + 3, and S is
+  selected by *c* + 4.
+- In at most five cycles in a row a single-cycle ALU2 uop is ready and INT1
+  selects none. From the second such cycle no multiply is selected and from
+  the third ALU2 lends no port, so only the multiplies of the first three
+  cycles, one divide claim and one divide selected ahead of the oldest waiting
+  uop stop it. ``short_wait_q`` is therefore set for at most five cycles in a
+  row, and the cycle after such a run has it clear.
+- Take the oldest ready multiply M, ready from *c*, with no older ready ALU2
+  uop. In a cycle after *c* with ``short_wait_q`` clear it is selected, unless
+  a divide claimed its cycle, which happens once. Its ports are lent only in
+  *c*. So it is not selected in at most *c*, one run of ``short_wait_q``, the
+  claimed cycle and a second run, 1 + 5 + 1 + 5 = 12 cycles.
+- A divide, with no older ready ALU2 uop, requests in every cycle in which
+  the divider is free, and the divider is free at the latest
+  ``DIV_LATENCY`` − 1 cycles after it became ready.
+- A ready borrowing part adds its demand to every decision, whatever its
+  gates, and ``first_q`` ranks its port first in one of any ``RR_REFUSE_MAX``
+  decisions in a row. The first port gets its whole demand, so a part ready
+  from *c* holds a loan that fits in one of *c* + 1 to *c* + ``RR_REFUSE_MAX``.
+  A gate that stops it in that cycle costs another ``RR_REFUSE_MAX`` cycles:
+  the claim of an FP divide does so once, the FP divider is free at the latest
+  ``FPDIV_LATENCY`` − 1 cycles after *c*, and a load counts only cycles with
+  ``fill_pending_i`` low. The block cannot bound how long the LSU keeps
+  ``fill_pending_i`` high, and no load is selected while it is.
+
+The first port gets its whole demand unless it needs busy ports while ALU0
+and ALU1 are both held. It then keeps its rank (step 1). A hold lasts for the
+decision after each pass-over, and while both ALU ports are held none of their
+ports is lent, so both are clear two decisions later at the latest and the
+first port gets its demand then. Such decisions therefore come at most two in
+a row. The bounds of the borrowing parts do not count the cycles whose loans
+were decided with the first port short in this way (the count pauses), and
+``a_ready_wait_bounded`` does the same.
+
+The wait of a borrowing part for read ports alone is bounded too. Call a part
+passed over in a cycle in which it is its port's oldest requesting part apart
+from the read-port gate but is not selected. A passed-over part is ready and
+has a non-zero need, so its port has a non-zero demand in every following
+decision while the part is waiting, and ``first_q`` ranks each borrowing port
+with a demand first at least once in every (borrowing ports) decisions. A part
+is therefore passed over at most ``RR_REFUSE_MAX`` = (borrowing ports) cycles
+in a row, 4 in the full build and 2 in the management build, apart from
+decisions that leave the first port short. The count ends in any cycle in
+which the part is not passed over: it does not request (fill pending, write
+slot taken, squash), or an older part of its port requests. rks_iq_queue
+counts this for every part and checks it with the assertion
+``a_read_port_wait_bounded``, and the rks_iq testbench counts it for every
+part.
+
+The wait of an ALU uop for a lent port is bounded in the same way. A ready uop
+makes its ports busy whether or not it requests, and busy ports are lent only
+to the first borrowing port, from ALU0 or ALU1, when fewer integer ports are
+free than that port needs. A uop is passed over first either because it
+became ready after the decision, or because its ALU port was the victim. A
+pass-over in *x* holds its ALU port in the decision of *x* + 1, whether or not
+the port selects another uop, so none of its ports is lent in *x* + 2. The
+loan of *x* + 1 was decided before the hold, so it can lend the port once more
+as the victim. A uop is therefore passed over at most two cycles in a row,
+and an ALU2 uop at most once. A killed uop sets no hold. rks_iq_queue checks this with the assertion
+``a_alu_lend_wait_bounded``. A dependent ALU uop is selected in the cycle
+after its producer whenever it does not need a lent port, so back-to-back
+wakeup is kept. Its source from the producer is on the bypass and never needs
+a port.
 
 Load-hit speculation (rks_replay)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
