@@ -2161,6 +2161,9 @@ ABC process used 474 s of CPU time. Owner deep took 341 s by hand and 794 s in
 after that run, and rob bmc, rob walk, rob cover, owner bmc and owner cover
 were then run again one at a time on the new RTL. They passed in 106, 69, 72,
 97 and 112 s.
+With the per-register checker, the reuse cover and the new cover parsing in
+place, ``make formal JOBS=2`` passed again in 1,105 s under a load average of
+about 26, with owner bmc at 175 s and owner cover at 137 s.
 
 No run here is a clean measure of the time on a CI machine with two cores,
 because the machine ran about four processes per core. In earlier runs, free
