@@ -2249,8 +2249,9 @@ Neither task has run to its end, so depth 17 rests on the timing above and is
 not yet shown by the cover. Under a load average of about 26, owner reuse
 reached the points of the ten pool registers (38 to 47) at step 16 within 17
 minutes, then found none of the 38 registers of the committed maps in the
-next 13 minutes. A second run with only those 38 points found none in 20
-minutes. An owner deep run at depth 16 passed steps 0 to 6 in 4 minutes and
+next 13 minutes. Two more runs with only those 38 points found none in 20
+minutes each, so a reuse of a committed map's register at step 16 is not yet
+shown. An owner deep run at depth 16 passed steps 0 to 6 in 4 minutes and
 was still on step 7 after 17 more minutes when it was stopped. The time
 limits of the two tasks are eight hours each, so ``make formal-deep`` can take
 that long. If owner reuse leaves a point of a committed map unreached at step

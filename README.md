@@ -468,7 +468,8 @@ in `doc/verification.rst`.
   freed and allocated again by the pipeline timing, but neither owner deep
   nor the owner reuse cover that must show it has run to its end: the cover
   reached the ten pool registers at step 16 and none of the 38 registers of
-  the committed maps in 30 minutes, and a run of owner deep was stopped on
+  the committed maps in 30 minutes (nor in two runs of 20 minutes on those
+  38 points alone), and a run of owner deep was stopped on
   step 7 after 21 minutes. Each has a limit of eight hours. Progress is
   checked from reset to depth 88 in CI (one window of up to 16 cycles plus
   the stated bound) and to depth 136 in
