@@ -2079,7 +2079,10 @@ counterexample short. The bmc task lets them all run, at a smaller depth.
 FP port 1 and the FP divider exist only in the full build, which is too
 large for this job, so their bounds are not checked here.
 
-The lend task fails on this revision with a short case. Cycles are counted
+The lend task fails on this revision. Its first failure, at step 6, is
+a_alu2_lend_once, because this revision still lends ALU2's busy ports as a
+victim, which the shared-port rule removes. a_alu_lend_run fails at step 7
+on the following short case. Cycles are counted
 from the DS cycle *d* of the tracked uop T, a plain ALU uop of thread 0 on
 ALU1 whose two sources are ready in the register file, so it needs integer
 read ports 2 and 3. In *d* − 1, DS writes an AMO with two register sources on
@@ -2106,8 +2109,8 @@ postpones the hold by a cycle. The case does not need ALU2 as a victim, so it
 stays under a rule that never lends ALU2's busy ports, and the bound of two
 needs the hold to start after the first pass-over whatever the port selects. iq wait fails on the same case through
 a_ready_wait_alu (three cycles against the bound of two), and iq short fails
-at step 10 on an ALU2 uop that is lent its port twice and then refused its
-write slot by three multiplies (R8-5).
+at step 9 on an ALU2 uop that is lent its port and then refused its write
+slot by multiplies (R8-5).
 
 Replay job
 ~~~~~~~~~~
@@ -2263,14 +2266,14 @@ depth.
      - rks_iq
      - a_alu_lend_run, a_alu2_lend_once, quiet
      - abc bmc3
-     - fails at step 7 (known issue)
-     - 145 s
+     - fails at step 6 (known issue)
+     - 104 s
    * - iq short (outside CI)
      - rks_iq
      - a_ready_wait_short, quiet
      - abc bmc3
-     - fails at step 10 (R8-5)
-     - 141 s
+     - fails at step 9 (R8-5)
+     - 127 s
    * - iq mul (outside CI)
      - rks_iq
      - a_ready_wait_mul, quiet
@@ -2283,7 +2286,7 @@ depth.
        a_ready_wait_div, a_ready_wait_load, quiet
      - abc bmc3
      - fails at step 7 (known issue)
-     - 90 s
+     - 104 s
    * - replay bmc
      - rks_iq, rks_replay
      - a_replay_once
