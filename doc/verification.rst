@@ -2109,8 +2109,9 @@ postpones the hold by a cycle. The case does not need ALU2 as a victim, so it
 stays under a rule that never lends ALU2's busy ports, and the bound of two
 needs the hold to start after the first pass-over whatever the port selects. iq wait fails on the same case through
 a_ready_wait_alu (three cycles against the bound of two), and iq short fails
-at step 9 on an ALU2 uop that is lent its port and then refused its write
-slot by multiplies (R8-5).
+at step 9 on an ALU2 uop that is refused its write slot in three cycles by
+multiplies and finds its port 5 lent as a victim before and after them, so
+it waits five cycles against the bound of four (R8-5).
 
 Replay job
 ~~~~~~~~~~
