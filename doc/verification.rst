@@ -2073,9 +2073,15 @@ in no simulation. The RTL states the same rules as ``a_alu_lend_wait_bounded``,
 ``a_no_load_in_fill_gap``, which run as concurrent assertions in every
 Verilator test.
 
-The lend and wait tasks hold squashes, clears, cancels, shadow offers, late
-wakeups and ``fill_pending_i`` idle, which keeps the solver fast and a
-counterexample short. The bmc task lets them all run, at a smaller depth.
+The lend, wait, short and mul tasks hold squashes, clears, cancels, shadow
+offers, late wakeups and ``fill_pending_i`` idle, which keeps the solver fast
+and a counterexample short. The bmc task lets them all run, at a smaller
+depth. short runs to depth 16 and mul to depth 22, which is three multiply
+latencies plus the bound of 4 or 12 and the cycles before the first DS
+write, so every phasing of three multiply chains against the tracked uop
+fits. No task reaches the divide bound of 65 cycles or a second divide, so
+a_ready_wait_div and a_div_gap hold only trivially at these depths, and the
+load bound is checked only without ``fill_pending_i``.
 FP port 1 and the FP divider exist only in the full build, which is too
 large for this job, so their bounds are not checked here.
 
@@ -2280,7 +2286,7 @@ depth.
      - a_ready_wait_mul, quiet
      - abc bmc3
      - depth 22
-     - not run on this revision
+     - 301 s
    * - iq wait (outside CI)
      - rks_iq
      - a_ready_wait_alu, a_ready_wait_short, a_ready_wait_mul,
