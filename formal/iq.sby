@@ -31,7 +31,7 @@ short: mode bmc
 short: depth 16
 short: timeout 2400
 mul: mode bmc
-mul: depth 22
+mul: depth 24
 mul: timeout 2400
 
 [engines]

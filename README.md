@@ -432,7 +432,8 @@ in `doc/verification.rst`.
   uop for a lent read port: an ALU1 uop is passed over three cycles in a row
   when a younger ALU1 uop that fits is selected in the first of them, because
   a port is held only after a cycle in which it selects nothing. The tasks
-  `iq lend` and `iq wait` fail on it and run only in `make formal-deep`. The
+  `iq lend` and `iq wait` fail on it, `iq short` fails on R8-5, and all
+  three run only in `make formal-deep`. The
   replay job checks `c_replay_again` only to depth 12, which ends before the
   earliest cycle of a second cancel, so the cover stays a known miss.
 - The FS and frm check at DS is exact only because CSR uops stay
