@@ -2076,10 +2076,10 @@ Verilator test.
 The lend, wait, short and mul tasks hold squashes, clears, cancels, shadow
 offers, late wakeups and ``fill_pending_i`` idle, which keeps the solver fast
 and a counterexample short. The bmc task lets them all run, at a smaller
-depth. short runs to depth 16 and mul to depth 22, which is three multiply
-latencies plus the bound of 4 or 12 and the cycles before the first DS
-write, so every phasing of three multiply chains against the tracked uop
-fits. No task reaches the divide bound of 65 cycles or a second divide, so
+depth. short runs to depth 16 and mul to depth 24. Each is at least three
+multiply latencies plus its bound of 4 or 12 and the two cycles before the
+tracked uop can first be ready, so every phasing of three multiply chains
+against the tracked uop fits. No task reaches the divide bound of 65 cycles or a second divide, so
 a_ready_wait_div and a_div_gap hold only trivially at these depths, and the
 load bound is checked only without ``fill_pending_i``.
 FP port 1 and the FP divider exist only in the full build, which is too
@@ -2285,8 +2285,8 @@ depth.
      - rks_iq
      - a_ready_wait_mul, quiet
      - abc bmc3
-     - depth 22
-     - 301 s
+     - depth 24
+     - 573 s
    * - iq wait (outside CI)
      - rks_iq
      - a_ready_wait_alu, a_ready_wait_short, a_ready_wait_mul,
