@@ -2187,13 +2187,22 @@ in no simulation. The RTL states the same rules as ``a_alu_lend_wait_bounded``,
 ``a_no_load_in_fill_gap``, which run as concurrent assertions in every
 Verilator test.
 
-The lend and wait tasks hold squashes, clears, cancels, shadow offers, late
-wakeups and ``fill_pending_i`` idle, which keeps the solver fast and a
-counterexample short. The bmc task lets them all run, at a smaller depth.
+The lend, wait, short and mul tasks hold squashes, clears, cancels, shadow
+offers, late wakeups and ``fill_pending_i`` idle, which keeps the solver fast
+and a counterexample short. The bmc task lets them all run, at a smaller
+depth. short runs to depth 16 and mul to depth 24. Each is at least three
+multiply latencies plus its bound of 4 or 12 and the two cycles before the
+tracked uop can first be ready, so every phasing of three multiply chains
+against the tracked uop fits. No task reaches the divide bound of 65 cycles or a second divide, so
+a_ready_wait_div and a_div_gap hold only trivially at these depths, and the
+load bound is checked only without ``fill_pending_i``.
 FP port 1 and the FP divider exist only in the full build, which is too
 large for this job, so their bounds are not checked here.
 
-The lend task fails on this revision with a short case. Cycles are counted
+The lend task fails on this revision. Its first failure, at step 6, is
+a_alu2_lend_once, because this revision still lends ALU2's busy ports as a
+victim, which the shared-port rule removes. a_alu_lend_run fails at step 7
+on the following short case. Cycles are counted
 from the DS cycle *d* of the tracked uop T, a plain ALU uop of thread 0 on
 ALU1 whose two sources are ready in the register file, so it needs integer
 read ports 2 and 3. In *d* − 1, DS writes an AMO with two register sources on
@@ -2220,8 +2229,9 @@ postpones the hold by a cycle. The case does not need ALU2 as a victim, so it
 stays under a rule that never lends ALU2's busy ports, and the bound of two
 needs the hold to start after the first pass-over whatever the port selects. iq wait fails on the same case through
 a_ready_wait_alu (three cycles against the bound of two), and iq short fails
-at step 10 on an ALU2 uop that is lent its port twice and then refused its
-write slot by three multiplies (R8-5).
+at step 9 on an ALU2 uop that is refused its write slot in three cycles by
+multiplies and finds its port 5 lent as a victim before and after them, so
+it waits five cycles against the bound of four (R8-5).
 
 Replay job
 ~~~~~~~~~~
@@ -2389,27 +2399,27 @@ depth.
      - rks_iq
      - a_alu_lend_run, a_alu2_lend_once, quiet
      - abc bmc3
-     - fails at step 7 (known issue)
-     - 145 s
+     - fails at step 6 (known issue)
+     - 104 s
    * - iq short (outside CI)
      - rks_iq
      - a_ready_wait_short, quiet
      - abc bmc3
-     - fails at step 10 (R8-5)
-     - 141 s
+     - fails at step 9 (R8-5)
+     - 127 s
    * - iq mul (outside CI)
      - rks_iq
      - a_ready_wait_mul, quiet
      - abc bmc3
-     - depth 22
-     - not run on this revision
+     - depth 24
+     - 573 s
    * - iq wait (outside CI)
      - rks_iq
      - a_ready_wait_alu, a_ready_wait_short, a_ready_wait_mul,
        a_ready_wait_div, a_ready_wait_load, quiet
      - abc bmc3
      - fails at step 7 (known issue)
-     - 90 s
+     - 104 s
    * - replay bmc
      - rks_iq, rks_replay
      - a_replay_once
