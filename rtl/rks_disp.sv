@@ -39,11 +39,13 @@ module rks_disp
     // Only the thread, kind and LQ and SQ tails of a squash are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  squash_t                                                        squash_i,
+    input  tmask_t                                                         squash_thread_i,
     input  restore_t                                                       restore_i,
     input  br_res_t                                                        br_res_i,
     input  rn1_sum_t                                                       rn1_sum_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output pick_t                                                          pick_o,
+    output tmask_t                                                         pick_thread_o,
     output tmask_t                                                         elig_o,
     output logic        [ NUM_THREADS-1:0][    ICOUNT_W-1:0]               icount_o,
     output lq_idx_t     [ NUM_THREADS-1:0]                                 lq_tail_o,
@@ -124,7 +126,7 @@ module rks_disp
   // A group at RN1 of a squashed thread is ignored and returns its reservations
   logic                                                    rn1_return;
 
-  assign rn1_return = rn1_valid_q && squash_i.valid && (squash_i.tid == rn1_tid_q);
+  assign rn1_return = rn1_valid_q && squash_thread_i[rn1_tid_q];
 
   // Admit against the register limits and queue rooms formed without the last
   // pick while its group is discarded at RN1, so that the squashed thread's
@@ -178,9 +180,10 @@ module rks_disp
         .port_o      (grp_port[t])
     );
 
-    // Leave out the thread of the squash broadcast, a flop of rks_rob, so that
-    // its discarded pick costs the other threads no rename cycle
-    assign squash_thread[t] = squash_i.valid && (squash_i.tid == tid_t'(t));
+    // Leave out the squashed thread, so that its discarded pick costs the
+    // other threads no rename cycle. The mask comes from lightly loaded flops
+    // of rks_rob beside the squash broadcast, which would be too late here.
+    assign squash_thread[t] = squash_thread_i[t];
     assign ready[t] = active_i[t] && !drain_i && !walk_busy_i[t] && !ser_block_q[t] &&
                       !squash_thread[t] && grp_fit[t][0];
     assign elig[t] = ready[t] && !susp_i[t];
@@ -265,6 +268,8 @@ module rks_disp
     pick_o.tid   = pick_tid;
     pick_o.count = pick_count;
   end
+
+  assign pick_thread_o = pick_hot;
 
   // ---------------------------------------------------------------------------
   // Counters
@@ -471,6 +476,7 @@ module rks_disp
   `RKS_ASSERT(a_pick_not_suspended, pick_o.valid |-> !susp_i[pick_o.tid])
   `RKS_ASSERT(a_pick_resolving_last,
               (pick_o.valid && resolving_i[pick_o.tid]) |-> ((elig & ~resolving_i) == '0))
+  `RKS_ASSERT_INV(a_squash_thread, squash_thread_i == (tmask_t'(squash_i.valid) << squash_i.tid))
   `RKS_ASSERT(a_pick_not_squashed,
               (pick_o.valid && squash_i.valid) |-> (pick_o.tid != squash_i.tid))
   `RKS_ASSERT(

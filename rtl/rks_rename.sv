@@ -16,6 +16,7 @@ module rks_rename
     output logic        [ NUM_THREADS-1:0][    RB_CNT_W-1:0] dec_credit_o,
     output rb_need_t    [ NUM_THREADS-1:0][RENAME_WIDTH-1:0] rb_need_o,
     input  pick_t                                            pick_i,
+    input  tmask_t                                           pick_thread_i,
     input  preg_t       [RENAME_WIDTH-1:0]                   fl_int_head_i,
     input  preg_t       [RENAME_WIDTH-1:0]                   fl_fp_head_i,
     output logic        [   GRP_CNT_W-1:0]                   fl_int_pop_o,
@@ -108,12 +109,14 @@ module rks_rename
   logic                                                       rn1_kill;
   logic                                                       rn1_live;
 
-  // Drop a squashed thread's buffer and slots, discard its pick
-  assign pick_discard = squash_i.valid && (squash_i.tid == pick_i.tid);
+  // Drop a squashed thread's buffer and slots, discard its pick. The take
+  // reads the one-hot pick, because decoding the thread number would add a
+  // compare after the pick in front of the buffer's large fanout.
+  assign pick_discard = (pick_thread_i & drop) != '0;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     assign drop[t] = squash_i.valid && (squash_i.tid == tid_t'(t));
-    assign take[t] = pick_i.valid && (pick_i.tid == tid_t'(t)) && !drop[t];
+    assign take[t] = pick_thread_i[t] && !drop[t];
 
     rks_rename_buffer #(
         .THREAD(t)
@@ -531,6 +534,7 @@ module rks_rename
 
   `RKS_ASSERT_INV(a_pick_count_le_buffer,
                   !pick_i.valid || ((32)'(pick_i.count) <= (32)'(rb_count[pick_i.tid])))
+  `RKS_ASSERT_INV(a_pick_thread, pick_thread_i == (tmask_t'(pick_i.valid) << pick_i.tid))
   `RKS_ASSERT_INV(a_pick_width, !pick_i.valid || (pick_i.count <= GRP_CNT_W'(RENAME_WIDTH)))
   `RKS_ASSERT_INV(a_pick_int_regs, !pick_i.valid || (pick_i.int_regs == pick_int_regs))
   `RKS_ASSERT_INV(a_pick_fp_regs, !pick_i.valid || (pick_i.fp_regs == pick_fp_regs))

@@ -29,6 +29,7 @@ module rks_rob
     output logic                                            drain_o,
     output logic          [ NUM_THREADS-1:0][ROB_CNT_W-1:0] release_o,
     output squash_t                                         squash_o,
+    output tmask_t                                          squash_thread_o,
     output redirect_t     [ NUM_THREADS-1:0]                redirect_o,
     output commit_t       [COMMIT_WIDTH-1:0]                commit_o,
     output walk_t         [  WALK_WIDTH-1:0]                walk_o,
@@ -172,25 +173,26 @@ module rks_rob
   end
 
   rks_rob_trap u_trap (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .active_i     (active_q),
-      .count_i      (count_q),
-      .outst_i      (outst_q),
-      .head_i       (head_q),
-      .part_i       (part_q),
-      .head_info_i  (head_info),
-      .head_status_i(head_status),
-      .complete_i   (complete_i),
-      .br_ex_i      (br_ex_i),
-      .irq_taken_i  (irq_taken),
-      .mtvec_i      (mtvec),
-      .mepc_i       (mepc),
-      .hold_o       (hold),
-      .squash_o     (squash_q),
-      .trap_o       (trap_q),
-      .mcause_o     (trap_mcause),
-      .redirect_o   (redirect_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (active_q),
+      .count_i        (count_q),
+      .outst_i        (outst_q),
+      .head_i         (head_q),
+      .part_i         (part_q),
+      .head_info_i    (head_info),
+      .head_status_i  (head_status),
+      .complete_i     (complete_i),
+      .br_ex_i        (br_ex_i),
+      .irq_taken_i    (irq_taken),
+      .mtvec_i        (mtvec),
+      .mepc_i         (mepc),
+      .hold_o         (hold),
+      .squash_o       (squash_q),
+      .squash_thread_o(squash_thread_o),
+      .trap_o         (trap_q),
+      .mcause_o       (trap_mcause),
+      .redirect_o     (redirect_o)
   );
 
   // ---------------------------------------------------------------------------

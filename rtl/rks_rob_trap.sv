@@ -29,6 +29,7 @@ module rks_rob_trap
     input  xlen_t       [NUM_THREADS-1:0]                mepc_i,
     output tmask_t                                       hold_o,
     output squash_t                                      squash_o,
+    output tmask_t                                       squash_thread_o,
     output trap_t                                        trap_o,
     output xlen_t                                        mcause_o,
     output redirect_t   [NUM_THREADS-1:0]                redirect_o
@@ -38,6 +39,7 @@ module rks_rob_trap
   localparam int unsigned STORE_PORT = 32'(PORT_STORE);
 
   squash_t                           squash_q;
+  tmask_t                            squash_keep_q;
   trap_t                             trap_q;
   tmask_t                            redirect_valid_q;
   xlen_t                             redirect_pc_q;
@@ -47,6 +49,7 @@ module rks_rob_trap
   xlen_t           [NUM_THREADS-1:0] tval_q;
 
   squash_t                           squash_d;
+  tmask_t                            squash_keep_d;
   trap_t                             trap_d;
   tmask_t                            redirect_valid_d;
   xlen_t                             redirect_pc_d;
@@ -199,7 +202,12 @@ module rks_rob_trap
     end
 
     squash_d = mispredict ? mp_squash : trap_squash;
-    trap_d   = trap_pick;
+
+    // Keep every thread but the squashed one
+    for (int unsigned t = 0; t < NUM_THREADS; t++) begin
+      squash_keep_d[t] = !squash_d.valid || (squash_d.tid != tid_t'(t));
+    end
+    trap_d = trap_pick;
     if (mispredict) begin
       trap_d.valid = 1'b0;
     end
@@ -261,6 +269,7 @@ module rks_rob_trap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       squash_q         <= '0;
+      squash_keep_q    <= '1;
       redirect_valid_q <= '0;
       redirect_pc_q    <= '0;
       redirect_cause_q <= RDR_MISPREDICT;
@@ -270,6 +279,7 @@ module rks_rob_trap
       tval_q           <= '0;
     end else begin
       squash_q         <= squash_d;
+      squash_keep_q    <= squash_keep_d;
       redirect_valid_q <= redirect_valid_d;
       redirect_pc_q    <= redirect_pc_d;
       redirect_cause_q <= redirect_cause_d;
@@ -284,7 +294,13 @@ module rks_rob_trap
   // Outputs
   // ---------------------------------------------------------------------------
   assign squash_o = squash_q;
-  assign trap_o   = trap_q;
+
+  // Drive the per-thread squash for the RN0 pick from flops of its own, away
+  // from the heavily loaded broadcast. They hold the inverse, because the
+  // same mask in true form equals the redirect valid bits and synthesis
+  // would merge the two registers.
+  assign squash_thread_o = ~squash_keep_q;
+  assign trap_o = trap_q;
   assign mcause_o = {trap_q.cause[5], (XLEN - 6)'(0), trap_q.cause[4:0]};
 
   always_comb begin

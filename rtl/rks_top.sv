@@ -74,6 +74,7 @@ module rks_top
 
   rb_need_t      [  NUM_THREADS-1:0][RENAME_WIDTH-1:0]               rb_need;
   pick_t                                                             pick;
+  tmask_t                                                            pick_thread;
   tmask_t                                                            elig;
   logic          [  NUM_THREADS-1:0][    ICOUNT_W-1:0]               icount;
   tid_t          [  NUM_THREADS-1:0]                                 prio;
@@ -110,6 +111,7 @@ module rks_top
   logic          [  NUM_THREADS-1:0][   ROB_CNT_W-1:0]               rob_release;
   tmask_t                                                            walk_busy;
   squash_t                                                           squash;
+  tmask_t                                                            squash_thread;
   commit_t       [ COMMIT_WIDTH-1:0]                                 commit;
   walk_t         [   WALK_WIDTH-1:0]                                 walk;
   map_copy_t                                                         map_copy;
@@ -152,6 +154,7 @@ module rks_top
       .dec_credit_o  (dec_credit_o),
       .rb_need_o     (rb_need),
       .pick_i        (pick),
+      .pick_thread_i (pick_thread),
       .fl_int_head_i (fl_int_head),
       .fl_fp_head_i  (fl_fp_head),
       .fl_int_pop_o  (fl_int_pop),
@@ -238,10 +241,12 @@ module rks_top
       .st_release_i          (st_release),
       .st_drain_i            (st_drain_i),
       .squash_i              (squash),
+      .squash_thread_i       (squash_thread),
       .restore_i             (restore),
       .br_res_i              (br_res),
       .rn1_sum_i             (rn1_sum),
       .pick_o                (pick),
+      .pick_thread_o         (pick_thread),
       .elig_o                (elig),
       .icount_o              (icount),
       .lq_tail_o             (lq_tail),
@@ -375,6 +380,7 @@ module rks_top
       .drain_o           (drain),
       .release_o         (rob_release),
       .squash_o          (squash),
+      .squash_thread_o   (squash_thread),
       .redirect_o        (redirect_o),
       .commit_o          (commit),
       .walk_o            (walk),

@@ -14,6 +14,7 @@ module tb_rks_disp;
   logic                               rst_n;
   disp_in_t                           in;
   pick_t                              pick;
+  tmask_t                             pick_thread;
   tmask_t                             elig;
   logic        [NT-1:0][ICOUNT_W-1:0] icount;
   lq_idx_t     [NT-1:0]               lq_tail;
@@ -44,10 +45,12 @@ module tb_rks_disp;
       .st_release_i          (in.st_release),
       .st_drain_i            (in.st_drain),
       .squash_i              (in.squash),
+      .squash_thread_i       (tmask_t'(in.squash.valid) << in.squash.tid),
       .restore_i             (in.restore),
       .br_res_i              (in.br_res),
       .rn1_sum_i             (in.rn1_sum),
       .pick_o                (pick),
+      .pick_thread_o         (pick_thread),
       .elig_o                (elig),
       .icount_o              (icount),
       .lq_tail_o             (lq_tail),
@@ -377,6 +380,14 @@ module tb_rks_disp;
       if (sq_any[t] !== (model.sq_tail[t] != model.sq_head[t])) begin
         fail($sformatf("sq_any[%0d] is %0b", t, sq_any[t]));
       end
+    end
+    if (pick_thread !== (model.pick_valid ? (tmask_t'(1) << model.pick_tid) : '0)) begin
+      fail($sformatf(
+           "pick thread mask is %b, model pick %0b of thread %0d",
+           pick_thread,
+           model.pick_valid,
+           model.pick_tid
+           ));
     end
     if (pick.valid !== model.pick_valid) begin
       fail($sformatf("pick valid is %0b, model %0b", pick.valid, model.pick_valid));

@@ -51,6 +51,7 @@ module tb_rks_rename;
       .dec_credit_o  (dec_credit_o),
       .rb_need_o     (rb_need_o),
       .pick_i        (pick_i),
+      .pick_thread_i (tmask_t'(pick_i.valid) << pick_i.tid),
       .fl_int_head_i (fl_int_head_i),
       .fl_fp_head_i  (fl_fp_head_i),
       .fl_int_pop_o  (fl_int_pop_o),

@@ -119,6 +119,7 @@ module tb_rks_rob;
   logic                                            drain;
   logic          [          NT-1:0][ROB_CNT_W-1:0] release_cnt;
   squash_t                                         squash;
+  tmask_t                                          squash_thread;
   redirect_t     [          NT-1:0]                redirect;
   commit_t       [           W-1:0]                commit;
   walk_t         [  WALK_WIDTH-1:0]                walk;
@@ -150,6 +151,7 @@ module tb_rks_rob;
       .drain_o           (drain),
       .release_o         (release_cnt),
       .squash_o          (squash),
+      .squash_thread_o   (squash_thread),
       .redirect_o        (redirect),
       .commit_o          (commit),
       .walk_o            (walk),
@@ -1059,6 +1061,10 @@ module tb_rks_rob;
 
     if (squash != exp_sq) begin
       fail($sformatf("squash %p, expected %p", squash, exp_sq));
+    end
+    if (squash_thread != (tmask_t'(exp_sq.valid) << exp_sq.tid)) begin
+      fail($sformatf("squash thread mask %b, expected squash of thread %0d", squash_thread,
+                     exp_sq.tid));
     end
     for (int t = 0; t < NT; t++) begin
       if (redirect[t] != exp_rd[t])
