@@ -250,7 +250,7 @@ so admission in that cycle reads a second set of register limits and queue
 rooms, formed in the cycle before without that cycle's pick. rks_free
 registers the limits as ``int_limit_unpromised_o`` and
 ``fp_limit_unpromised_o``, and rks_disp registers the rooms. rks_disp chooses
-the second set when the squash register names the thread of its RN1 copy, so
+the second set when the squash mask names the thread of its RN1 copy, so
 a discarded group costs no other thread a rename cycle or a register.
 
 A group is cut at the first uop that does not fit, at a second uop that takes
@@ -448,16 +448,25 @@ the squash cycle, and the table says why no live state is hit.
        tree carries its bit, and that tree is killed at the edge.
 
 The RN0 pick is the one place where the squash thread is read inside a path
-that crosses units: rks_disp leaves the thread of ``squash_i`` out of the pick
-in the squash cycle, reading rks_rob's flop at the start of admission, so that
-no other thread loses that rename cycle. The pick of the resolution cycle
-cannot leave the mispredicting thread out, because ALU0 decides the
-mispredict in that cycle. rks_alloc therefore orders a thread with a branch or
-jump in ALU0's register read behind the others one cycle ahead, from rks_iq's
+that crosses units: rks_disp leaves the squashed thread out of the pick in the
+squash cycle, so that no other thread loses that rename cycle. It reads
+``squash_thread_o`` of rks_rob at the start of admission, a per-thread mask
+registered beside ``squash_o`` with the same meaning (bit *t* is set when
+``squash_o`` is valid for thread *t*). The mask has flops of its own with few
+loads, so the pick waits neither for the buffer tree of the broadcast, which
+reaches every unit, nor for a compare of the thread number. rks_rename
+likewise takes the group of the thread set in the one-hot ``pick_thread_o`` of
+rks_disp rather than decoding ``pick_o.tid`` in front of the rename buffers.
+The mask flops hold the inverse, because in true form they equal the redirect
+valid bits and synthesis would merge the two.
+
+The pick of the resolution cycle cannot leave the mispredicting thread out,
+because ALU0 decides the mispredict in that cycle. rks_alloc therefore orders
+a thread with a branch or jump in ALU0's register read behind the others one cycle ahead, from rks_iq's
 issue register, even when the thread is starved, and a restore mark does not
 lift it over the others in that cycle. Its wrong-path group is then picked in
 the resolution cycle only when no other thread can rename. In the squash
-cycle the same squash register selects the register limits and queue rooms
+cycle the same mask selects the register limits and queue rooms
 formed without that group (see `Resource accounting`_), so its loss at RN1
 costs nobody a rename cycle or a register.
 

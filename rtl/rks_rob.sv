@@ -58,6 +58,7 @@ module rks_rob
   robid_t    [ NUM_THREADS-1:0]                head_q;
   robid_t    [ NUM_THREADS-1:0]                head_out_q;
   rob_rows_t [ NUM_THREADS-1:0]                head_row_q;
+  logic      [ NUM_THREADS-1:0][    BANKS-1:0] head_bank_q;
   robid_t    [ NUM_THREADS-1:0]                tail_q;
   logic      [ NUM_THREADS-1:0][ROB_CNT_W-1:0] count_q;
   commit_t   [COMMIT_WIDTH-1:0]                cmt_q;
@@ -71,6 +72,7 @@ module rks_rob
   logic                                        drain_d;
   robid_t    [ NUM_THREADS-1:0]                head_d;
   rob_rows_t [ NUM_THREADS-1:0]                head_row_d;
+  logic      [ NUM_THREADS-1:0][    BANKS-1:0] head_bank_d;
   robid_t    [ NUM_THREADS-1:0]                tail_d;
   logic      [ NUM_THREADS-1:0][ROB_CNT_W-1:0] count_d;
   commit_t   [COMMIT_WIDTH-1:0]                cmt_d;
@@ -100,7 +102,7 @@ module rks_rob
   // ---------------------------------------------------------------------------
   // Entries and their four-entry windows at each head and at the walk
   // ---------------------------------------------------------------------------
-  logic        [NUM_READ-1:0][      1:0]      read_bank;
+  logic        [NUM_READ-1:0][BANKS-1:0]      read_bank;
   rob_rows_t   [NUM_READ-1:0]                 read_row;
   rob_info_t   [NUM_READ-1:0][BANKS-1:0]      win_info;
   rob_status_t [NUM_READ-1:0][BANKS-1:0]      win_status;
@@ -110,14 +112,16 @@ module rks_rob
   tid_t                                       walk_read_tid;
   logic                                       rn1_live;
 
-  // Read the head windows at rows kept in flops, because the row arithmetic
-  // on the head and the partition would otherwise lead the commit select
+  // Read the head windows at rows and banks kept in flops, because the row
+  // arithmetic and the head's own fanout would otherwise lead the commit
+  // select. The bank is held one-hot, which also keeps synthesis from merging
+  // it into the head register.
   always_comb begin
     for (int unsigned t = 0; t < NUM_THREADS; t++) begin
-      read_bank[t] = head_q[t][1:0];
+      read_bank[t] = head_bank_q[t];
       read_row[t]  = head_row_q[t];
     end
-    read_bank[WALK_READ] = walk_read_pos[1:0];
+    read_bank[WALK_READ] = BANKS'(1) << walk_read_pos[1:0];
     read_row[WALK_READ]  = rob_rows(walk_read_pos, part_q[walk_read_tid].mask);
   end
 
@@ -337,17 +341,19 @@ module rks_rob
       // Step the head, its rows, the count, the release and the outstanding
       // stores by every retire count, and let the retire count, which settles
       // last, pick one
-      outst_kept    = outst_q[t] - OUTST_W'(st_drain_i[t]);
-      head_d[t]     = head_q[t];
-      head_row_d[t] = head_row_q[t];
-      count_d[t]    = count_kept;
-      release_d[t]  = squash_release[t];
-      outst_d[t]    = outst_kept;
+      outst_kept     = outst_q[t] - OUTST_W'(st_drain_i[t]);
+      head_d[t]      = head_q[t];
+      head_row_d[t]  = head_row_q[t];
+      head_bank_d[t] = head_bank_q[t];
+      count_d[t]     = count_kept;
+      release_d[t]   = squash_release[t];
+      outst_d[t]     = outst_kept;
       for (int unsigned r = 1; r <= COMMIT_WIDTH; r++) begin
         if (retired[t] == CMT_CNT_W'(r)) begin
           head_d[t] = rob_step(head_q[t], robid_t'(r), part_q[t].mask);
           head_row_d[t] =
               rob_rows(rob_step(head_q[t], robid_t'(r), part_q[t].mask), part_q[t].mask);
+          head_bank_d[t] = BANKS'(1) << 2'(head_q[t][1:0] + 2'(r));
           count_d[t] = count_kept - ROB_CNT_W'(r);
           release_d[t] = squash_release[t] + ROB_CNT_W'(r);
           outst_d[t] = outst_kept + OUTST_W'(st_prefix[t][r]);
@@ -355,10 +361,11 @@ module rks_rob
       end
 
       if (repartition) begin
-        head_d[t]     = part_next[t].base;
-        head_row_d[t] = rob_rows(part_next[t].base, part_next[t].mask);
-        tail_d[t]     = part_next[t].base;
-        count_d[t]    = '0;
+        head_d[t]      = part_next[t].base;
+        head_row_d[t]  = rob_rows(part_next[t].base, part_next[t].mask);
+        head_bank_d[t] = BANKS'(1) << part_next[t].base[1:0];
+        tail_d[t]      = part_next[t].base;
+        count_d[t]     = '0;
       end
     end
   end
@@ -392,11 +399,12 @@ module rks_rob
       active_q <= '1;
       drain_q  <= 1'b0;
       for (int unsigned t = 0; t < NUM_THREADS; t++) begin
-        head_q[t]     <= part_of('1, t).base;
-        head_out_q[t] <= part_of('1, t).base;
-        head_row_q[t] <= rob_rows(part_of('1, t).base, part_of('1, t).mask);
-        tail_q[t]     <= part_of('1, t).base;
-        part_q[t]     <= part_of('1, t);
+        head_q[t]      <= part_of('1, t).base;
+        head_out_q[t]  <= part_of('1, t).base;
+        head_row_q[t]  <= rob_rows(part_of('1, t).base, part_of('1, t).mask);
+        head_bank_q[t] <= BANKS'(1) << 2'(part_of('1, t).base);
+        tail_q[t]      <= part_of('1, t).base;
+        part_q[t]      <= part_of('1, t);
       end
       count_q     <= '0;
       cmt_q       <= '0;
@@ -412,6 +420,7 @@ module rks_rob
       head_q      <= head_d;
       head_out_q  <= head_d;
       head_row_q  <= head_row_d;
+      head_bank_q <= head_bank_d;
       tail_q      <= tail_d;
       count_q     <= count_d;
       cmt_q       <= cmt_d;
@@ -551,6 +560,7 @@ module rks_rob
     `RKS_ASSERT_INV(a_part_matches, part_q[t] == part_of(active_q, t))
     // Check the row flops against the head
     `RKS_ASSERT_INV(a_head_rows, head_row_q[t] == rob_rows(head_q[t], part_q[t].mask))
+    `RKS_ASSERT_INV(a_head_bank, head_bank_q[t] == (BANKS'(1) << head_q[t][1:0]))
     // Check heads, tails and counts against the partition
     `RKS_ASSERT_INV(a_head_in_part,
                     !active_q[t] || ((head_q[t] & ~part_q[t].mask) == part_q[t].base))

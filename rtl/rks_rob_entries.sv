@@ -9,30 +9,30 @@ module rks_rob_entries
 #(
     parameter int unsigned NUM_READ = NUM_THREADS + 1
 ) (
-    input  logic                                     clk_i,
+    input  logic                                               clk_i,
     // Assertions sample the asynchronous reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                     rst_ni,
+    input  logic                                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  squash_t                                  squash_i,
-    input  robid_t                                   squash_mask_i,
-    input  logic                                     alloc_valid_i,
-    input  robid_t                                   alloc_tail_i,
-    input  robid_t                                   alloc_mask_i,
-    input  logic        [   GRP_CNT_W-1:0]           alloc_count_i,
+    input  squash_t                                            squash_i,
+    input  robid_t                                             squash_mask_i,
+    input  logic                                               alloc_valid_i,
+    input  robid_t                                             alloc_tail_i,
+    input  robid_t                                             alloc_mask_i,
+    input  logic        [   GRP_CNT_W-1:0]                     alloc_count_i,
     // Only the DS fields kept in an entry are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rn_uop_t     [RENAME_WIDTH-1:0]           ds_uop_i,
-    input  logic        [RENAME_WIDTH-1:0]           ds_illegal_i,
-    input  complete_t   [   NUM_PORTS-1:0]           complete_i,
+    input  rn_uop_t     [RENAME_WIDTH-1:0]                     ds_uop_i,
+    input  logic        [RENAME_WIDTH-1:0]                     ds_illegal_i,
+    input  complete_t   [   NUM_PORTS-1:0]                     complete_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  refetch_t                                 refetch_i,
-    input  logic        [    NUM_READ-1:0][1:0]      read_bank_i,
-    input  rob_rows_t   [    NUM_READ-1:0]           read_row_i,
-    output rob_info_t   [    NUM_READ-1:0][3:0]      win_info_o,
-    output rob_status_t [    NUM_READ-1:0][3:0]      win_status_o,
-    output logic        [    NUM_READ-1:0][3:0][4:0] win_fflags_o,
-    output robid_t      [    NUM_READ-1:0][3:0]      win_idx_o
+    input  refetch_t                                           refetch_i,
+    input  logic        [    NUM_READ-1:0][ROB_BANKS-1:0]      read_bank_i,
+    input  rob_rows_t   [    NUM_READ-1:0]                     read_row_i,
+    output rob_info_t   [    NUM_READ-1:0][          3:0]      win_info_o,
+    output rob_status_t [    NUM_READ-1:0][          3:0]      win_status_o,
+    output logic        [    NUM_READ-1:0][          3:0][4:0] win_fflags_o,
+    output robid_t      [    NUM_READ-1:0][          3:0]      win_idx_o
 );
 
   localparam int unsigned BANKS = 4;
@@ -183,14 +183,39 @@ module rks_rob_entries
         assign bank_fflags[r][b] = '0;
       end
     end
-    for (genvar k = 0; k < BANKS; k++) begin : g_win
-      logic [1:0] bank;
-      assign bank               = read_bank_i[r] + 2'(k);
-      assign win_info_o[r][k]   = bank_info[r][bank];
-      assign win_status_o[r][k] = bank_status[r][bank];
-      assign win_fflags_o[r][k] = bank_fflags[r][bank];
-      assign win_idx_o[r][k]    = bank_idx[r][bank];
+
+    // Rotate the banks into window order with the one-hot first bank
+    rob_info_t   [BANKS-1:0]      read_info;
+    rob_status_t [BANKS-1:0]      read_status;
+    logic        [BANKS-1:0][4:0] read_fflags;
+    robid_t      [BANKS-1:0]      read_idx;
+
+    always_comb begin
+      for (int unsigned k = 0; k < BANKS; k++) begin
+        read_info[k]   = '0;
+        read_status[k] = '0;
+        read_fflags[k] = '0;
+        read_idx[k]    = '0;
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          if (read_bank_i[r][b]) begin
+            read_info[k]   = rob_info_t'(read_info[k] | bank_info[r][(b+k)%BANKS]);
+            read_status[k] = rob_status_t'(read_status[k] | bank_status[r][(b+k)%BANKS]);
+            read_fflags[k] = read_fflags[k] | bank_fflags[r][(b+k)%BANKS];
+            read_idx[k]    = read_idx[k] | bank_idx[r][(b+k)%BANKS];
+          end
+        end
+      end
     end
+
+    assign win_info_o[r]   = read_info;
+    assign win_status_o[r] = read_status;
+    assign win_fflags_o[r] = read_fflags;
+    assign win_idx_o[r]    = read_idx;
+  end
+
+  // Check that every read names exactly one first bank
+  for (genvar r = 0; r < NUM_READ; r++) begin : g_assert_read
+    `RKS_ASSERT_INV(a_read_bank_onehot, $onehot(read_bank_i[r]))
   end
 
   // Check that one DS group writes distinct entries
