@@ -877,3 +877,66 @@ cases.
        the queue that holds its port, chosen by the queue's parameters, so
        the FP divider count would reach only the FP queue.
      - Unit synthesis of rks_iq at full size (above)
+
+Squash mask and head banks
+--------------------------
+
+The linked timing of ``make synth`` met setup at 400 MHz in the full build,
+but with less than 250 ps of slack beyond the SDC's setup uncertainty on
+paths that start at flops of rks_rob. That margin is kept for wire delay
+before layout. The rows below are those paths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R10-1
+     - The RN0 pick path met by only 87.4 ps in the linked full build, the
+       worst path of the design, with 89 endpoints under 250 ps. It ran from
+       a bit of the squash register in rks_rob through about 500 ps of its
+       buffer tree, because the broadcast reaches every unit, then through
+       the compare of the squash thread with every thread in rks_disp, the
+       pick, and the compare of ``pick_o.tid`` in rks_rename into the rename
+       buffers (``head_valid_q``, ``count_o``, ``head_need_o``).
+     - medium
+     - rks_rob registers ``squash_thread_o`` beside the squash register, a
+       per-thread mask with the meaning of ``squash_o.valid`` and
+       ``squash_o.tid``, on flops of its own. rks_disp reads it for the pick
+       and for the return of its RN1 copy. rks_disp drives the one-hot pick
+       as ``pick_thread_o``, which rks_rename uses to take the group. The
+       mask flops hold the inverse, because the true form equals the
+       redirect valid bits and synthesis would merge the two registers.
+       The path from the squash register into the read-port loans of rks_iq
+       (244.6 ps before) is left as it was, because the mask would help it
+       only through a change to rks_iq.
+     - rks_disp, rks_rename and rks_rob unit tests, which check the new
+       ports against the model, assertions ``a_squash_thread`` and
+       ``a_pick_thread``, top-level ``walk_mispredicts``, ``recovery`` and
+       ``mix_four`` in both builds. Unit synthesis of rks_disp and rks_rename
+       at full size, then linked with the netlists of main's other units and
+       an rks_rob netlist of main with the four mask flops added by hand.
+       No endpoint from rks_rob into rks_disp or rks_rename is under 250 ps
+       there. The worst path through the pick meets by 493 ps (from the
+       active-thread flops) and the worst from the mask by 709 ps.
+   * - R10-2
+     - Within rks_rob alone, 29 commit-record endpoints met by 232 ps, from
+       the head register through about 340 ps of its buffer tree and the
+       bank rotation of the head windows into the offers, the commit select
+       and the commit records. The copy of the head that drives ``head_o``
+       had been merged with the head register by synthesis, so the head
+       carried every load of both.
+     - low
+     - Each thread's first bank is held one-hot in flops that load with the
+       head, and the window rotates the banks with an AND-OR on it. The
+       head register no longer selects the windows. The one-hot form also
+       keeps synthesis from merging these flops with the head. ``head_o``
+       still shares the head register.
+     - rks_rob unit test, assertions ``a_head_bank`` and
+       ``a_read_bank_onehot``, top-level ``walk_mispredicts``, ``recovery``
+       and ``mix_four`` in both builds. Unit synthesis of rks_rob at full
+       size.
