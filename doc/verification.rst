@@ -434,6 +434,11 @@ anything after its ``tohost`` store fails the test.
      - Multiply chain
      - 1,000 dependent multiplies in straight-line code, so that a chain
        selects one multiply on ALU2 every three cycles
+   * - ``mul_chain3``
+     - Multiply chain
+     - Three independent chains of 1,000 dependent multiplies each, in
+       straight-line code, so that one thread can select a multiply on ALU2
+       in every cycle
    * - ``alu2_stream``
      - Independent ALU
      - 2,400 single-cycle ALU uops in straight-line code, twelve independent
@@ -862,13 +867,16 @@ Tests
        starved thread whose branch put it last in the order of the resolution
        cycle (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
    * - ``review_mul_chains``
-     - full
-     - ``mul_chain`` on threads 0 to 2, ``alu2_stream`` on thread 3
+     - full, management
+     - ``mul_chain`` on threads 0 to 2 and ``alu2_stream`` on thread 3;
+       management build ``mul_chain3`` on thread 0 and ``alu2_stream`` on
+       thread 1
      - Single-cycle ALU2 uops beside three multiply chains (Design review,
        section Read ports lent one cycle ahead, R8-5). The chains can select a
        multiply on ALU2 in every cycle, and each multiply claims the ALU2
        write slot that a single-cycle uop selected two cycles later needs.
-       The test fails when thread 3 goes more than ``PROGRESS_BOUND`` (80)
+       The test fails when the ``alu2_stream`` thread goes more than
+       ``PROGRESS_BOUND`` (80)
        cycles between two commits, the bound of the Interface page (section
        Rename progress). Beyond its reserves of queue entries and registers,
        its head uop needs only ROB room, which only its own commits give back
@@ -876,8 +884,7 @@ Tests
        in which the room exists, so it does not bound this wait by itself,
        and the test takes the same bound for the gap between two commits. It
        prints the longest gap, its cycles, the cycles of it in which ALU2
-       wrote, and the cycles in which each thread ended. It is a listed known
-       failure while R8-5 is open
+       wrote, and the cycles in which each thread ended
    * - ``replay_pairs``
      - full
      - ``replay_pair``

@@ -339,35 +339,34 @@ in `doc/verification.rst`.
   (`irq_i` into rks_rob among them). The SDC's minimum input delay is already
   below the library's fastest clock-to-output, so these are left to hold
   repair in layout. Setup is met at 400 MHz in both builds (+49.5 ps full,
-  +173.2 ps management). The rks_iq netlists of these runs still had the
-  R8-5 multiply hold, which was taken out afterwards. Taking it out removes
-  one flop and one term of the multiply's write-slot gate, and rks_iq has not
-  been synthesized again without it.
+  +173.2 ps management). rks_iq has changed since these runs (the ALU2
+  write-slot and loan rule of R8-5, the idle-port loans of R8-2 and R8-3 and
+  the gate decode of R8-9), and the linked run has not been repeated with
+  it.
 - In the unit runs of `make synth`, which give every port half of the cycle,
   every unit with a path through it that has no flop misses (rks_iq -1,400 ps
   from `ld_cancel_i` to `wakeup_o`, rks_rob -716 ps from `csr_req_i` to
   `csr_rsp_o`, and others in the results table). These paths are timed end
   to end in the linked run, where they meet, and the unit layout runs take
-  their port budgets from it. The worst flop-to-flop path of rks_iq alone
-  starts at a divider count, because every queue decodes the write-slot gate
-  of every port (review finding R8-9, low, not fixed).
-- Review finding R8-5 is open: three dependent multiply chains on ALU2 can
-  take every write slot that a single-cycle ALU2 uop needs, so that uop
-  waits until the chains end and its thread stops renaming.
-  `review_mul_chains` fails on it (thread 3 commits nothing for 2,993 cycles
-  on seed 1, against a bound of 80), and the rks_iq unit test's case with
-  three chains reports it as a known failure. A fix that held back
-  multiplies for a cycle after a refused single-cycle uop bounded that wait,
-  but broke the bound of two pass-overs of an ALU uop for a lent read port
-  (`a_alu_lend_wait_bounded` fired in `walk_mispredicts`), and was taken out.
-- Review finding R8-2 is open (a loan decided from the previous cycle's
-  demand can leave a read port idle while an ALU
-  uop that needs it waits), and R8-3 is fixed only for FP consumers with at
-  most two FP sources. The rks_iq bench has a directed case of an ALU2 uop
-  gated by multiply chains beside loads and stores, but it does not reach the
-  R8-4 starvation itself. The doc exempts decisions in which all three ALU
-  ports are held from the wait bound, and `a_read_port_wait_bounded` has no
-  such exemption. It never fired.
+  their port budgets from it. In the last unit run before R8-9 was fixed,
+  the worst flop-to-flop path of rks_iq alone started at the FP divider
+  count, because every queue decoded the write-slot gate of every port.
+- Review finding R10-3 is open: if the LSU raises `ld_fill_pending_i`
+  exactly in the cycles in which the load port holds its loan, while every
+  integer read port is busy and the other borrowing ports always have
+  demand, a ready load is never selected. The load's wait bound starts its
+  count again in every cycle with the input high, so its assertion does not
+  catch this. No test drives that pattern.
+- Review findings R8-2 and R8-3 are fixed only in part. Idle read ports are
+  lent first and, when left over, by default, but a part selected in the
+  cycle before still adds its demand to the loans, and a load or integer part
+  that becomes ready finds a default port only when an ALU port has no
+  waiting entry or DS uop that reads it. The rks_iq bench has a directed case
+  of an ALU2 uop gated by multiply chains beside loads and stores, but it
+  does not reach the R8-4 starvation itself. The wait bounds of borrowing
+  parts leave out the cycles whose loans left the first port short while
+  ALU0 and ALU1 were both held (`a_ready_wait_bounded` pauses there), and
+  `a_read_port_wait_bounded` has no such exemption. It never fired.
 - Review finding R6-2 is open (steering that admits less than the rooms
   allow). R6-5 is reduced: a raised queue reserve outlives a squash, walk or
   serializing block by at most 16 cycles. R6-6 is checked by the rks_disp
