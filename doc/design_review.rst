@@ -726,13 +726,19 @@ cases.
        misses its back-to-back select whenever a borrowing port had demand in
        the cycle before.
      - medium
-     - None in this change. A fix would lend ports first from ALU ports with
-       no queued entry that needs them (a mask in flops) and leave a part
-       selected in *n* − 1 out of the demand where timing allows. The cost
-       is measured by the tests named here.
-     - ``alu_alone`` (2.72 commits a cycle, management build 2.91),
-       ``fair_alu_chase`` (68.6%), ``fair_alu_deps`` (54.8%),
-       ``alumem_target``
+     - Partly fixed. The free ports are numbered idle ones first, an idle
+       port being one that no waiting entry and no uop at DS of its ALU port
+       reads (a mask from the queue entries and the DS slots, not from ready
+       bits). In the case, port 3 is not idle, because B waits in INT0, so
+       the load gets an idle port when one exists. A part selected in
+       *n* − 1 still adds its demand, because leaving it out would put the
+       age-matrix select in front of the loan decision.
+     - rks_iq unit test (idle masks, default loans and ``first_q`` checked
+       against the loan model through every select's read ports),
+       ``alumem_target`` (3.598 commits a cycle before the change, 3.951
+       after; management build 2.386, 2.647). ``alu_alone`` and
+       ``fair_alu_chase`` (68.8% before), ``fair_alu_deps`` (54.8% before)
+       were not yet rerun when this row was written
    * - R8-3
      - A part that becomes ready in *n* − 1 adds no demand to the decision of
        *n* − 1, so unless another part of its port was waiting, it is passed
@@ -746,16 +752,20 @@ cases.
      - Partly fixed. FP read ports that no demand takes are lent by default,
        alternately to FP0 and FP1 (all to FP1 when FP0's own demand took
        three), so an FP consumer with at most two FP sources is selected in
-       *n* + *L* + 5 when nothing else reads FP registers. A fused
-       multiply-add still waits until *n* + *L* + 6, and a load or integer
-       part that becomes ready in *n* − 1 still has no loan in *n*. The
-       demand does not count parts made ready by this cycle's wakeups or DS
-       writes, because that would put the late ready bits in front of the
-       loan flops.
-     - ``fp_dependent_latency`` (every dependent pair 9 cycles apart on FP0
-       and 7 on FP1), rks_iq unit test (FP loans checked against the loan
-       model in every cycle), ``fp_kernels_alone`` (0.422 commits a cycle),
-       ``alumem_target`` (3.598 commits a cycle)
+       *n* + *L* + 5 when nothing else reads FP registers. Idle integer ports
+       left over after the whole demand are lent by default, one to each
+       borrowing port in the order load, store, FP1, FP0, so a load or
+       integer part that becomes ready in *n* − 1 fits in *n* when an idle
+       port is left. No ALU uop can request an idle port in *n*. A fused
+       multiply-add still waits until *n* + *L* + 6, and a part finds no
+       default port while the ALU ports have waiting entries or DS uops that
+       read their ports. The demand still does not count parts made ready
+       by this cycle's wakeups or DS writes, because that would put the late
+       ready bits in front of the loan flops.
+     - ``alumem_target`` (above), rks_iq unit test (FP and integer loans
+       checked against the loan model in every cycle).
+       ``fp_dependent_latency`` and ``fp_kernels_alone`` (0.422 commits a
+       cycle before) were not yet rerun when this row was written
    * - R8-4
      - Both estimates come from the requests of *n* − 1, so a part that does
        not request in *n* − 1 adds no demand and makes no port busy. An ALU2
@@ -790,18 +800,25 @@ cases.
        ports do, and thread 0 stops renaming. This does not depend on the
        read-port rule.
      - high
-     - Open. A fix was tried in which INT1 selects no multiply in the cycle
-       after one in which a ready single-cycle ALU2 uop found its write slot
-       taken (flop ``mul_hold_q``). It bounded the uop's wait (4 cycles from
-       DS to RR in the unit test, bound 6), but it broke the bound of two
-       pass-overs of an ALU uop that needs a lent read port:
-       ``a_alu_lend_wait_bounded`` fired in INT1 in the top-level
-       ``walk_mispredicts``. It was taken out, and a fix must keep both
-       bounds.
-     - The rks_iq unit test's directed case with three multiply chains
-       reports the wait as a known failure (14 cycles from DS to RR, bound
-       6). Top-level ``review_mul_chains`` fails on it, listed as a known
-       failure (thread 3 commits nothing for 2,993 cycles on seed 1)
+     - Fixed. An earlier hold of multiplies alone (flop ``mul_hold_q``)
+       bounded this wait but broke the bound of two pass-overs of an ALU uop
+       for a lent port, because the two rules were written apart. They are
+       now one rule (Microarchitecture, Shared ports and wait bounds). After
+       a cycle in which a ready single-cycle ALU2 uop was not selected,
+       ``short_wait_q`` stops multiplies and ALU2 lends no read port, and
+       ALU2's busy ports are never lent, so an ALU2 uop loses a read port
+       only in its first ready cycle. Every kind of part has a stated bound
+       (single-cycle ALU2 uop 4, multiply 12, divide 65, load, FP and
+       borrowing parts from ``RR_REFUSE_MAX``), which rks_iq_queue asserts.
+     - rks_iq unit test: the case with three chains reaches RR 5 cycles
+       after DS (bound 6), and in random traffic the oldest ready
+       single-cycle ALU2 uop went unselected at most 3 cycles in a row
+       (bound 4), a multiply 2 (bound 12) and a divide 65 (bound 65), with
+       ``short_wait_q`` compared with the model in every cycle and
+       ``a_ready_wait_bounded``, ``a_short_wait_bounded`` and
+       ``a_alu_lend_wait_bounded`` on. Top-level ``review_mul_chains`` in
+       both builds (longest commit gap of the ALU thread 10 cycles, management
+       build 9, bound 80) and ``walk_mispredicts``
    * - R8-6
      - The pipeline model of the replay rules still allows one RR refusal per
        load, which no longer happens, and does not delay a load's select by
@@ -873,7 +890,83 @@ cases.
        a queue can never use. The worst path from flops to ``wakeup_o``
        leaves the unit 243 ps late for its half of the cycle.
      - low
-     - None in this change. A fix would decode each write-slot gate only in
-       the queue that holds its port, chosen by the queue's parameters, so
-       the FP divider count would reach only the FP queue.
-     - Unit synthesis of rks_iq at full size (above)
+     - Fixed. Each queue decodes only the write-slot gates of its own ports,
+       chosen by its parameters: INT1 the ALU2 gates and the FP queue FP
+       port 1's, so the FP divider count reaches only the FP queue.
+     - Unit synthesis of rks_iq at full size, started on the final RTL and
+       not finished when this row was written
+
+Review of the ALU2 write-slot and loan rule
+-------------------------------------------
+
+The rule of R8-5 was reviewed by a reviewer given only the requirements and
+the microarchitecture document, who worked through it three multiply chains
+at every phase, chains beside a divide, chains beside a uop that needs a lent
+port, all three ALU ports needing lent ports, and squashes and load-miss
+cancels at and after the hold. Those cases held the bounds. The rows below
+are the faults shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R10-1
+     - An ALU1 uop U is passed over for a lent port in three cycles in a
+       row, against a bound of two. A younger ALU1 uop that needs no port is
+       selected in each of those cycles, and ``hold_q`` was set only when
+       the port selected nothing, so the victim pointer comes back to ALU1
+       while ALU0 is held.
+     - high
+     - Fixed. ``hold_q[a]`` is set after every cycle in which a requesting
+       uop of ALU port *a*, not killed in that cycle, needs a lent port,
+       whether or not the port selects another uop, and is clear after any
+       other cycle. The uop fits in the second cycle after its first
+       pass-over.
+     - rks_iq unit test (hold flops compared with the loan model in every
+       cycle, ``a_alu_lend_wait_bounded`` and the model's count of the
+       oldest ready ALU uop, at most 2 seen)
+   * - R10-2
+     - A load waits six cycles against a bound of ``RR_REFUSE_MAX`` (4). Its
+       port ranks first in a decision in which ALU0 and ALU1 are both held,
+       gets no integer port, and ``first_q`` moves on. Store parts and FP1
+       parts with integer sources are exposed the same way.
+     - high
+     - Fixed. A first port that gets none of its integer demand because
+       ALU0 and ALU1 are held keeps its rank. Both holds end two decisions
+       later at the latest, so such decisions come at most two in a row, and
+       the wait bounds of the borrowing parts do not count the cycles whose
+       loans they decided. ``a_ready_wait_bounded`` pauses its count in
+       those cycles.
+     - rks_iq unit test (``a_ready_wait_bounded``, the loan model's
+       ``first_q`` checked through every loan)
+   * - R10-3
+     - Every integer read port is busy and the store, FP0 and FP1 ports
+       always have demand, so the load port holds a loan only in every
+       fourth cycle. If the LSU raises ``ld_fill_pending_i`` exactly in those
+       cycles, which the interface allows, a ready load is never selected,
+       and the bound of the load, which starts its count again in every
+       cycle with the input high, never fires.
+     - medium
+     - None in this change. A fix would keep the load port ranked first
+       after a fitting load was refused by fill-pending, or oblige the LSU to
+       keep the input low for ``RR_REFUSE_MAX`` cycles after it falls. The
+       first makes the other borrowing ports wait for as long as the LSU
+       holds fills, and the second changes the LSU interface.
+     - None (listed in the README's known issues)
+   * - R10-4
+     - Wording that allowed two readings or was stale: the victim pointer's
+       move, the bypass level of a source woken in *n* − 2, whether a part
+       held in a load shadow is ready, whether a killed uop sets a hold, the
+       divider's busy cycles given twice with different ends, the cycle of
+       the empty load issue, the interface row on ALU2's write port, and a
+       claim that the oldest single-cycle ALU2 uop is selected in *c* + 1
+       or *c* + 2 (a case gives *c* + 4, within the bound of four).
+     - medium
+     - Reworded in the microarchitecture and interface documents. The RTL
+       already followed the readings now written.
+     - None (documents)
