@@ -303,7 +303,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Programs matching Spike commit by commit | every program, every thread | 30 programs on 4 thread bases, six of them FP, and 12 FP top-level tests matching at commit | `make top` |
 | FP arithmetic of the testbench against Spike | every operation | about 320,000 random and edge-case operations, value and flags | `make top` (FP arithmetic check) |
 | Top-level tests, full and management builds | all pass | all pass except the known failures below | `make top` |
-| One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.60 (management build 2.39, known issue) | `make top` (`alumem_target`) |
+| One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.95 (management build 2.65, known issue) | `make top` (`alumem_target`) |
 | One thread alone, ALU-only work, for reference | none | 2.72 (management build 2.91) | `make top` (`alu_alone`) |
 | Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off; 5 cycles in the 12 recoveries of `recovery_older_jump` whose older jump resolves in *R* + 3 (known issue) | `make top` (`mispredict_latency`, `recovery_older_jump`) |
 | Loads issued while the LSU holds a fill | load port empty by cycle *c* + 3 after `ld_fill_pending_i` is high in *c* | 101 rises while loads issue, the port empty in *c* + 3 after all 733 pending cycles, no violation | `make top` (`fill_pending_stream`) |
@@ -412,10 +412,10 @@ in `doc/verification.rst`.
   labels renames one cycle later, so it reports the last rename before a
   suspension at window cycle 7. That offset was reasoned from the logs, not
   checked in a waveform.
-- The single-thread target is met in the full build (3.60) but not in the
-  management build (2.39, `alumem_target_mgmt`). Both figures fell with the
-  read-port loans (from 3.95 and 2.65), because a load or integer part that
-  becomes ready has no loan in its first cycle (R8-3). In the management
+- The single-thread target is met in the full build (3.95) but not in the
+  management build (2.65, `alumem_target_mgmt`). The idle-port loans of R8-2
+  and R8-3 brought both back from 3.60 and 2.39 to their figures before the
+  read-port loans. In the management
   build the 34-register shared pool is the main limit: before the loans,
   registers cut the thread's group in 4,416 of about 6,200 cycles and the
   ROB and queues in none, and the same test with 128 registers reached 3.77.
