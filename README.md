@@ -304,7 +304,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Programs matching Spike commit by commit | every program, every thread | 30 programs on 4 thread bases, six of them FP, and 12 FP top-level tests matching at commit | `make top` |
 | FP arithmetic of the testbench against Spike | every operation | about 320,000 random and edge-case operations, value and flags | `make top` (FP arithmetic check) |
 | Top-level tests, full and management builds | all pass | all pass except the known failures below | `make top` |
-| One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.60 (management build 2.39, known issue) | `make top` (`alumem_target`) |
+| One thread alone, integer work with loads and stores | 3.5 commits a cycle | 3.95 (management build 2.65, known issue) | `make top` (`alumem_target`) |
 | One thread alone, ALU-only work, for reference | none | 2.72 (management build 2.91) | `make top` (`alu_alone`) |
 | Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off; `recovery_older_jump` 4 cycles in all 276 recoveries (management build: 272), none with an older jump resolving in *R* + 3 | `make top` (`mispredict_latency`, `recovery_older_jump`) |
 | Loads issued while the LSU holds a fill | load port empty by cycle *c* + 3 after `ld_fill_pending_i` is high in *c* | 101 rises while loads issue, the port empty in *c* + 3 after all 733 pending cycles, no violation | `make top` (`fill_pending_stream`) |
@@ -340,46 +340,45 @@ in `doc/verification.rst`.
   (`irq_i` into rks_rob among them). The SDC's minimum input delay is already
   below the library's fastest clock-to-output, so these are left to hold
   repair in layout. Setup is met at 400 MHz in both builds (+49.5 ps full,
-  +173.2 ps management). The rks_iq netlists of these runs still had the
-  R8-5 multiply hold, which was taken out afterwards. Taking it out removes
-  one flop and one term of the multiply's write-slot gate, and rks_iq has not
-  been synthesized again without it.
+  +173.2 ps management). rks_iq has changed since these runs (the ALU2
+  write-slot and loan rule of R8-5, the idle-port loans of R8-2 and R8-3 and
+  the gate decode of R8-9), and the linked run has not been repeated with
+  it.
 - In the unit runs of `make synth`, which give every port half of the cycle,
   every unit with a path through it that has no flop misses (rks_iq -1,400 ps
   from `ld_cancel_i` to `wakeup_o`, rks_rob -716 ps from `csr_req_i` to
   `csr_rsp_o`, and others in the results table). These paths are timed end
   to end in the linked run, where they meet, and the unit layout runs take
-  their port budgets from it. The worst flop-to-flop path of rks_iq alone
-  starts at a divider count, because every queue decodes the write-slot gate
-  of every port (review finding R8-9, low, not fixed).
-- Review finding R8-5 is open: three dependent multiply chains on ALU2 can
-  take every write slot that a single-cycle ALU2 uop needs, so that uop
-  waits until the chains end and its thread stops renaming.
-  `review_mul_chains` fails on it (thread 3 commits nothing for 2,993 cycles
-  on seed 1, against a bound of 80), and the rks_iq unit test's case with
-  three chains reports it as a known failure. A fix that held back
-  multiplies for a cycle after a refused single-cycle uop bounded that wait,
-  but broke the bound of two pass-overs of an ALU uop for a lent read port
-  (`a_alu_lend_wait_bounded` fired in `walk_mispredicts`), and was taken out.
+  their port budgets from it. In the last unit run before R8-9 was fixed,
+  the worst flop-to-flop path of rks_iq alone started at the FP divider
+  count, because every queue decoded the write-slot gate of every port.
+- Review finding R10-3 is open: if the LSU raises `ld_fill_pending_i`
+  exactly in the cycles in which the load port holds its loan, while every
+  integer read port is busy and the other borrowing ports always have
+  demand, a ready load is never selected. The load's wait bound starts its
+  count again in every cycle with the input high, so its assertion does not
+  catch this. No test drives that pattern.
+- Review findings R8-2 and R8-3 are fixed only in part. Idle read ports are
+  lent first and, when left over, by default, but a part selected in the
+  cycle before still adds its demand to the loans, and a load or integer part
+  that becomes ready finds a default port only when an ALU port has no
+  waiting entry or DS uop that reads it. The rks_iq bench has a directed case
+  of an ALU2 uop gated by multiply chains beside loads and stores, but it
+  does not reach the R8-4 starvation itself. The wait bounds of borrowing
+  parts leave out the cycles whose loans left the first port short while
+  ALU0 and ALU1 were both held (`a_ready_wait_bounded` pauses there), and
+  `a_read_port_wait_bounded` has no such exemption. It never fired.
 - The linked full build meets setup by 89.5 ps with the rks_iq and
-  rks_replay of review finding R10-1 and the other units' netlists of the
+  rks_replay of review finding R11-1 and the other units' netlists of the
   revision before it, short of the 250 ps allowance for wire delay. Its ten
   worst paths run from the squash register of rks_rob into the rename
   buffers of rks_rename, and none passes through rks_iq or rks_replay. The
   management build was not linked with the new netlists.
-- The replay models of `make model` do not cover review finding R10-1. They
+- The replay models of `make model` do not cover review finding R11-1. They
   still keep the load masks in the select, so a select dropped in its load's
   resolution cycle and the wakeup it does not send are checked only by the
   rks_iq unit test and the top-level tests. `make model` was not run after
   the change.
-- Review finding R8-2 is open (a loan decided from the previous cycle's
-  demand can leave a read port idle while an ALU
-  uop that needs it waits), and R8-3 is fixed only for FP consumers with at
-  most two FP sources. The rks_iq bench has a directed case of an ALU2 uop
-  gated by multiply chains beside loads and stores, but it does not reach the
-  R8-4 starvation itself. The doc exempts decisions in which all three ALU
-  ports are held from the wait bound, and `a_read_port_wait_bounded` has no
-  such exemption. It never fired.
 - Review finding R6-2 is open (steering that admits less than the rooms
   allow). R6-5 is reduced: a raised queue reserve outlives a squash, walk or
   serializing block by at most 16 cycles. R6-6 is checked by the rks_disp
@@ -431,10 +430,10 @@ in `doc/verification.rst`.
   labels renames one cycle later, so it reports the last rename before a
   suspension at window cycle 7. That offset was reasoned from the logs, not
   checked in a waveform.
-- The single-thread target is met in the full build (3.60) but not in the
-  management build (2.39, `alumem_target_mgmt`). Both figures fell with the
-  read-port loans (from 3.95 and 2.65), because a load or integer part that
-  becomes ready has no loan in its first cycle (R8-3). In the management
+- The single-thread target is met in the full build (3.95) but not in the
+  management build (2.65, `alumem_target_mgmt`). The idle-port loans of R8-2
+  and R8-3 brought both back from 3.60 and 2.39 to their figures before the
+  read-port loans. In the management
   build the 34-register shared pool is the main limit: before the loans,
   registers cut the thread's group in 4,416 of about 6,200 cycles and the
   ROB and queues in none, and the same test with 128 registers reached 3.77.
