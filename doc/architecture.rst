@@ -1451,14 +1451,28 @@ block is laid out at reduced sizes or unit by unit. Most of its cells are read
 and write ports at 64 bits (the register file read muxes and bypass network,
 the rename maps, the ROB payload and the issue-queue payload), which shrink
 little with the entry counts. It is therefore laid out unit by unit: every
-unit of ``RKS_UNITS`` is placed and routed alone, flat with its parts, from
-the same ``syn/config.mk`` and ``syn/rks.sdc``. ``rks_top`` itself is only
-wiring between the units and is not laid out. The README gives the counts.
+unit of ``RKS_UNITS`` is placed and routed alone, from the same
+``syn/config.mk`` and ``syn/rks.sdc``. ``rks_top`` itself is only wiring
+between the units and is not laid out. The README gives the counts.
+
+One flow run must stay within about 18 GB and three hours on two cores, which
+is about 50,000 cells on ASAP7 (``RKS_PNR_MAX_CELLS``). A unit within that
+size, counted with its parts, is laid out flat. A larger unit is laid out
+hierarchically with the flow's ``BLOCKS`` option. Each of its parts (the
+instances of ``RKS_PARTS`` that ``make synth`` already splits off) is placed
+and routed alone up to M5, and the flow's abstract step writes its LEF
+abstract and one timing model per corner from the routed part. The unit is
+then laid out with its parts as macros, timed with those models, and its M6
+power straps reach the M5 grid of each part. A run that would still be above
+the limit is refused, and the unit fails. The register files of rks_prf are
+such parts, at 55,621 cells for the FP file and more for the integer file.
+They can be laid out only once ``rks_prf_regfile`` is split in the RTL into
+16-bit slices of the data word, each slice with every entry and every port.
 
 A unit run takes its port delays from the linked timing of the whole layout
 build. ``syn/budget.tcl`` links the synthesized netlists of the top, the units
 and their parts in OpenSTA, with the constraints of ``rks_top``, and writes
-one file a unit. Each input port gets the arrival of its net in the linked
+one file a unit and a part. Each input port gets the arrival of its net in the linked
 design as its maximum input delay, and each output port gets the period, less
 the setup uncertainty, less the required time of its net, as its maximum
 output delay. A unit run therefore sees at its ports the slack of the linked
@@ -1469,14 +1483,17 @@ delay is capped at half of the period, because before layout a net that fans
 out to thousands of flops has no buffer tree. A port with no timed path, such
 as an unused bit, keeps half of the period.
 
-The ports of a unit run are timed from a virtual clock, ``port_clk``, with a
-source latency of 120 ps, a little below the clock tree insertion delay of
-the smaller units (130 to 160 ps). The flops of a neighbour sit behind a
-clock tree like the unit's own, so timing a port from the ideal clock edge
-would ask the flow for about the unit's insertion delay in hold buffers on
-every path from an input port to a flop. The minimum delays stay as in
-``make synth`` (20 ps into an input, -10 ps at an output), measured from that
-clock.
+The port delays of a layout run count from the clock at the first flop of
+the unit by name (``-reference_pin``), not from the ideal clock edge. After
+clock tree synthesis that pin carries the unit's own insertion delay at each
+corner, as the flops of a neighbour would in the whole block. A fixed latency
+on a virtual port clock cannot follow the corners: at 120 ps it matched the
+slow corner, but the unit's own tree is about 45 ps at the fast corner, so
+every output was asked to hold about 75 ps longer than the whole block needs.
+The flow's repair after global route would instead have met hold with about
+75 ps of hold buffers on every output path, which the whole block does not
+need, so that repair stays skipped. The minimum delays stay as in ``make synth`` (20 ps into an
+input, -10 ps at an output), measured from the same pin.
 
 Running the layout
 ^^^^^^^^^^^^^^^^^^
@@ -1487,29 +1504,37 @@ Running the layout
    the layout build as ``make synth`` does, and ``syn/link.sh`` times them
    linked (``build/syn/layout/summary.txt``). The step is skipped when the
    netlists are newer than every file in ``rtl/``.
-#. ``syn/budget.tcl`` writes the port delays of every unit from the linked
-   netlists to ``build/pnr/budgets``, unless they are newer than the
+#. ``syn/budget.tcl`` writes the port delays of every unit and part from the
+   linked netlists to ``build/pnr/budgets``, unless they are newer than the
    synthesis summary.
-#. The stock flow takes each unit from its netlists (the unit and its parts,
-   as listed in its ``netlists.txt``, given as ``SYNTH_NETLIST_FILES`` with
-   ``DESIGN_NAME`` set to the unit, and its budget file as
-   ``RKS_BUDGET_SDC``) through floorplan, placement, clock tree
-   synthesis, global and detailed route and the final report, in
+#. Each unit is planned flat or hierarchical from the cell counts of its
+   synthesis (``build/pnr/plan.txt``), and a unit with a run above
+   ``RKS_PNR_MAX_CELLS`` is refused.
+#. For a hierarchical unit, the stock flow takes every part from its netlist
+   through route and the abstract step (``generate_abstract``), one part
+   after another, with ``DESIGN_NAME`` set to the part and the part's budget
+   file as ``RKS_BUDGET_SDC``.
+#. The stock flow takes each unit from its netlists (the unit and its parts
+   as listed in its ``netlists.txt`` when flat, the unit alone with
+   ``BLOCKS`` set to its parts when hierarchical), given as
+   ``SYNTH_NETLIST_FILES`` with ``DESIGN_NAME`` set to the unit and its
+   budget file as ``RKS_BUDGET_SDC``, through floorplan, placement, clock
+   tree synthesis, global and detailed route and the final report, in
    ``build/pnr/rks_<unit>``. The units run smallest first, ``RKS_PNR_JOBS``
    at a time (1 unless you set it) on ``NUM_CORES`` cores each (2 unless you
-   set it). Run ``make pnr`` again to resume every unit after its last
-   completed step.
-#. ``syn/pnr_figures.py`` reads the reports of every unit and prints one row
-   per unit to ``build/pnr/figures.txt``. It fails on a missing report, a
-   missing figure or a line it cannot parse, so a unit that did not finish
-   fails the run.
+   set it). Run ``make pnr`` again to resume every unit and part after its
+   last completed step.
+#. ``syn/pnr_figures.py`` reads the reports of every unit and part and prints
+   one row for each to ``build/pnr/figures.txt``. It fails on a missing
+   report, a missing figure or a line it cannot parse, so a unit that did
+   not finish or was refused fails the run.
 
 You can name units on the command line (``syn/pnr.sh replay regs``) to lay
 out only those. ``RKS_PNR_SYN`` points the script at the unit netlists of
 another synthesis folder, laid out as ``build/syn``, and then nothing is
 synthesized. ``RKS_PNR_DIR`` moves the output from ``build/pnr``.
 
-The layout build sets three flow variables in ``syn/config.mk``:
+The layout build sets these flow variables in ``syn/config.mk``:
 
 .. list-table::
    :header-rows: 1
@@ -1517,6 +1542,10 @@ The layout build sets three flow variables in ``syn/config.mk``:
    * - Variable
      - Value
      - Reason
+   * - ``PRE_FLOORPLAN_TCL``
+     - ``syn/pnr_synth.tcl``
+     - Writes the slack of the synthesized netlist under the same budgets to
+       ``1_corners.rpt``, before the floorplan step resizes anything
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/pnr_corners.tcl``
      - Writes the worst and total negative setup and hold slack of each
@@ -1529,10 +1558,23 @@ The layout build sets three flow variables in ``syn/config.mk``:
    * - ``SKIP_LAST_GASP``
      - 1
      - Bounds the run time of the repair
+   * - ``RKS_PNR_MAX_CELLS``
+     - 50000
+     - Largest run, for about 18 GB and three hours on two cores
+   * - ``PDN_TCL``, ``MAX_ROUTING_LAYER`` (part runs, ``RKS_MACRO=1``)
+     - The platform's block grid, M5
+     - Leaves M6 and M7 to the unit, whose grid straps the part's M5 grid
+   * - ``MACRO_PLACE_HALO`` (hierarchical units)
+     - 2 2
+     - Keeps pin access free around each part
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES`` (hierarchical units)
+     - The cell libraries and each part's model of that corner
+     - The flow's ``BLOCKS`` option lists one model a part
+       (``<part>_typ.lib``) for every corner. ``syn/pnr.sh`` links it to the
+       model of ``CORNER`` (WC), and each corner reads its own model instead.
 
-Every unit must meet every criterion of the table below, and the run fails
-when any unit misses one or did not finish, once the rows of all units are
-printed.
+Every unit and part must meet every criterion of the table below, and the
+run fails when any misses one or did not finish, once all rows are printed.
 
 .. list-table::
    :header-rows: 1
@@ -1555,6 +1597,11 @@ printed.
    * - Routed and unrouted signal nets
      - ``6_corners.rpt``
      - No unrouted net, and at least one routed
+   * - Setup slack at WC of the synthesized netlist, and the setup slack
+       lost from it to the final report (the cost of wires and the clock
+       tree)
+     - ``1_corners.rpt`` and ``6_corners.rpt``
+     - Reported only
    * - Run time and peak memory
      - Elapsed time and peak memory of every flow log
      - Reported only

@@ -56,20 +56,46 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Layout (make pnr): every unit of the layout build alone, flat with its parts
+# Layout (make pnr): every unit of the layout build alone. A unit above
+# RKS_PNR_MAX_CELLS is laid out with the flow's BLOCKS option: its parts are
+# placed and routed alone and hardened into macros, and the unit is then laid
+# out around them. pnr.sh refuses any run above that size, which needs about
+# 15 GB and more than three hours on two cores.
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT   = 100
+export RKS_PNR_MAX_CELLS ?= 50000
 
-# Port budgets of a unit layout run, written by make pnr (empty in make synth)
+# Port budgets of a layout run, written by make pnr (empty in make synth)
 export RKS_BUDGET_SDC ?=
 
-# The final report also writes the slack of each corner and the unrouted nets.
-# Repair after global route and the last-gasp repair are skipped to bound the
-# run time, so setup and hold are repaired after placement and clock tree
-# synthesis only.
+# The floorplan step first writes the slack of the synthesized netlist under
+# the port budgets, and the final report the slack of each corner and the
+# unrouted nets. Repair after global route and the last-gasp repair are
+# skipped to bound the run time, so setup and hold are repaired after
+# placement and clock tree synthesis only.
 ifeq ($(RKS_BUILD),layout)
+export PRE_FLOORPLAN_TCL       = $(RKS_SYN_DIR)/pnr_synth.tcl
 export POST_FINAL_REPORT_TCL   = $(RKS_SYN_DIR)/pnr_corners.tcl
 export SKIP_INCREMENTAL_REPAIR = 1
 export SKIP_LAST_GASP          = 1
+endif
+
+# A part hardened for its unit (RKS_MACRO=1, set by pnr.sh) keeps M6 and M7
+# free for the unit, which straps the part's M5 power grid from M6
+ifeq ($(RKS_MACRO),1)
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# A unit laid out around its hardened parts (BLOCKS, set by pnr.sh). The flow
+# lists one model a block for every corner, <block>_typ.lib, which pnr.sh
+# links to the model of CORNER. Each corner gets the model that the abstract
+# step wrote for it instead.
+ifneq ($(BLOCKS),)
+export MACRO_PLACE_HALO = 2 2
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(filter-out %_typ.lib,$(ADDITIONAL_LIBS)) \
+  $(patsubst %_typ.lib,%_WC.lib,$(BLOCK_TYP_LIBS))
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(filter-out %_typ.lib,$(ADDITIONAL_LIBS)) \
+  $(patsubst %_typ.lib,%_BC.lib,$(BLOCK_TYP_LIBS))
 endif

@@ -4,11 +4,14 @@ set -euo pipefail
 
 # Usage: pnr.sh [UNIT ...]
 # Every unit of the layout build (all of RKS_UNITS unless named) is laid out
-# alone, flat with its parts, RKS_PNR_JOBS units at a time (1 unless set) on
-# NUM_CORES cores each (2 unless set), smallest first. RKS_PNR_SYN names a
-# synthesis folder to read the unit netlists from instead of build/syn, and
-# then nothing is synthesized. RKS_PNR_DIR moves the output from build/pnr. A
-# second run resumes every unit after its last completed step.
+# alone, RKS_PNR_JOBS units at a time (1 unless set) on NUM_CORES cores each
+# (2 unless set), smallest first. A unit that fits one run (RKS_PNR_MAX_CELLS
+# in the config) is laid out flat with its parts. A larger unit has its parts
+# laid out and hardened one after another, and is then laid out around them
+# as macros. A run above that size is refused. RKS_PNR_SYN names a synthesis
+# folder to read the unit netlists from instead of build/syn, and then nothing
+# is synthesized. RKS_PNR_DIR moves the output from build/pnr. A second run
+# resumes every unit and part after its last completed step.
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 out=${RKS_PNR_DIR:-$root/build/pnr}
 syn=${RKS_PNR_SYN:-$root/build/syn}
@@ -41,6 +44,10 @@ setting() {
 
 all_units=$(setting RKS_UNITS)
 [ -n "$all_units" ] || fail "no unit list in the config"
+max_cells=$(setting RKS_PNR_MAX_CELLS)
+[[ $max_cells =~ ^[1-9][0-9]*$ ]] || fail "no run size limit (RKS_PNR_MAX_CELLS) in the config"
+corner=$(setting CORNER)
+[ -n "$corner" ] || fail "no mapping corner in the config"
 units=${*:-$all_units}
 
 # Synthesize the layout build unit by unit as make synth does, unless its
@@ -65,8 +72,9 @@ for unit in $units; do
 done
 order=$(printf '%s\n' "${sized[@]}" | sort -n | awk '{ print $2 }')
 
-# Write each unit's port budgets from the linked timing of the whole layout
-# build, so that a unit run sees at its ports the slack of the linked design
+# Write the port budgets of every unit and part from the linked timing of the
+# whole layout build, so that a layout run sees at its ports the slack of the
+# linked design
 budgets=$out/budgets
 if [ ! -s "$budgets/done.txt" ] || [ "$syn/layout/summary.txt" -nt "$budgets/done.txt" ]; then
   linked=()
@@ -88,21 +96,84 @@ if [ ! -s "$budgets/done.txt" ] || [ "$syn/layout/summary.txt" -nt "$budgets/don
   }
   date >"$budgets/done.txt"
 fi
-for unit in $units; do
-  [ -s "$budgets/rks_$unit.sdc" ] || fail "no port budgets for rks_$unit in $budgets"
-done
 
-# Lay out one unit from its netlists and its own copy of the sources
+# Plan every unit: flat when the unit with its parts fits one run, otherwise
+# with its parts hardened first, each of them and the rest of the unit within
+# the limit. A unit with a run above the limit is not laid out.
+plan=$out/plan.txt
+mkdir -p "$out"
+: >"$plan"
+refused=()
+for unit in $units; do
+  dir=$syn/layout_rks_$unit
+  [ -s "$budgets/rks_$unit.sdc" ] || fail "no port budgets for rks_$unit in $budgets"
+  total=$(awk '$1 == "total_cells" { print $2 }' "$dir/results.txt")
+  if (( total <= max_cells )); then
+    echo "rks_$unit flat" >>"$plan"
+    continue
+  fi
+  [ -s "$dir/designs.txt" ] || fail "no design sizes of rks_$unit in $dir/designs.txt"
+  mapfile -t parts < <(awk -v unit="rks_$unit" '$1 != unit { print $1 }' "$dir/designs.txt")
+  over=$(awk -v max="$max_cells" '$2 > max { printf " %s (%d cells)", $1, $2 }' "$dir/designs.txt")
+  if (( ${#parts[@]} == 0 )) || [ -n "$over" ]; then
+    echo "pnr: FAIL rks_$unit ($total cells) is not laid out: above $max_cells cells in one run:${over:- rks_$unit, which has no parts}"
+    refused+=("$unit")
+    continue
+  fi
+  for part in "${parts[@]}"; do
+    [ -s "$budgets/$part.sdc" ] || fail "no port budgets for $part in $budgets"
+  done
+  echo "rks_$unit blocks ${parts[*]}" >>"$plan"
+done
+sed 's/^/pnr: plan /' "$plan"
+
+# Run the flow on one design of a unit's folder
+flow() {
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$1" \
+    RKS_BUILD=layout RKS_ROOT="$2" NUM_CORES="$cores" "${@:3}"
+}
+
+# Lay out one unit from its netlists and its own copy of the sources, flat or
+# around its hardened parts
 layout() {
-  local unit=$1 dir=$syn/layout_rks_$1 work=$out/rks_$1 began netlists
+  local unit=$1 dir=$syn/layout_rks_$1 work=$out/rks_$1 began mode parts part netlist log
   began=$(date +%s)
+  read -r _ mode parts < <(grep "^rks_$unit " "$plan")
   [ -s "$dir/netlists.txt" ] || { echo "pnr: FAIL rks_$unit, no netlist list in $dir"; return 1; }
-  netlists=$(paste -s -d ' ' "$dir/netlists.txt")
   mkdir -p "$work"
-  echo "pnr: start rks_$unit, log in $work/flow.log"
-  if make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-    RKS_BUILD=layout RKS_TOP="rks_$unit" RKS_ROOT="$dir/src" NUM_CORES="$cores" \
-    RKS_BUDGET_SDC="$budgets/rks_$unit.sdc" SYNTH_NETLIST_FILES="$netlists" finish >>"$work/flow.log" 2>&1; then
+  echo "pnr: start rks_$unit ($mode), log in $work/flow.log"
+
+  # Harden every part into a macro, with its abstract and a timing model per corner
+  for part in $parts; do
+    netlist=$(grep "/layout_$part/base/1_2_yosys.v\$" "$dir/netlists.txt") || {
+      echo "pnr: FAIL rks_$unit, no netlist of $part in $dir/netlists.txt"
+      return 1
+    }
+    log=$work/flow_$part.log
+    echo "pnr: start $part of rks_$unit, log in $log"
+    flow "$work" "$dir/src" RKS_TOP="rks_$unit" RKS_PART="$part" RKS_MACRO=1 \
+      DESIGN_NAME="$part" DESIGN_NICKNAME="layout_rks_${unit}_$part" \
+      RKS_BUDGET_SDC="$budgets/$part.sdc" SYNTH_NETLIST_FILES="$netlist" \
+      generate_abstract >>"$log" 2>&1 || {
+      echo "pnr: FAIL $part of rks_$unit after $(( ($(date +%s) - began + 59) / 60 )) min, see $log"
+      tail -5 "$log"
+      return 1
+    }
+
+    # The flow's BLOCKS option reads a block's model as <block>_typ.lib,
+    # while its abstract step writes one model per corner when CORNERS is
+    # set. Link the model of the mapping corner under that name.
+    ln -sf "${part}_$corner.lib" "$work/results/asap7/layout_rks_${unit}_$part/base/${part}_typ.lib"
+  done
+
+  # Lay out the unit, flat with its parts or around their macros
+  if [ "$mode" = flat ]; then
+    netlist=$(paste -s -d ' ' "$dir/netlists.txt")
+  else
+    netlist=$(head -1 "$dir/netlists.txt")
+  fi
+  if flow "$work" "$dir/src" RKS_TOP="rks_$unit" BLOCKS="$parts" \
+    RKS_BUDGET_SDC="$budgets/rks_$unit.sdc" SYNTH_NETLIST_FILES="$netlist" finish >>"$work/flow.log" 2>&1; then
     echo "pnr: done rks_$unit in $(( ($(date +%s) - began + 59) / 60 )) min"
   else
     echo "pnr: FAIL rks_$unit after $(( ($(date +%s) - began + 59) / 60 )) min, see $work/flow.log"
@@ -110,18 +181,25 @@ layout() {
     return 1
   fi
 }
-export -f layout
-export root out syn cores budgets FLOW_HOME
+export -f flow layout
+export root out syn cores budgets plan corner FLOW_HOME
 
-# Run the units, smallest first
-mkdir -p "$out"
-echo "pnr: $(echo $order | wc -w) units, $jobs at a time on $cores cores each"
+# Run the planned units, smallest first
 failed=0
-echo "$order" | xargs -P "$jobs" -n 1 bash -c 'layout "$1"' layout || failed=1
+(( ${#refused[@]} == 0 )) || failed=1
+planned=$(for unit in $order; do grep -q "^rks_$unit " "$plan" && echo "$unit"; done || true)
+echo "pnr: $(echo $planned | wc -w) units, $jobs at a time on $cores cores each"
+echo "$planned" | xargs -r -P "$jobs" -n 1 bash -c 'layout "$1"' layout || failed=1
 echo "pnr: wall time $(( ($(date +%s) - start + 59) / 60 )) min"
 
-# Read the figures of every unit and judge them
-# shellcheck disable=SC2086
-python3 "$root/syn/pnr_figures.py" "$out" $order | tee "$out/figures.txt" || failed=1
+# Read the figures of every unit and part, refused units included, and judge them
+rows=()
+for unit in $order; do
+  rows+=("$unit")
+  for part in $(sed -n "s/^rks_$unit blocks //p" "$plan"); do
+    rows+=("$unit/$part")
+  done
+done
+python3 "$root/syn/pnr_figures.py" "$out" "${rows[@]}" | tee "$out/figures.txt" || failed=1
 (( failed == 0 )) || fail "see the messages above"
 echo "pnr: PASS"

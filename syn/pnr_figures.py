@@ -54,9 +54,9 @@ def final_metrics(logs):
     }
 
 
-def corner_slack(reports):
-    """Worst and total negative slack per corner and check, and routed and unrouted nets."""
-    path = os.path.join(reports, "6_corners.rpt")
+def corner_slack(path, nets):
+    """Worst and total negative slack per corner and check, and the routed and
+    unrouted nets when the report has them."""
     figures = {}
     for number, line in enumerate(read(path).splitlines(), 1):
         match = (re.fullmatch(r"corner (\w+) (setup|hold)_(ws|tns)_ps (-?\d+\.\d+|-?[Ii]nf)", line) or
@@ -72,7 +72,7 @@ def corner_slack(reports):
             for kind in ("ws", "tns"):
                 if (corner, check, kind) not in figures:
                     raise ReportError(f"no {check} {kind} of corner {corner} in {path}")
-    for key in ("routed", "unrouted"):
+    for key in ("routed", "unrouted") if nets else ():
         if key not in figures:
             raise ReportError(f"no {key} net count in {path}")
     return figures
@@ -105,12 +105,15 @@ def run_time(logs):
     return minutes, peak / 1048576
 
 
-def unit_row(out, unit):
-    design = f"layout_rks_{unit}"
-    reports = os.path.join(out, f"rks_{unit}", "reports", "asap7", design, "base")
-    logs = os.path.join(out, f"rks_{unit}", "logs", "asap7", design, "base")
+def design_row(out, design):
+    """Figures of a unit (UNIT) or of a part hardened for it (UNIT/PART)."""
+    unit, _, part = design.partition("/")
+    nickname = f"layout_rks_{unit}" + (f"_{part}" if part else "")
+    reports = os.path.join(out, f"rks_{unit}", "reports", "asap7", nickname, "base")
+    logs = os.path.join(out, f"rks_{unit}", "logs", "asap7", nickname, "base")
     row = final_metrics(logs)
-    row["slack"] = corner_slack(reports)
+    row["slack"] = corner_slack(os.path.join(reports, "6_corners.rpt"), True)
+    row["synth"] = corner_slack(os.path.join(reports, "1_corners.rpt"), False)
     row["drc"] = drc_count(reports, logs)
     row["minutes"], row["peak_gb"] = run_time(logs)
     return row
@@ -137,41 +140,49 @@ def faults_of(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out", help="folder with one flow folder per unit (rks_UNIT)")
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("designs", nargs="+", help="UNIT, or UNIT/PART for a hardened part")
     args = parser.parse_args()
 
-    # Print one row per unit: slack in ps, setup and hold at both corners
-    columns = ("unit", "cells", "area um2", "util %", "WC setup", "WC set TNS", "BC hold",
-               "BC hold TNS", "WC hold", "BC setup", "DRC", "unrouted", "min", "GB")
-    widths = (12, 8, 10, 7, 9, 12, 8, 11, 8, 9, 5, 9, 6, 5)
-    print("pnr: " + " ".join(f"{name:>{width}}" for name, width in zip(columns, widths)))
+    # Print one row per unit and part: slack in ps, setup and hold at both
+    # corners, and the setup slack at WC of the synthesized netlist under the
+    # same budgets, with what layout lost from it
+    columns = ("design", "cells", "area um2", "util %", "WC setup", "WC set TNS", "BC hold",
+               "BC hold TNS", "WC hold", "BC setup", "syn setup", "lost", "DRC", "unrouted",
+               "min", "GB")
+    widths = (36, 8, 10, 7, 9, 12, 8, 11, 8, 9, 9, 8, 5, 9, 6, 5)
+    print("pnr: " + " ".join(f"{name:<{width}}" if index == 0 else f"{name:>{width}}"
+                             for index, (name, width) in enumerate(zip(columns, widths))))
     failed = []
-    for unit in args.units:
+    for design in args.designs:
+        unit, _, part = design.partition("/")
+        name = f"  {part}" if part else f"rks_{unit}"
         try:
-            row = unit_row(args.out, unit)
+            row = design_row(args.out, design)
         except ReportError as error:
-            print(f"pnr: FAIL rks_{unit}: {error}")
-            failed.append(unit)
+            print(f"pnr: FAIL {name.strip()}: {error}")
+            failed.append(design)
             continue
         slack = row["slack"]
-        values = (f"rks_{unit}", row["cells"], f"{row['area']:.1f}",
-                  f"{100 * row['utilization']:.1f}",
-                  f"{slack[('WC', 'setup', 'ws')]:.1f}", f"{slack[('WC', 'setup', 'tns')]:.1f}",
+        synth = row["synth"][("WC", "setup", "ws")]
+        final = slack[("WC", "setup", "ws")]
+        values = (name, row["cells"], f"{row['area']:.1f}", f"{100 * row['utilization']:.1f}",
+                  f"{final:.1f}", f"{slack[('WC', 'setup', 'tns')]:.1f}",
                   f"{slack[('BC', 'hold', 'ws')]:.1f}", f"{slack[('BC', 'hold', 'tns')]:.1f}",
                   f"{slack[('WC', 'hold', 'ws')]:.1f}", f"{slack[('BC', 'setup', 'ws')]:.1f}",
-                  row["drc"], slack["unrouted"], f"{row['minutes']:.0f}",
-                  f"{row['peak_gb']:.1f}")
-        print("pnr: " + " ".join(f"{value:>{width}}" for value, width in zip(values, widths)))
+                  f"{synth:.1f}", f"{synth - final:.1f}", row["drc"], slack["unrouted"],
+                  f"{row['minutes']:.0f}", f"{row['peak_gb']:.1f}")
+        print("pnr: " + " ".join(f"{value:<{width}}" if index == 0 else f"{value:>{width}}"
+                                 for index, (value, width) in enumerate(zip(values, widths))))
         for fault in faults_of(row):
-            print(f"pnr: FAIL rks_{unit}: {fault}")
-            failed.append(unit)
+            print(f"pnr: FAIL {name.strip()}: {fault}")
+            failed.append(design)
 
     # Judge the build: every unit must finish and meet every criterion
     failed = sorted(set(failed))
     if failed:
-        print(f"pnr: {len(failed)} of {len(args.units)} units fail: {' '.join(failed)}")
+        print(f"pnr: {len(failed)} of {len(args.designs)} units and parts fail: {' '.join(failed)}")
         return 1
-    print(f"pnr: all {len(args.units)} units pass")
+    print(f"pnr: all {len(args.designs)} units and parts pass")
     return 0
 
 

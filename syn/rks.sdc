@@ -18,23 +18,26 @@ set data_outputs [all_outputs]
 
 # Unit layout runs (make pnr) take each port's maximum delay from the linked
 # timing of the layout build, written by syn/budget.tcl. The neighbours' flops
-# sit behind a clock tree like this unit's, so the ports are timed from a
-# virtual clock that arrives by an insertion delay a little below the 130 to
-# 160 ps of the smaller units, and hold at a port is not taken as worse than
-# it would be in the whole block.
+# sit behind the same clock tree as this unit's, so port delays count from the
+# clock at the unit's first flop by name, not from the ideal edge. After clock
+# tree synthesis that pin carries the unit's own insertion delay at each
+# corner, as a neighbour's flop would in the whole block. A run with no flop
+# counts from the ideal edge.
 set budget ""
 if {[info exists ::env(RKS_BUDGET_SDC)]} {
   set budget $::env(RKS_BUDGET_SDC)
 }
+set port_reference {}
 if {$budget ne ""} {
-  set port_insertion 120
-  create_clock -name port_clk -period $clk_period
-  set_clock_latency -source $port_insertion [get_clocks port_clk]
-  set_clock_uncertainty -setup 100 [get_clocks port_clk]
-  set_clock_uncertainty -hold  20  [get_clocks port_clk]
-  set port_clock port_clk
-} else {
-  set port_clock clk
+  set reference_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {[string match *DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend reference_pins [get_full_name $pin]
+    }
+  }
+  if {[llength $reference_pins] > 0} {
+    set port_reference [list -reference_pin [get_pins [lindex [lsort $reference_pins] 0]]]
+  }
 }
 
 # Split the cycle at every port: the block's neighbours get 40% on each side,
@@ -46,17 +49,17 @@ if {[current_design] eq "rks_top"} {
 } else {
   set port_budget [expr {0.50 * $clk_period}]
 }
-set_input_delay  -max $port_budget -clock $port_clock $data_inputs
-set_output_delay -max $port_budget -clock $port_clock $data_outputs
+set_input_delay  -max $port_budget -clock clk {*}$port_reference $data_inputs
+set_output_delay -max $port_budget -clock clk {*}$port_reference $data_outputs
 
 # Assume a fast-corner clock-to-output of 20 ps and no wire for hold
-set_input_delay -min 20 -clock $port_clock $data_inputs
+set_input_delay -min 20 -clock clk {*}$port_reference $data_inputs
 # Hold at the neighbour's capturing flop, taken as 10 ps with no wire
-set_output_delay -min -10 -clock $port_clock $data_outputs
+set_output_delay -min -10 -clock clk {*}$port_reference $data_outputs
 
 # Reset deassertion comes from the integrator's synchronizer placed beside the block
-set_input_delay -max [expr {0.10 * $clk_period}] -clock $port_clock [get_ports $rst_port]
-set_input_delay -min 20 -clock $port_clock [get_ports $rst_port]
+set_input_delay -max [expr {0.10 * $clk_period}] -clock clk {*}$port_reference [get_ports $rst_port]
+set_input_delay -min 20 -clock clk {*}$port_reference [get_ports $rst_port]
 
 # Drive and load like a neighbour's flop and gate input
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
@@ -71,10 +74,10 @@ set pick_split [expr {0.60 * $clk_period}]
 set pick_out [get_ports -quiet pick_o*]
 set pick_in  [get_ports -quiet pick_i*]
 if {[llength $pick_out] > 0} {
-  set_output_delay -max [expr {$clk_period - $pick_split}] -clock $port_clock $pick_out
+  set_output_delay -max [expr {$clk_period - $pick_split}] -clock clk {*}$port_reference $pick_out
 }
 if {[llength $pick_in] > 0} {
-  set_input_delay -max $pick_split -clock $port_clock $pick_in
+  set_input_delay -max $pick_split -clock clk {*}$port_reference $pick_in
 }
 
 # Unit runs: the rename buffers drive their needs straight from flops, so give
@@ -84,10 +87,10 @@ set need_split [expr {0.15 * $clk_period}]
 set need_out [get_ports -quiet rb_need_o*]
 set need_in  [get_ports -quiet rb_need_i*]
 if {[llength $need_out] > 0} {
-  set_output_delay -max [expr {$clk_period - $need_split}] -clock $port_clock $need_out
+  set_output_delay -max [expr {$clk_period - $need_split}] -clock clk {*}$port_reference $need_out
 }
 if {[llength $need_in] > 0} {
-  set_input_delay -max $need_split -clock $port_clock $need_in
+  set_input_delay -max $need_split -clock clk {*}$port_reference $need_in
 }
 
 # Replace the splits above by the budgets of a unit layout run
