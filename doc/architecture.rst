@@ -1465,9 +1465,10 @@ abstract and one timing model per corner from the routed part. The unit is
 then laid out with its parts as macros, timed with those models, and its M6
 power straps reach the M5 grid of each part. A run that would still be above
 the limit is refused, and the unit fails. The register files of rks_prf are
-such parts, at 55,621 cells for the FP file and more for the integer file.
+such parts, at 90,799 cells for the integer file and 55,621 for the FP file.
 They can be laid out only once ``rks_prf_regfile`` is split in the RTL into
-16-bit slices of the data word, each slice with every entry and every port.
+16-bit slices of the data word, each slice with every entry and every port
+(about 23,000 and 14,000 cells).
 
 A unit run takes its port delays from the linked timing of the whole layout
 build. ``syn/budget.tcl`` links the synthesized netlists of the top, the units

@@ -76,7 +76,8 @@ order=$(printf '%s\n' "${sized[@]}" | sort -n | awk '{ print $2 }')
 # whole layout build, so that a layout run sees at its ports the slack of the
 # linked design
 budgets=$out/budgets
-if [ ! -s "$budgets/done.txt" ] || [ "$syn/layout/summary.txt" -nt "$budgets/done.txt" ]; then
+if [ ! -s "$budgets/done.txt" ] || [ "$syn/layout/summary.txt" -nt "$budgets/done.txt" ] ||
+  [ "$root/syn/budget.tcl" -nt "$budgets/done.txt" ]; then
   linked=()
   for dir in "$syn/layout" $(printf "$syn/layout_rks_%s " $all_units); do
     [ -s "$dir/netlists.txt" ] || fail "no netlist list in $dir"

@@ -255,20 +255,28 @@ checkpoints, and four entries in every issue queue, rename buffer, LQ and SQ.
 Its synthesis still gives 535,401 cells (62,337 um2), far above 40,000,
 because most of them are in the four-wide 64-bit datapaths (register-file
 ports and bypass network, rename maps, issue-queue and ROB payload), which do
-not shrink with the entry counts. It is therefore laid out unit by unit: each
-unit is placed and routed alone, flat with its parts, and `rks_top` (60 cells
-of wiring) is not laid out.
+not shrink with the entry counts. It is therefore laid out unit by unit, and
+`rks_top` (60 cells of wiring) is not laid out. A unit of up to 50,000 cells
+with its parts (`RKS_PNR_MAX_CELLS`, about the most that one flow run can
+take in 18 GB and three hours on two cores) is placed and routed alone, flat
+with its parts. A larger unit is laid out hierarchically with the flow's
+`BLOCKS` option: each of its parts is placed, routed and hardened alone into a
+macro with an abstract and a timing model per corner, and the unit is then
+laid out around those macros. A run that would still exceed the limit is
+refused, and its unit fails.
 
 The script synthesizes the layout build unit by unit as `make synth` does and
-links it, then `syn/budget.tcl` writes each unit's port delays from the linked
-timing, so that a unit run sees at its ports the slack of the whole block, and
-the ports are timed from a clock that arrives after 120 ps, like the
-neighbours' flops behind their clock trees. The flow then runs each unit to
-its final report in `build/pnr/rks_<unit>`, `RKS_PNR_JOBS` units at a time on
-`NUM_CORES` cores each, smallest first, and `syn/pnr_figures.py` prints one row
-a unit to `build/pnr/figures.txt`. `doc/architecture.rst` (Layout) gives the
-details. The run fails on a failed step, a missing report or a figure it
-cannot read, and on any miss of the figures below in any unit.
+links it, then `syn/budget.tcl` writes the port delays of every unit and part
+from the linked timing, so that a run sees at its ports the slack of the whole
+block. The port delays count from the clock at one of the unit's own flops,
+so that they follow the unit's clock tree at each corner as a neighbour's
+flops would. The flow then runs each unit (and first its parts) to its final
+report in `build/pnr/rks_<unit>`, `RKS_PNR_JOBS` units at a time on
+`NUM_CORES` cores each, smallest first, and `syn/pnr_figures.py` prints one
+row a unit and a part to `build/pnr/figures.txt`. `doc/architecture.rst`
+(Layout) gives the details. The run fails on a failed step, a missing report
+or a figure it cannot read, and on any miss of the figures below in any unit
+or part.
 
 | Figure | Pass when |
 | --- | --- |
@@ -276,7 +284,9 @@ cannot read, and on any miss of the figures below in any unit.
 | Router DRC violations | none |
 | Worst setup slack, slow corner (WC) | 0 or more |
 | Worst hold slack, fast corner (BC) | 0 or more |
+| Setup and hold slack at the other corner | 0 or more |
 | Cells, area, utilization, TNS | reported only |
+| Setup slack lost from synthesis to route, same budgets | reported only |
 
 `make gate` checks the synthesized netlist of the layout build, which
 `make pnr` writes in its first step, in three steps. It compares the Liberty
