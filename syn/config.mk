@@ -88,12 +88,14 @@ export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
-# A unit laid out around its hardened parts (BLOCKS, set by pnr.sh). The flow
-# lists one model a block for every corner, <block>_typ.lib, which pnr.sh
-# links to the model of CORNER. Each corner gets the model that the abstract
-# step wrote for it instead.
+# A unit laid out around its hardened parts (BLOCKS, set by pnr.sh), with room
+# outside the core for the platform's M5 and M6 rings. The flow lists one
+# model a block for every corner, <block>_typ.lib, which pnr.sh links to the
+# model of CORNER. Each corner gets the model that the abstract step wrote
+# for it instead.
 ifneq ($(BLOCKS),)
 export MACRO_PLACE_HALO = 2 2
+export CORE_MARGIN      = 2
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(filter-out %_typ.lib,$(ADDITIONAL_LIBS)) \
   $(patsubst %_typ.lib,%_WC.lib,$(BLOCK_TYP_LIBS))
 export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(filter-out %_typ.lib,$(ADDITIONAL_LIBS)) \

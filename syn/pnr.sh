@@ -135,11 +135,12 @@ flow() {
 }
 
 # Lay out one unit from its netlists and its own copy of the sources, flat or
-# around its hardened parts
+# around its hardened parts, as planned: rks_UNIT flat, or rks_UNIT blocks PART ...
 layout() {
-  local unit=$1 dir=$syn/layout_rks_$1 work=$out/rks_$1 began mode parts part netlist log
+  local unit=${1#rks_} mode=$2 parts="${*:3}" dir work began part netlist log
+  dir=$syn/layout_rks_$unit
+  work=$out/rks_$unit
   began=$(date +%s)
-  read -r _ mode parts < <(grep "^rks_$unit " "$plan")
   [ -s "$dir/netlists.txt" ] || { echo "pnr: FAIL rks_$unit, no netlist list in $dir"; return 1; }
   mkdir -p "$work"
   echo "pnr: start rks_$unit ($mode), log in $work/flow.log"
@@ -183,14 +184,14 @@ layout() {
   fi
 }
 export -f flow layout
-export root out syn cores budgets plan corner FLOW_HOME
+export root out syn cores budgets corner FLOW_HOME
 
 # Run the planned units, smallest first
 failed=0
 (( ${#refused[@]} == 0 )) || failed=1
-planned=$(for unit in $order; do grep -q "^rks_$unit " "$plan" && echo "$unit"; done || true)
-echo "pnr: $(echo $planned | wc -w) units, $jobs at a time on $cores cores each"
-echo "$planned" | xargs -r -P "$jobs" -n 1 bash -c 'layout "$1"' layout || failed=1
+planned=$(for unit in $order; do grep "^rks_$unit " "$plan"; done || true)
+echo "pnr: $(grep -c . <<<"$planned") units, $jobs at a time on $cores cores each"
+echo "$planned" | xargs -r -P "$jobs" -L 1 bash -c 'layout "$@"' layout || failed=1
 echo "pnr: wall time $(( ($(date +%s) - start + 59) / 60 )) min"
 
 # Read the figures of every unit and part, refused units included, and judge them
