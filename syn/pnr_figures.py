@@ -150,8 +150,13 @@ def main():
                "BC hold TNS", "WC hold", "BC setup", "syn setup", "lost", "DRC", "unrouted",
                "min", "GB")
     widths = (36, 8, 10, 7, 9, 12, 8, 11, 8, 9, 9, 8, 5, 9, 6, 5)
-    print("pnr: " + " ".join(f"{name:<{width}}" if index == 0 else f"{name:>{width}}"
-                             for index, (name, width) in enumerate(zip(columns, widths))))
+
+    def line(values):
+        cells = [f"{values[0]:<{widths[0]}}"]
+        cells += [f"{value:>{width}}" for value, width in zip(values[1:], widths[1:])]
+        return "pnr: " + " ".join(cells)
+
+    print(line(columns))
     failed = []
     for design in args.designs:
         unit, _, part = design.partition("/")
@@ -171,8 +176,7 @@ def main():
                   f"{slack[('WC', 'hold', 'ws')]:.1f}", f"{slack[('BC', 'setup', 'ws')]:.1f}",
                   f"{synth:.1f}", f"{synth - final:.1f}", row["drc"], slack["unrouted"],
                   f"{row['minutes']:.0f}", f"{row['peak_gb']:.1f}")
-        print("pnr: " + " ".join(f"{value:<{width}}" if index == 0 else f"{value:>{width}}"
-                                 for index, (value, width) in enumerate(zip(values, widths))))
+        print(line(values))
         for fault in faults_of(row):
             print(f"pnr: FAIL {name.strip()}: {fault}")
             failed.append(design)

@@ -252,7 +252,7 @@ stock OpenROAD flow on ASAP7 at 400 MHz, from the same `syn/config.mk` and
 and FP, at the smallest sizes that keep two threads with 31 renamed integer
 registers each: 72 integer and 72 FP registers, a 16-entry ROB, four
 checkpoints, and four entries in every issue queue, rename buffer, LQ and SQ.
-Its synthesis still gives 535,401 cells (62,337 um2), far above 40,000,
+Its synthesis still gives 533,868 cells (62,306 um2), far above 40,000,
 because most of them are in the four-wide 64-bit datapaths (register-file
 ports and bypass network, rename maps, issue-queue and ROB payload), which do
 not shrink with the entry counts. It is therefore laid out unit by unit, and
@@ -335,7 +335,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup met: +49.5 ps full, +173.2 ps management (rks_replay miss flop into the load-dependency vectors of rks_iq); hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,368 um2), linked | `make synth` |
 | Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast corner (BC), in every unit | not met (known issue). With the port budgets from the linked timing: rks_replay 859 cells, setup +779.8 ps WC, hold -6.3 ps BC; rks_alloc 3,657 cells, +913.0 ps, -15.6 ps; rks_regs 3,628 cells, +558.5 ps, -8.8 ps BC and -8.2 ps WC; rks_disp 4,979 cells, +344.8 ps, -15.4 ps; each with no DRC violation and no unrouted net. rks_free and rks_ckpt were in detailed route when the figures were taken, and rks_exu, rks_iq, rks_rob, rks_rename and rks_prf were not laid out | `make pnr` |
-| Layout build synthesized and linked, before layout, RTL before this revision's rks_iq and rks_rob changes | none of its own | 535,401 cells, 62,337 um2; setup -51.8 ps at the slow corner (from `ld_fill_pending_i` into rks_iq, fixed in this revision), hold -14.7 ps at the fast corner (inputs into flops) | `make pnr` (synthesis step) |
+| Layout build synthesized and linked, before layout, RTL before this revision's rks_iq and rks_replay changes | none of its own | 533,868 cells, 62,305.9 um2; setup +446.6 ps at the slow corner, hold -14.7 ps at the fast corner (inputs into flops, 247 endpoints) | `make pnr` (synthesis step) |
 | Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of the RTL before this revision's rks_iq and rks_rob changes (535,401 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it; 80 payload bits still unknown in reset | `make gate` |
 | Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | passed on the same netlist: 20,712 commits compared in 39,730 cycles, the same counts as on the RTL; the netlist flattened to the Liberty functions of its cells, which match the flow's cell models for all 75 cell types (1,808 checks) | `make gate` |
 
