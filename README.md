@@ -498,26 +498,32 @@ in `doc/verification.rst`.
   eight cores. The whole run took 21 minutes against its aim of 30. The
   two-core figure is an estimate from CPU seconds, not a measured run of
   this revision.
-- `make pnr` does not pass, after two attempts. The layout build was
-  synthesized from the RTL before this revision's rks_iq and rks_rob
-  changes and laid out unit by unit, on a shared eight-core machine, six
-  units at a time on two cores each, from `RKS_PNR_SYN` (the figures are in
-  the results table). With the port budgets from the linked timing, every
-  unit that finished routes with no DRC violation or unrouted net and meets
-  setup at both corners, and misses hold at the fast corner by a few
-  picoseconds. The virtual port clock has the same 120 ps insertion delay at
-  both corners, while a unit's own tree is about 45 ps at BC, so the outputs
-  must hold about 75 ps longer than in the whole block, and the repair after
-  global route that would take up the remaining few picoseconds is skipped
-  to bound the run time. A port latency for each corner, or that repair,
-  would remove the misses; neither was tried. Before the budgets, the same
-  flow passed every criterion on rks_replay, rks_regs and rks_alloc and
-  missed setup on rks_disp (-654 ps) and rks_free (-317 ps), on paths that
-  pass through the unit with no flop, and rks_ckpt stopped in clock tree
-  synthesis at the flow's hold-buffer limit. rks_exu, rks_iq, rks_rob,
-  rks_rename (85,968 cells) and rks_prf (247,689 cells) were not laid out,
-  because each would take hours on the shared machine: rks_exu (44,307
-  cells) had reached only global route after two hours.
+- `make pnr` does not pass. The layout build was synthesized from the RTL
+  before this revision's rks_iq and rks_replay changes and laid out on a
+  shared eight-core machine, from `RKS_PNR_SYN`, by two `syn/pnr.sh` calls
+  with named units side by side, each one unit at a time on one core (Layout
+  results gives the figures). rks_replay and rks_disp pass every
+  criterion, with hold met at the fast corner (+1.6 and +2.7 ps) where the
+  fixed 120 ps port clock of the earlier runs missed it by 6.3 and 15.4 ps.
+  rks_regs, rks_alloc, rks_free and rks_ckpt had not finished when these
+  figures were taken.
+  rks_prf is refused by the run-size limit: rks_prf alone has 101,269 cells
+  and its register files 90,799 (integer) and 55,621 (FP). Laying it out
+  needs RTL work: `rks_prf_regfile` split into 16-bit slices of the data
+  word (about 23,000 and 14,000 cells a slice), and the RR operand select and
+  EX bypass mux of `rks_prf` moved into a module of their own, sliced the
+  same way and listed in `RKS_PARTS`. rks_rename (85,968 cells), rks_rob
+  (63,555) and rks_iq (56,783) are planned hierarchical and rks_exu (44,307)
+  flat, but none was run: rks_exu, the rest of rks_rename (46,129 cells) and
+  the rks_rob entry part (37,679) would each need more than the 8 GB that
+  the machine left to layout beside the other jobs, and rks_iq was changing
+  in the RTL. The hierarchical flow was run only in development, on rks_ckpt
+  with its two checkpoint-vector parts and half-period port delays: a part
+  through global route (stopped in detailed route to free its core),
+  abstracts and per-corner models written from the
+  parts after clock tree synthesis and placement, and the unit laid out
+  around them through clock tree synthesis, each corner reading its own part
+  model. No part and no hierarchical unit has been routed.
 - The gate-level checks ran on the netlist of the layout build synthesized
   from the RTL before this revision's rks_iq and rks_rob changes, not on this
   revision's RTL. They run without delays, Verilator has two states, so
