@@ -253,23 +253,31 @@ stock OpenROAD flow on ASAP7 at 400 MHz, from the same `syn/config.mk` and
 and FP, at the smallest sizes that keep two threads with 31 renamed integer
 registers each: 72 integer and 72 FP registers, a 16-entry ROB, four
 checkpoints, and four entries in every issue queue, rename buffer, LQ and SQ.
-Its synthesis still gives 535,401 cells (62,337 um2), far above 40,000,
+Its synthesis still gives 533,868 cells (62,306 um2), far above 40,000,
 because most of them are in the four-wide 64-bit datapaths (register-file
 ports and bypass network, rename maps, issue-queue and ROB payload), which do
-not shrink with the entry counts. It is therefore laid out unit by unit: each
-unit is placed and routed alone, flat with its parts, and `rks_top` (60 cells
-of wiring) is not laid out.
+not shrink with the entry counts. It is therefore laid out unit by unit, and
+`rks_top` (60 cells of wiring) is not laid out. A unit of up to 50,000 cells
+with its parts (`RKS_PNR_MAX_CELLS`, about the most that one flow run can
+take in 18 GB and three hours on two cores) is placed and routed alone, flat
+with its parts. A larger unit is laid out hierarchically with the flow's
+`BLOCKS` option: each of its parts is placed, routed and hardened alone into a
+macro with an abstract and a timing model per corner, and the unit is then
+laid out around those macros. A run that would still exceed the limit is
+refused, and its unit fails.
 
 The script synthesizes the layout build unit by unit as `make synth` does and
-links it, then `syn/budget.tcl` writes each unit's port delays from the linked
-timing, so that a unit run sees at its ports the slack of the whole block, and
-the ports are timed from a clock that arrives after 120 ps, like the
-neighbours' flops behind their clock trees. The flow then runs each unit to
-its final report in `build/pnr/rks_<unit>`, `RKS_PNR_JOBS` units at a time on
-`NUM_CORES` cores each, smallest first, and `syn/pnr_figures.py` prints one row
-a unit to `build/pnr/figures.txt`. `doc/architecture.rst` (Layout) gives the
-details. The run fails on a failed step, a missing report or a figure it
-cannot read, and on any miss of the figures below in any unit.
+links it, then `syn/budget.tcl` writes the port delays of every unit and part
+from the linked timing, so that a run sees at its ports the slack of the whole
+block. The port delays count from the clock at one of the unit's own flops,
+so that they follow the unit's clock tree at each corner as a neighbour's
+flops would. The flow then runs each unit (and first its parts) to its final
+report in `build/pnr/rks_<unit>`, `RKS_PNR_JOBS` units at a time on
+`NUM_CORES` cores each, smallest first, and `syn/pnr_figures.py` prints one
+row a unit and a part to `build/pnr/figures.txt`. `doc/architecture.rst`
+(Layout) gives the details. The run fails on a failed step, a missing report
+or a figure it cannot read, and on any miss of the figures below in any unit
+or part.
 
 | Figure | Pass when |
 | --- | --- |
@@ -277,7 +285,9 @@ cannot read, and on any miss of the figures below in any unit.
 | Router DRC violations | none |
 | Worst setup slack, slow corner (WC) | 0 or more |
 | Worst hold slack, fast corner (BC) | 0 or more |
+| Setup and hold slack at the other corner | 0 or more |
 | Cells, area, utilization, TNS | reported only |
+| Setup slack lost from synthesis to route, same budgets | reported only |
 
 `make gate` checks the synthesized netlist of the layout build, which
 `make pnr` writes in its first step, in three steps. It compares the Liberty
@@ -326,7 +336,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup met: +49.5 ps full, +173.2 ps management (rks_replay miss flop into the load-dependency vectors of rks_iq); hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,368 um2), linked | `make synth` |
 | Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast corner (BC), in every unit | not met (known issue). With the port budgets from the linked timing: rks_replay 859 cells, setup +779.8 ps WC, hold -6.3 ps BC; rks_alloc 3,657 cells, +913.0 ps, -15.6 ps; rks_regs 3,628 cells, +558.5 ps, -8.8 ps BC and -8.2 ps WC; rks_disp 4,979 cells, +344.8 ps, -15.4 ps; each with no DRC violation and no unrouted net. rks_free and rks_ckpt were in detailed route when the figures were taken, and rks_exu, rks_iq, rks_rob, rks_rename and rks_prf were not laid out | `make pnr` |
-| Layout build synthesized and linked, before layout, RTL before this revision's rks_iq and rks_rob changes | none of its own | 535,401 cells, 62,337 um2; setup -51.8 ps at the slow corner (from `ld_fill_pending_i` into rks_iq, fixed in this revision), hold -14.7 ps at the fast corner (inputs into flops) | `make pnr` (synthesis step) |
+| Layout build synthesized and linked, before layout, RTL before this revision's rks_iq and rks_replay changes | none of its own | 533,868 cells, 62,305.9 um2; setup +446.6 ps at the slow corner, hold -14.7 ps at the fast corner (inputs into flops, 247 endpoints) | `make pnr` (synthesis step) |
 | Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of the RTL before this revision's rks_iq and rks_rob changes (535,401 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it; 80 payload bits still unknown in reset | `make gate` |
 | Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | passed on the same netlist: 20,712 commits compared in 39,730 cycles, the same counts as on the RTL; the netlist flattened to the Liberty functions of its cells, which match the flow's cell models for all 75 cell types (1,808 checks) | `make gate` |
 
@@ -531,26 +541,32 @@ in `doc/verification.rst`.
   eight cores. The whole run took 21 minutes against its aim of 30. The
   two-core figure is an estimate from CPU seconds, not a measured run of
   this revision.
-- `make pnr` does not pass, after two attempts. The layout build was
-  synthesized from the RTL before this revision's rks_iq and rks_rob
-  changes and laid out unit by unit, on a shared eight-core machine, six
-  units at a time on two cores each, from `RKS_PNR_SYN` (the figures are in
-  the results table). With the port budgets from the linked timing, every
-  unit that finished routes with no DRC violation or unrouted net and meets
-  setup at both corners, and misses hold at the fast corner by a few
-  picoseconds. The virtual port clock has the same 120 ps insertion delay at
-  both corners, while a unit's own tree is about 45 ps at BC, so the outputs
-  must hold about 75 ps longer than in the whole block, and the repair after
-  global route that would take up the remaining few picoseconds is skipped
-  to bound the run time. A port latency for each corner, or that repair,
-  would remove the misses; neither was tried. Before the budgets, the same
-  flow passed every criterion on rks_replay, rks_regs and rks_alloc and
-  missed setup on rks_disp (-654 ps) and rks_free (-317 ps), on paths that
-  pass through the unit with no flop, and rks_ckpt stopped in clock tree
-  synthesis at the flow's hold-buffer limit. rks_exu, rks_iq, rks_rob,
-  rks_rename (85,968 cells) and rks_prf (247,689 cells) were not laid out,
-  because each would take hours on the shared machine: rks_exu (44,307
-  cells) had reached only global route after two hours.
+- `make pnr` does not pass. The layout build was synthesized from the RTL
+  before this revision's rks_iq and rks_replay changes and laid out on a
+  shared eight-core machine, from `RKS_PNR_SYN`, by two `syn/pnr.sh` calls
+  with named units side by side, each one unit at a time on one core (Layout
+  results gives the figures). rks_replay and rks_disp pass every
+  criterion, with hold met at the fast corner (+1.6 and +2.7 ps) where the
+  fixed 120 ps port clock of the earlier runs missed it by 6.3 and 15.4 ps.
+  rks_regs, rks_alloc, rks_free and rks_ckpt had not finished when these
+  figures were taken.
+  rks_prf is refused by the run-size limit: rks_prf alone has 101,269 cells
+  and its register files 90,799 (integer) and 55,621 (FP). Laying it out
+  needs RTL work: `rks_prf_regfile` split into 16-bit slices of the data
+  word (about 23,000 and 14,000 cells a slice), and the RR operand select and
+  EX bypass mux of `rks_prf` moved into a module of their own, sliced the
+  same way and listed in `RKS_PARTS`. rks_rename (85,968 cells), rks_rob
+  (63,555) and rks_iq (56,783) are planned hierarchical and rks_exu (44,307)
+  flat, but none was run: rks_exu, the rest of rks_rename (46,129 cells) and
+  the rks_rob entry part (37,679) would each need more than the 8 GB that
+  the machine left to layout beside the other jobs, and rks_iq was changing
+  in the RTL. The hierarchical flow was run only in development, on rks_ckpt
+  with its two checkpoint-vector parts and half-period port delays: a part
+  through global route (stopped in detailed route to free its core),
+  abstracts and per-corner models written from the
+  parts after clock tree synthesis and placement, and the unit laid out
+  around them through clock tree synthesis, each corner reading its own part
+  model. No part and no hierarchical unit has been routed.
 - The gate-level checks ran on the netlist of the layout build synthesized
   from the RTL before this revision's rks_iq and rks_rob changes, not on this
   revision's RTL. They run without delays, Verilator has two states, so
