@@ -129,7 +129,9 @@ module rks_iq_queue
   logic   [     IQ_SIZE-1:0]              drop_b;
   logic   [     IQ_SIZE-1:0]              wake_ok;
   logic   [     IQ_SIZE-1:0]              a_ready;
+  logic   [     IQ_SIZE-1:0]              a_open;
   logic   [     IQ_SIZE-1:0]              a_raw;
+  logic   [     IQ_SIZE-1:0]              fp_div;
   logic   [     IQ_SIZE-1:0]              b_raw;
   logic   [     IQ_SIZE-1:0]              fit_a;
   logic   [     IQ_SIZE-1:0]              fit_b;
@@ -291,9 +293,21 @@ module rks_iq_queue
       a_ready[i] = valid_q[i] && (part_a_q[i] == PART_WAIT) && srcs_a &&
                    (spec_ok || (a_pend[i] == '0)) && head_ok &&
                    ((uop_q[i].port != PORT_LOAD) || !st_block[i]);
-      a_raw[i] = a_ready[i] && gate && !br_held[i];
+      a_open[i] = a_ready[i] && gate && !br_held[i];
       b_raw[i] = valid_q[i] && is_store[i] && (part_b_q[i] == PART_WAIT) &&
                  rdy_q[i][1] && (b_pend[i] == '0);
+    end
+  end
+
+  // Let only the oldest ready FP divide request. A younger one that fits the
+  // read ports would otherwise take the divider each time it frees while the
+  // oldest waits for its ports, and the oldest could wait without a bound.
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      fp_div[i] = HasFp1 && port_idx[i] && (uop_q[i].uclass == UC_FP_DIV);
+    end
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      a_raw[i] = a_open[i] && !(fp_div[i] && ((a_ready & fp_div & older[i]) != '0));
     end
   end
 

@@ -389,6 +389,14 @@ package tb_rks_iq_model;
         PORT_FP1: begin
           if (fp1_claim.exists(cycle + fp1_latency(e.uop.uclass))) return 1'b0;
           if (e.uop.uclass == UC_FP_DIV && cycle < fpdiv_free_at) return 1'b0;
+          // Only the oldest ready FP divide requests
+          if (e.uop.uclass == UC_FP_DIV) begin
+            foreach (entries[j]) begin
+              if (entries[j] == e) break;
+              if (entries[j].uop.port == PORT_FP1 && entries[j].uop.uclass == UC_FP_DIV &&
+                  raw_request(entries[j], 0, in, 1'b1)) return 1'b0;
+            end
+          end
         end
         PORT_LOAD: begin
           if (in.fill_pending) return 1'b0;
