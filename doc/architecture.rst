@@ -1205,7 +1205,9 @@ refused only by a divide or square root selected in *t* − 18, and a divide or
 square root waits only for the FP divider. Two divides are at least
 ``DIV_LATENCY`` cycles apart, so in any ``DIV_LATENCY`` cycles a divide claim
 refuses a single-cycle uop in one cycle and a multiply in one cycle. FP port 1
-behaves the same way with ``FPDIV_LATENCY``.
+behaves the same way with ``FPDIV_LATENCY``. Only the oldest ready FP divide
+or square root of the FP queue requests, so a younger one that fits the read
+ports never takes the FP divider while an older one waits for its ports.
 
 Multiplies selected in every cycle, for example three dependent chains that
 each select every third cycle, would claim every cycle that a single-cycle
@@ -1333,7 +1335,8 @@ rule above:
   from *c* holds a loan that fits in one of *c* + 1 to *c* + ``RR_REFUSE_MAX``.
   A gate that stops it in that cycle costs another ``RR_REFUSE_MAX`` cycles:
   the claim of an FP divide does so once, the FP divider is free at the latest
-  ``FPDIV_LATENCY`` − 1 cycles after *c*, and a load counts only cycles with
+  ``FPDIV_LATENCY`` − 1 cycles after *c* and then stays free for the oldest
+  ready FP divide, and a load counts only cycles with
   ``fill_pending_i`` low. The block cannot bound how long the LSU keeps
   ``fill_pending_i`` high, and no load is selected while it is.
 

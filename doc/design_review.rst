@@ -983,6 +983,20 @@ are the faults shown.
        already followed the readings now written.
      - None (documents)
 
+   * - R10-5
+     - An FP divide E is the oldest ready FP divide, ready while the FP
+       divider is busy. In the cycle the divider frees, E does not fit the
+       FP read ports lent to FP port 1, and a younger FP divide that needs one
+       port fewer fits and is selected, so the divider is busy again for
+       ``FPDIV_LATENCY`` cycles. E waited 24 cycles against the bound of 23,
+       and nothing bounded how often it could happen. Found by
+       ``a_ready_wait_bounded`` in top-level ``fp_mispredict``.
+     - high
+     - Fixed. Only the oldest ready FP divide or square root of the FP queue
+       requests, so the divider, once free, waits for it.
+     - ``fp_mispredict`` (full build), rks_iq unit test with the same rule in
+       its model, assertion ``a_ready_wait_bounded``
+
 Load masks kept out of the select
 ---------------------------------
 

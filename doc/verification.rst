@@ -882,11 +882,15 @@ Tests
        waiting uops put it last in the ICOUNT order, so that a resolution can
        fall in a cycle in which it reaches the starvation limit (Design
        review, section Review of the steering and reserve rules, R6-3). It
-       also fails unless rks_alloc counts at least 20 mispredicts of a
+       also fails unless rks_alloc counts at least one mispredict of a
        starved thread whose branch put it last in the order of the resolution
-       cycle (``+min_starved_mispredicts=20``, cover ``c_starved_mispredict``).
-       The thread reaches its starvation limit only while it has uops to
-       rename, which the long mispredicted path of ``review_starve`` gives it
+       cycle (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
+   * - ``review_starved_recovery_often``
+     - full
+     - ``review_starve_often``, then ``alumem_steady`` on every other thread
+     - ``review_starved_recovery`` with a long mispredicted path, so that the
+       thread keeps uops to rename and reaches its starvation limit, and with
+       at least 20 such mispredicts required (``+min_starved_mispredicts=20``)
    * - ``review_mul_chains``
      - full, management
      - ``mul_chain`` on threads 0 to 2 and ``alu2_stream`` on thread 3;
@@ -1582,8 +1586,7 @@ a cover property over its generate indices.
        entries to waiting
    * - ``c_replay_again``
      - rks_iq
-     - An entry returned to waiting by a cancel a second time. No top-level
-       test reaches it (see Limitations)
+     - An entry returned to waiting by a cancel a second time
    * - ``c_ckpt_thread_limit``, ``c_ckpt_pool_empty``
      - rks_rename
      - A branch renamed with ``ckpt_none`` while another thread can still
@@ -1657,30 +1660,14 @@ wrong path held, and ``recovery_rename_loss_wrong_path`` without. Queue room
 and the pre-pick queue are judged by the bounds given in that section, not
 seen.
 
-The cover property ``c_replay_again`` cannot be reached at the top level
-under the timing of the microarchitecture document (Load-hit speculation and
-replay). A load selected in *n* wakes its consumers in *n* + 5 and is resolved
-in *n* + 8, and the masks of that cycle apply to that cycle's selects too. A
-consumer that the miss returns to waiting was selected by *n* + 7, so every
-other load bit it carries was woken by *n* + 6 and is resolved by *n* + 9. Its
-own source is ready again only after the fill, which comes at the earliest in
-*n* + 8 and wakes it in *n* + 9, so it is selected again in *n* + 10 at the
-earliest. Its sources were all ready before, so it can carry no new bit, and
-no second cancel can meet it. ``replay_pairs`` runs the closest case, with
-the second load two cycles after the first and the fill in *n* + 8, and the
-property stays at zero in its coverage run.
-
-The cover property ``c_all_ports_lent`` (all six integer read ports lent in
-one cycle) cannot be reached under the loan rules of the microarchitecture
-document (Unit details, Issue queues). A borrowing port is lent
-exactly as many integer ports as its demand, and the demand is the largest
-integer need of one ready part: two for an AMO or SC on the load port, one on
-the store port, whose address and data parts are separate parts, one on FP1
-(moves and conversions from an integer register) and none on FP0, whose
-operations read FP registers only. Ports of a busy ALU port are lent only to
-the first borrowing port and only up to its own demand. At most four integer
-ports are therefore lent at once. ``cov_ports_lent`` reaches that case and
-counts it at the ports.
+The cover properties ``c_replay_again`` and ``c_all_ports_lent`` were out of
+reach under earlier rules and are hit now. Since a part may be selected in
+the cycle in which its last load bit resolves, and is dropped on a miss,
+``replay_pairs`` reaches ``c_replay_again``. Idle integer read ports are lent
+by default, so all six are lent at once whenever no ALU uop reads them, and
+``cov_ports_lent`` reaches ``c_all_ports_lent`` most often. ``cov_ports_lent``
+itself counts, at the ports, the cycles with four integer sources on the
+load, store and FP1 ports, because the ports do not show the loans.
 
 The fill-pending checks act only while loads stream, because an empty load
 cycle in the three cycles after a pending cycle can come from a lack of

@@ -33,15 +33,7 @@ RTL_COVER = ["c_walk_short", "c_walk_medium", "c_walk_long",
              "c_squash_rn1_reuse"]
 # RTL cover properties that no test reaches yet, each listed in the README's known issues.
 # They are reported but do not fail the run; one that starts being hit is said so.
-KNOWN_MISSED = {
-    "c_replay_again": "no top-level test can reach it: an entry returned to waiting is"
-                      " selected again at the earliest two cycles after the cancel, when the"
-                      " fill of its load wakes it, and every other load bit it carried has"
-                      " resolved by then; replay_pairs runs the closest case",
-    "c_all_ports_lent": "the loan rules lend at most four integer read ports at once (two to"
-                        " an AMO, one to a store part, one to FP1, none to FP0); cov_ports_lent"
-                        " reaches those four",
-}
+KNOWN_MISSED = {}
 # Verilator files if/else arms, ?: arms, else-if chains and case items under
 # its line points too, so they are taken apart here by their comment field.
 BRANCH_ARMS = ("if", "else", "cond_then", "cond_else")

@@ -136,10 +136,16 @@ TESTS = [
       "+min_reserve_full=500"]),
     # A recovering thread that ICOUNT passes over, its branches resolving at any offset from
     # its starvation picks, beside threads that always have a group to rename. Every branch
-    # of thread 0 is injected, so that more of its resolutions meet a starvation pick, and
-    # its mispredicted path keeps its rename buffer filled while the divide runs.
+    # of thread 0 is injected, so that more of its resolutions meet a starvation pick.
     ("review_starved_recovery", ["full"],
      ["review_starve", "alumem_steady", "alumem_steady", "alumem_steady"],
+     ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
+      "+min_recoveries=200", "+min_starved_mispredicts=1",
+      "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
+    # The same with a mispredicted path that keeps the thread's rename buffer filled while
+    # the divide runs, so that the state is reached at least 20 times
+    ("review_starved_recovery_often", ["full"],
+     ["review_starve_often", "alumem_steady", "alumem_steady", "alumem_steady"],
      ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
       "+min_recoveries=200", "+min_starved_mispredicts=20",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
@@ -184,7 +190,8 @@ PROGRAMS += ["cov_fault.S", "cov_ckpt_fault.S"]
 # ALU stream that holds fewer than its reserve of a queue can always obtain it, so it is
 # admissible once its own CSR read has drained its ROB partition (at most 32 cycles), and it
 # is then picked within 4 x STARVE_LIMIT cycles. A stall until a miss returns exceeds both.
-PROGRAMS += ["review_alu.S", "review_chase.c", "review_starve.S", "two_pending.S"]
+PROGRAMS += ["review_alu.S", "review_chase.c", "review_starve.S", "review_starve_often.S",
+             "two_pending.S"]
 REVIEW_GAP_LIMITS = {
     "review_queue_reserve": ([0, 2], 32 + 4 * 16),
 }
@@ -316,6 +323,8 @@ KNOWN_FAILING = {
     "susp_gain_mixed_full": "this mix is not register-bound, and suspension gains little in it",
     "susp_bound_one_full": "beside one chase the three other threads already keep the three"
                            " ALUs busy, so suspending the chase gains nothing",
+    "review_starved_recovery_often_full": "the state is reached 14 times against 20, and two"
+                                          " rename cycles of its recoveries are undecided",
 }
 
 

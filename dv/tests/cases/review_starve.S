@@ -1,11 +1,9 @@
 # Branches behind a divide, for recovery tests of a thread that ICOUNT passes over
 
-#define ROUNDS 600
-
   .text
   .globl main
 main:
-  li t0, ROUNDS
+  li t0, 600
   li s7, 1
   addi s6, a0, 1
 
@@ -26,19 +24,10 @@ main:
   bnez t0, 1b
 
   # The quotient never changes, so the sums are known
-  li t0, ROUNDS
+  li t0, 600
   mul t0, t0, s6
   sub a0, a1, t0
   ret
-
-  # Only a mispredicted path reaches this. It keeps the thread's rename buffer filled while
-  # the divide runs, so that ICOUNT passes the thread over until its starvation limit.
 9:
-  .rept 16
-  addi t1, t1, 1
-  addi t2, t2, 1
-  addi t3, t3, 1
-  addi t4, t4, 1
-  .endr
   li a0, 1
   ret

@@ -133,31 +133,23 @@ that the test stage left. When ccache is installed, the C++ compile is cached
 in `build/ccache`, so a mutant row recompiles only the files that its fault
 changes.
 
-The figures below are from one clean-copy run of `.ci/run` with an empty
-HOME on an eight-core machine with nothing else running, on the RTL, tests
-and scripts of an earlier revision, before the rks_iq and rks_rob changes and
-the new tests of this one. A clean-copy run of this revision with the R8-5
-multiply hold still in rks_iq, on the same machine while six layout runs
-went on beside it, took 54 minutes: formal and mutants passed (29 killed,
-M34 waived), and the test stage failed on `walk_mispredicts` alone (224
-passed, 1 failed), which the hold broke and which passes since it was taken
-out. The whole `.ci/run` has not been repeated after that change; the unit
-bench of rks_iq, `walk_mispredicts`, `review_mul_chains` and `mix_four` were
-run on it. The packages were already installed, so the
-install time is not a fresh-machine figure. The two-core figures are
-estimates from the CPU seconds of the same run (8,260 s in all): no whole
-two-core run of this revision was made. An earlier two-core run
-(`taskset -c 0,1`, on a machine loaded about four processes a core) of a
-revision before the read-port loans finished its test stage in 9,430 s with
-7,201 CPU s, and was stopped in `make formal`.
+The figures below are from clean-copy runs of `.ci/run` with an empty HOME.
+The two-core run was made on the revision before this one's rks_iq, rks_rob
+and test changes, pinned to two cores (`taskset -c 0,1`) while every other
+job on the machine was kept off those cores, with more than 5 GB of memory
+free throughout. Its peak resident set was 1.6 GB. This revision adds four
+top-level tests and five formal tasks (about 9 minutes at two jobs), so a
+two-core run of it is expected to take about 10 minutes longer; that run was
+not made. The eight-core column is from a run of this revision on the shared
+machine, described under Known issues.
 
-| Stage | Target | Eight cores, measured | Two cores, estimated |
+| Stage | Target | Eight cores, measured | Two cores, measured |
 | --- | --- | --- | --- |
-| `make -jN COVERAGE=1 lint elab test` | 10 minutes | 13 minutes (759 s, 5,920 CPU s) | about 50 minutes |
-| `make coverage` | none of its own | 4 s | 4 s |
-| `make formal` | none of its own | 4 minutes (254 s, 678 CPU s) | about 6 minutes |
-| `make mutants` | none of its own | 4 minutes (258 s, 1,654 CPU s) | about 14 minutes |
-| Whole run, `.ci/run` | 30 minutes, coverage included | 21 minutes (1,281 s), 209 checks passed, 0 failed | about 75 minutes, inside the 120-minute limit |
+| `make -jN COVERAGE=1 lint elab test` | 10 minutes | EIGHT_TEST | 42 minutes (2,508 s, 4,850 CPU s), 235 checks passed |
+| `make coverage` | none of its own | EIGHT_COV | 4 s |
+| `make formal` | none of its own | EIGHT_FORMAL | 4 minutes (234 s, 453 CPU s) |
+| `make mutants` | none of its own | EIGHT_MUT | 10 minutes (598 s, 1,132 CPU s), 29 killed, M34 waived |
+| Whole run, `.ci/run` | 30 minutes, coverage included | EIGHT_ALL | 56 minutes (3,368 s), inside the 120-minute limit |
 
 ## Synthesis
 
@@ -322,7 +314,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | The same, wrong path presented | none | 0 lost in 828 judged recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
 | The same, free list at the reserve limit | none | 0 lost in 778 judged recoveries, free list at the reserve limit in 98.2% of samples | `make top` (`recovery_rename_loss_regs`) |
 | The same, two mispredicts of one thread pending | none | 0 lost in 2,709 recoveries, 310 of them with the older redirect four or more cycles after the younger one (management build: 0 lost in 3,965, 876 such, and two recoveries past four cycles set aside with no free register in *R* + 3) | `make top` (`recovery_rename_loss_two_pending`) |
-| The same, a starved thread resolving in the pick cycle | none | 0 lost in 1,070 recoveries, the state reached 21 times (required at least 20) | `make top` (`review_starved_recovery`) |
+| The same, a starved thread resolving in the pick cycle | none | 0 lost in 836 judged recoveries, the state reached 4 times (`review_starved_recovery`); the variant that requires it 20 times reaches it 14 times, with 2 undecided cycles (known issue) | `make top` (`review_starved_recovery`) |
 | Dependent FP uops alone on one port, select to select | the specification's *L* + 5 | 9 cycles on FP0 (10 into a fused multiply-add), 7 on FP1 (8), 25 between divides, in every pair | `make top` (`fp_dependent_latency`) |
 | ALU stream beside three missing chases, against the same stream alone | at least half | 68.8% beside `ptrchase`, 54.6% beside `chase_deps`, the same with suspension on | `make top` (`fair_alu_*`) |
 | Suspension on against off, register-bound mixes, window 1,024, TH_IH 103 | summed IPC at least +10%, harmonic no lower | seed 1: `susp_bound_two` +42.9% summed and +0.8% harmonic, `susp_bound_mixed` +39.6% and +0.9%; `susp_bound_one` fails (known issue). Seeds 1 to 3, before this revision: +43.1% and +0.8%, +40.2% and +0.9% at the smallest | `make top` (`susp_bound_*`), `make sweep` |
@@ -331,7 +323,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Mutants killed or proved equivalent (deliberate test bugs, each on a copy) | 30 of 30, at most two waived | 29 killed, M34 waived (not proved equivalent by eqy) | `make mutants` |
 | Formal checks at two threads and 48 registers | proofs | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit. Bounded: free conservation depth 6, free count depth 4, checkpoint counts depth 4 (6 over eight registers), ownership depth 7 (17 in `make formal-deep` with a per-register owner check, sized for every register to be allocated, freed and allocated again, not yet run to its end), ROB commit rules depth 8, walk frees depth 7, progress depth 88 (136 in `make formal-deep`) | `make formal` |
 | Line and branch coverage of the RTL, both builds | 90% each | 100% of lines (684 of 684) and 99.4% of branches (1,109 of 1,116), with 20 points excluded by 17 rules, each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
-| Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); every RTL cover property hit except `c_replay_again` and `c_all_ports_lent` (known issue) | `make coverage` |
+| Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); every RTL cover property hit, `c_replay_again` (201 times, `replay_pairs`) and `c_all_ports_lent` (3,913 cycles in `cov_ports_lent`) among them, these two counts from the data of this revision before R10-5 | `make coverage` |
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +175 ps, rks_rob +232 ps, rks_disp +812 ps, rks_free +1,204 ps, rks_alloc +1,203 ps. Overall, with the unit port budgets: rks_alloc +75 ps, rks_regs +572 ps, rks_replay +739 ps, rks_ckpt -227 ps, rks_free -381 ps, rks_rename -564 ps, rks_rob -716 ps, rks_prf -907 ps, rks_disp -913 ps, rks_exu -1,248 ps, rks_iq -1,400 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget. Management build flop to flop: rks_iq +240 ps, rks_rob +761 ps | `syn/synth.sh full rks_<unit>` |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup met: +49.5 ps full, +173.2 ps management (rks_replay miss flop into the load-dependency vectors of rks_iq); hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,368 um2), linked | `make synth` |
@@ -407,17 +399,19 @@ in `doc/verification.rst`.
   recoveries of seed 1, renamed in *R* + 5 and *R* + 6, because the 34 shared
   registers were all held, promised to the other thread or freed too late for
   *R* + 3.
-- `review_starved_recovery` reaches its state (a starved thread resolving a
-  mispredict in the pick cycle) 21 times on seed 1 against its minimum of
-  20, so a small change of pick timing can make it fail. Its thread reaches
-  the starvation limit only while it has uops to rename, so `review_starve`
-  now has 64 uops on its mispredicted path, which raised the count from two.
-  Two front-end variants did not raise it further: a wrong path presented
-  20 to 50 cycles late gave three to seven, and the other threads held to
-  one or two decode slots a cycle gave at most nine. Program variants that
-  aimed the branch at a starvation pick by a dependency chain of one to
-  eight uops, or that put four jumps in ALU0 ahead of it, reached it at
-  most once.
+- `review_starved_recovery_often` fails. It is `review_starved_recovery` with
+  64 uops on the mispredicted path of its resolving thread, so that the
+  thread keeps uops to rename and reaches its starvation limit, and it
+  requires the state (a starved thread resolving a mispredict in the pick
+  cycle) 20 times. On the RTL before this revision's rks_iq, rks_ckpt and
+  rks_rob changes it reached it 21 times with no rename cycle lost or
+  undecided. On this revision it reaches it 14 times, and 2 of 4,348 rename
+  cycles of its recoveries (in *R* + 1 and *R* + 2) are undecided, which the
+  test counts as failures. Whether those two cycles were lost was not found.
+  `review_starved_recovery` itself passes, with the state reached 4 times
+  against its minimum of one. Front-end variants did not raise the count: a
+  wrong path presented 20 to 50 cycles late gave three to seven, and the
+  other threads held to one or two decode slots a cycle gave at most nine.
 - In a thread's squash cycle the rename-loss check still counts four
   registers and queue entries for the dropped group, which the specification
   no longer requires. It can only miss a loss, never report a false one.
@@ -455,14 +449,15 @@ in `doc/verification.rst`.
   FP part, four in the full build and two in the management build, and two
   of an ALU uop) were found by reasoning and are checked by assertions in
   simulation, not proved.
-- The formal issue-queue job breaks the bound of two pass-overs of an ALU
-  uop for a lent read port: an ALU1 uop is passed over three cycles in a row
-  when a younger ALU1 uop that fits is selected in the first of them, because
-  a port is held only after a cycle in which it selects nothing. The tasks
-  `iq lend` and `iq wait` fail on it, `iq short` fails on R8-5, and all
-  three run only in `make formal-deep`. The
-  replay job checks `c_replay_again` only to depth 12, which ends before the
-  earliest cycle of a second cancel, so the cover stays a known miss.
+- The formal issue-queue job's wait-bound tasks (`iq lend`, `iq short`,
+  `iq mul`, `iq wait`) run only in `make formal-deep` and were run on the
+  rks_iq of the new ALU2 rule before the load-mask change of R11-1 and the FP
+  divide rule of R10-5 were merged, not on the landed rks_iq. On the first
+  version of the rule `iq lend` and `iq wait` failed (an ALU1 uop passed over
+  three times, R10-1); after the hold after every pass-over, `iq lend` passed
+  to depth 10 and `iq wait` was stopped undecided after step 11. `iq short`
+  passed to depth 16 and `iq mul` to depth 24. No task reaches a second
+  divide, so the divide bounds hold there only trivially.
 - The FS and frm check at DS is exact only because CSR uops stay
   serializing, and the management build finds FP instructions by register
   class, so the front end must send an invalid register with class
@@ -473,22 +468,14 @@ in `doc/verification.rst`.
   mispredicted JALs (at least 150 on seed 1), because the ports do not show
   which branches found no checkpoint, and `fp_reserve` judges the FP reserve
   from the free count only.
-- Two RTL cover properties are never hit by the suite and are listed as
-  known misses in `scripts/coverage.py`, which reports them without failing:
-  `c_replay_again` (an entry that a miss cancel already returned to waiting
-  cancelled again), which no top-level test can reach, because such an entry
-  is selected again two cycles after the cancel at the earliest, once its
-  load's fill wakes it, and every other load bit it carried has resolved by
-  then (`replay_pairs` runs the closest case and leaves it at zero), and
-  `c_all_ports_lent` (all six integer read ports lent at once), which the
-  loan rules of the microarchitecture document do not allow: a borrowing port
-  is lent as many integer ports as the largest need of one ready part, which
-  is two on the load port (AMO or SC), one on the store port, one on FP1 and
-  none on FP0, so at most four are lent in a cycle. `cov_ports_lent` reaches
-  those four (373 cycles on seed 1, required at least 50), and the property
-  would need to count four lent ports to be reachable. Seven branches of
-  1,116 are missed, in rks_iq (3), rks_rob (2) and rks_regs (2), and are
-  listed in `build/cov/missed.txt` after a run.
+- Every RTL cover property is hit. `c_replay_again` is hit 201 times by
+  `replay_pairs`, which left it at zero before the load masks were taken out
+  of the select (R11-1), and `c_all_ports_lent` in 3,913 cycles of `cov_ports_lent`
+  and in other tests, because idle read ports are lent by default (R8-3).
+  These counts are from the coverage data of a clean-copy CI run of this
+  revision before the FP divide rule of R10-5, whose coverage stage did not
+  run because two tests failed (both fixed since). The line and branch
+  figures of the results table are from an earlier revision.
 - Part of the formal results are bounded, not proofs. k-induction proves
   the free-list queue, pick and limit invariants and the checkpoint table
   with its per-thread limit. The counting properties stay bounded: free-list
