@@ -736,9 +736,10 @@ cases.
      - rks_iq unit test (idle masks, default loans and ``first_q`` checked
        against the loan model through every select's read ports),
        ``alumem_target`` (3.598 commits a cycle before the change, 3.951
-       after; management build 2.386, 2.647). ``alu_alone`` and
-       ``fair_alu_chase`` (68.8% before), ``fair_alu_deps`` (54.8% before)
-       were not yet rerun when this row was written
+       after; management build 2.386, 2.647), ``alu_alone`` (2.717 before
+       and after, management build 2.913). ``fair_alu_chase`` (68.8% before)
+       and ``fair_alu_deps`` (54.8% before) were not yet rerun when this row
+       was written
    * - R8-3
      - A part that becomes ready in *n* − 1 adds no demand to the decision of
        *n* − 1, so unless another part of its port was waiting, it is passed
