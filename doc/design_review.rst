@@ -916,13 +916,21 @@ before layout. The rows below are those paths.
        only through a change to rks_iq.
      - rks_disp, rks_rename and rks_rob unit tests, which check the new
        ports against the model, assertions ``a_squash_thread`` and
-       ``a_pick_thread``, top-level ``walk_mispredicts``, ``recovery`` and
-       ``mix_four`` in both builds. Unit synthesis of rks_disp and rks_rename
-       at full size, then linked with the netlists of main's other units and
-       an rks_rob netlist of main with the four mask flops added by hand.
-       No endpoint from rks_rob into rks_disp or rks_rename is under 250 ps
-       there. The worst path through the pick meets by 493 ps (from the
-       active-thread flops) and the worst from the mask by 709 ps.
+       ``a_pick_thread``, top-level ``walk_mispredicts`` and ``mix_four``
+       (full build) and the ``recovery`` tests in both builds, of which
+       ``recovery_older_jump`` and ``recovery_rename_loss_two_pending``
+       (management build) fail as listed in the known issues. Linked timing
+       of the full build with the unit netlists of rks_rob, rks_disp,
+       rks_rename and ``rks_top`` from this change and those of main for
+       the other units: setup meets by 126.7 ps, on paths from rks_replay
+       into rks_iq, and no endpoint under 250 ps starts or ends in rks_rob,
+       rks_disp or rks_rename. The path into the loans of rks_iq meets by
+       252.4 ps. The mask flops stay separate cells in the rks_rob
+       netlist of both builds. Alone, rks_disp's pass-through from
+       ``squash_thread_i`` to ``pick_thread_o`` is 1,159 ps late for its two
+       port budgets (``squash_i`` to ``pick_o`` was 913 ps late on main),
+       because the pick also loads the counters ahead of the port. The
+       management build's units were synthesized alone but not linked.
    * - R10-2
      - Within rks_rob alone, 29 commit-record endpoints met by 232 ps, from
        the head register through about 340 ps of its buffer tree and the
@@ -937,6 +945,11 @@ before layout. The rows below are those paths.
        keeps synthesis from merging these flops with the head. ``head_o``
        still shares the head register.
      - rks_rob unit test, assertions ``a_head_bank`` and
-       ``a_read_bank_onehot``, top-level ``walk_mispredicts``, ``recovery``
-       and ``mix_four`` in both builds. Unit synthesis of rks_rob at full
-       size.
+       ``a_read_bank_onehot``, the top-level tests of R10-1. Unit synthesis
+       of rks_rob at full size meets flop to flop by 276.9 ps, the same in
+       the linked run. The worst path still starts at the head register,
+       which synthesis merged with the bank-3 row flops of the window
+       because those always hold the head's row, and ends at the commit
+       records. The management build's unit synthesis is unchanged on its
+       CSR pass-through (-663.1 ps against the port budgets, -659.0 ps on
+       main).
