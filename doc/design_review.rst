@@ -924,7 +924,9 @@ before layout. The rows below are those paths.
        rks_rename and ``rks_top`` from this change and those of main for
        the other units: setup meets by 126.7 ps, on paths from rks_replay
        into rks_iq, and no endpoint under 250 ps starts or ends in rks_rob,
-       rks_disp or rks_rename. The path into the loans of rks_iq meets by
+       rks_disp or rks_rename. The worst path through the pick meets by
+       496.1 ps (from the active-thread flops of rks_rob), the worst from
+       the mask by 703.4 ps. The path into the loans of rks_iq meets by
        252.4 ps. The mask flops stay separate cells in the rks_rob
        netlist of both builds. Alone, rks_disp's pass-through from
        ``squash_thread_i`` to ``pick_thread_o`` is 1,159 ps late for its two
