@@ -1559,6 +1559,10 @@ The layout build sets these flow variables in ``syn/config.mk``:
    * - ``SKIP_LAST_GASP``
      - 1
      - Bounds the run time of the repair
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 (ps)
+     - Hold is repaired after clock tree synthesis only, and the routed
+       wires took up to 7 ps from the hold slack estimated there
    * - ``RKS_PNR_MAX_CELLS``
      - 50000
      - Largest run, for about 18 GB and three hours on two cores

@@ -73,12 +73,15 @@ export RKS_BUDGET_SDC ?=
 # the port budgets, and the final report the slack of each corner and the
 # unrouted nets. Repair after global route and the last-gasp repair are
 # skipped to bound the run time, so setup and hold are repaired after
-# placement and clock tree synthesis only.
+# placement and clock tree synthesis only. Hold is repaired there with 10 ps
+# to spare, because the routed wires took up to 7 ps from the hold slack
+# estimated after clock tree synthesis (rks_regs reset removal).
 ifeq ($(RKS_BUILD),layout)
 export PRE_FLOORPLAN_TCL       = $(RKS_SYN_DIR)/pnr_synth.tcl
 export POST_FINAL_REPORT_TCL   = $(RKS_SYN_DIR)/pnr_corners.tcl
 export SKIP_INCREMENTAL_REPAIR = 1
 export SKIP_LAST_GASP          = 1
+export HOLD_SLACK_MARGIN       = 10
 endif
 
 # A part hardened for its unit (RKS_MACRO=1, set by pnr.sh) keeps M6 and M7
