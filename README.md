@@ -288,6 +288,39 @@ or part.
 | Cells, area, utilization, TNS | reported only |
 | Setup slack lost from synthesis to route, same budgets | reported only |
 
+### Layout results
+
+The last layout runs gave the figures below (`build/pnr/figures.txt`), from
+the layout build synthesized from the RTL before this revision's rks_iq and
+rks_replay changes. Slack is in picoseconds. The synthesis column gives the
+worst setup slack at WC of the synthesized netlist under the same port
+budgets, before the floorplan step, and the lost column gives that slack less
+the slack after route, which is what wires and the clock tree cost. Every
+unit that was laid out was flat, with its parts in the same run.
+
+| Unit | Cells | Area (um2) | Util. (%) | WC setup | WC setup TNS | BC hold | WC hold | BC setup | DRC | Unrouted | Synthesis setup | Lost | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rks_replay | 792 | 90.8 | 49.0 | +802.9 | 0.0 | +1.6 | +7.2 | +997.8 | 0 | 0 | +926.4 | 123.5 | pass |
+| rks_disp | 4,956 | 550.4 | 48.0 | +328.3 | 0.0 | +2.7 | +7.0 | +612.7 | 0 | 0 | +436.7 | 108.4 | pass |
+| rks_regs, first run | 3,511 | 403.9 | 51.0 | +548.5 | 0.0 | -2.5 | -0.6 | +891.8 | 0 | 0 | +665.1 | 116.6 | hold missed |
+
+rks_replay and rks_disp ran without the hold margin (`HOLD_SLACK_MARGIN`),
+which was added after the first rks_regs run. That run missed hold on the
+removal check of `rst_ni` at the asynchronous reset of the APB read-data
+flops: +4.5 ps after clock tree synthesis, +1.9 ps after global route and
+-2.5 ps after detailed route.
+
+| Unit | Cells after synthesis | Plan | Not laid out because |
+| --- | --- | --- | --- |
+| rks_alloc | 2,870 | flat | in detailed route when the figures were taken |
+| rks_free | 5,869 | flat | in detailed route when the figures were taken |
+| rks_ckpt | 19,111 | flat | not started in time |
+| rks_exu | 44,307 | flat | needs more memory than the machine left to layout |
+| rks_iq | 56,783 | hierarchical, four queue parts of 11,072 to 13,415 cells | RTL changing in this revision |
+| rks_rob | 63,555 | hierarchical, entry part of 37,679 cells and two map parts | entry part needs more memory than the machine left to layout |
+| rks_rename | 85,968 | hierarchical, rest of the unit 46,129 cells, four map and buffer parts | rest of the unit needs more memory than the machine left to layout |
+| rks_prf | 247,689 | refused | rks_prf alone 101,269 cells, register files 90,799 and 55,621 (known issue) |
+
 `make gate` checks the synthesized netlist of the layout build, which
 `make pnr` writes in its first step, in three steps. It compares the Liberty
 function of every cell type in the netlist with the flow's cell model in
@@ -334,7 +367,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +175 ps, rks_rob +232 ps, rks_disp +812 ps, rks_free +1,204 ps, rks_alloc +1,203 ps. Overall, with the unit port budgets: rks_alloc +75 ps, rks_regs +572 ps, rks_replay +739 ps, rks_ckpt -227 ps, rks_free -381 ps, rks_rename -564 ps, rks_rob -716 ps, rks_prf -907 ps, rks_disp -913 ps, rks_exu -1,248 ps, rks_iq -1,400 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget. Management build flop to flop: rks_iq +240 ps, rks_rob +761 ps | `syn/synth.sh full rks_<unit>` |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup met: +49.5 ps full, +173.2 ps management (rks_replay miss flop into the load-dependency vectors of rks_iq); hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,368 um2), linked | `make synth` |
-| Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast corner (BC), in every unit | not met (known issue). With the port budgets from the linked timing: rks_replay 859 cells, setup +779.8 ps WC, hold -6.3 ps BC; rks_alloc 3,657 cells, +913.0 ps, -15.6 ps; rks_regs 3,628 cells, +558.5 ps, -8.8 ps BC and -8.2 ps WC; rks_disp 4,979 cells, +344.8 ps, -15.4 ps; each with no DRC violation and no unrouted net. rks_free and rks_ckpt were in detailed route when the figures were taken, and rks_exu, rks_iq, rks_rob, rks_rename and rks_prf were not laid out | `make pnr` |
+| Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) or fast (BC) corner, in every unit and part | not met (known issue): rks_replay and rks_disp pass, rks_regs misses hold by 2.5 ps at BC, rks_prf is refused by the run-size limit, and the other units were not laid out. Figures per unit under Layout results | `make pnr` |
 | Layout build synthesized and linked, before layout, RTL before this revision's rks_iq and rks_replay changes | none of its own | 533,868 cells, 62,305.9 um2; setup +446.6 ps at the slow corner, hold -14.7 ps at the fast corner (inputs into flops, 247 endpoints) | `make pnr` (synthesis step) |
 | Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of the RTL before this revision's rks_iq and rks_rob changes (535,401 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it; 80 payload bits still unknown in reset | `make gate` |
 | Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | passed on the same netlist: 20,712 commits compared in 39,730 cycles, the same counts as on the RTL; the netlist flattened to the Liberty functions of its cells, which match the flow's cell models for all 75 cell types (1,808 checks) | `make gate` |
