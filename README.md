@@ -538,8 +538,12 @@ in `doc/verification.rst`.
   results gives the figures). rks_replay and rks_disp pass every
   criterion, with hold met at the fast corner (+1.6 and +2.7 ps) where the
   fixed 120 ps port clock of the earlier runs missed it by 6.3 and 15.4 ps.
-  rks_regs, rks_alloc, rks_free and rks_ckpt had not finished when these
-  figures were taken.
+  rks_regs misses hold by 2.5 ps at BC and 0.6 ps at WC, on the removal
+  check of `rst_ni` after detailed route, which the hold repair after clock
+  tree synthesis had left at +4.5 ps. Hold is now repaired with a 10 ps
+  margin (`HOLD_SLACK_MARGIN`), which no finished run has used yet.
+  rks_alloc, rks_free and rks_ckpt had not finished when these figures were
+  taken.
   rks_prf is refused by the run-size limit: rks_prf alone has 101,269 cells
   and its register files 90,799 (integer) and 55,621 (FP). Laying it out
   needs RTL work: `rks_prf_regfile` split into 16-bit slices of the data
