@@ -1464,19 +1464,22 @@ and routed alone up to M5, and the flow's abstract step writes its LEF
 abstract and one timing model per corner from the routed part. The unit is
 then laid out with its parts as macros, timed with those models, and its M6
 power straps reach the M5 grid of each part. A run that would still be above
-the limit is refused, and the unit fails. The register files of rks_prf are
-such parts, at 90,799 cells for the integer file and 55,621 for the FP file.
-They can be laid out only once ``rks_prf_regfile`` is split in the RTL into
-16-bit slices of the data word, each slice with every entry and every port
-(about 23,000 and 14,000 cells).
+the limit is refused, and the unit fails. rks_prf is such a unit. Its
+register files are parts of 90,799 cells (integer) and 55,621 cells (FP), and
+the rest of the unit, mostly the operand select and bypass muxes, has
+101,269 cells. It can be laid out only once ``rks_prf_regfile`` is split in
+the RTL into 16-bit slices of the data word, each slice with every entry and
+every port (about 23,000 and 14,000 cells), and the RR operand select and EX
+bypass mux of ``rks_prf`` are moved into a module of their own, sliced the
+same way and listed in ``RKS_PARTS``.
 
 A unit run takes its port delays from the linked timing of the whole layout
 build. ``syn/budget.tcl`` links the synthesized netlists of the top, the units
 and their parts in OpenSTA, with the constraints of ``rks_top``, and writes
-one file a unit and a part. Each input port gets the arrival of its net in the linked
-design as its maximum input delay, and each output port gets the period, less
-the setup uncertainty, less the required time of its net, as its maximum
-output delay. A unit run therefore sees at its ports the slack of the linked
+one file a unit and a part. Each input port gets the arrival of its net in
+the linked design as its maximum input delay, and each output port gets the
+period, less the setup uncertainty, less the required time of its net, as its
+maximum output delay. A unit run therefore sees at its ports the slack of the linked
 design, also on a path that passes through a unit with no flop on it (such as
 ``squash_i`` to ``pick_o`` in rks_disp or ``ex_opnd_i`` to ``br_ex_o`` in
 rks_exu), which half of the period on each side would leave with no time. A
@@ -1493,8 +1496,9 @@ slow corner, but the unit's own tree is about 45 ps at the fast corner, so
 every output was asked to hold about 75 ps longer than the whole block needs.
 The flow's repair after global route would instead have met hold with about
 75 ps of hold buffers on every output path, which the whole block does not
-need, so that repair stays skipped. The minimum delays stay as in ``make synth`` (20 ps into an
-input, -10 ps at an output), measured from the same pin.
+need, so that repair stays skipped. The minimum delays stay as in
+``make synth`` (20 ps into an input, -10 ps at an output), measured from the
+same pin.
 
 Running the layout
 ^^^^^^^^^^^^^^^^^^
