@@ -288,6 +288,20 @@ or part.
 | Cells, area, utilization, TNS | reported only |
 | Setup slack lost from synthesis to route, same budgets | reported only |
 
+`make gate` checks the synthesized netlist of the layout build, which
+`make pnr` writes in its first step, in three steps. It compares the Liberty
+function of every cell type in the netlist with the flow's cell model in
+Icarus. It starts the netlist from unknown state in Icarus on the flow's cell
+models and requires every control output (decode credits, redirect, squash,
+issue, commit, rename and writeback-trace valids, store releases, APB ready
+and error) to be 0 in reset, before the first clock edge and after eight
+reset cycles, and known in the first cycle after reset and the eight after
+it. It runs `gate_two` (`ilp` on thread 0, `fp_kernels` on thread 1) in
+Verilator on the netlist flattened to the Liberty functions of its cells,
+checked commit by commit against the reference model. `JOBS` sets the compile
+jobs. On a shared eight-core machine with `JOBS=2` the three steps take about
+80 minutes, and Verilator peaks at 7.1 GB.
+
 ### Layout results
 
 The last layout runs gave the figures below (`build/pnr/figures.txt`), from
@@ -320,20 +334,6 @@ flops: +4.5 ps after clock tree synthesis, +1.9 ps after global route and
 | rks_rob | 63,555 | hierarchical, entry part of 37,679 cells and two map parts | entry part needs more memory than the machine left to layout |
 | rks_rename | 85,968 | hierarchical, rest of the unit 46,129 cells, four map and buffer parts | rest of the unit needs more memory than the machine left to layout |
 | rks_prf | 247,689 | refused | rks_prf alone 101,269 cells, register files 90,799 and 55,621 (known issue) |
-
-`make gate` checks the synthesized netlist of the layout build, which
-`make pnr` writes in its first step, in three steps. It compares the Liberty
-function of every cell type in the netlist with the flow's cell model in
-Icarus. It starts the netlist from unknown state in Icarus on the flow's cell
-models and requires every control output (decode credits, redirect, squash,
-issue, commit, rename and writeback-trace valids, store releases, APB ready
-and error) to be 0 in reset, before the first clock edge and after eight
-reset cycles, and known in the first cycle after reset and the eight after
-it. It runs `gate_two` (`ilp` on thread 0, `fp_kernels` on thread 1) in
-Verilator on the netlist flattened to the Liberty functions of its cells,
-checked commit by commit against the reference model. `JOBS` sets the compile
-jobs. On a shared eight-core machine with `JOBS=2` the three steps take about
-80 minutes, and Verilator peaks at 7.1 GB.
 
 ## Results
 
