@@ -1487,18 +1487,16 @@ delay is capped at half of the period, because before layout a net that fans
 out to thousands of flops has no buffer tree. A port with no timed path, such
 as an unused bit, keeps half of the period.
 
-The port delays of a layout run count from the clock at the first flop of
-the unit by name (``-reference_pin``), not from the ideal clock edge. After
-clock tree synthesis that pin carries the unit's own insertion delay at each
-corner, as the flops of a neighbour would in the whole block. A fixed latency
-on a virtual port clock cannot follow the corners: at 120 ps it matched the
-slow corner, but the unit's own tree is about 45 ps at the fast corner, so
-every output was asked to hold about 75 ps longer than the whole block needs.
-The flow's repair after global route would instead have met hold with about
-75 ps of hold buffers on every output path, which the whole block does not
-need, so that repair stays skipped. The minimum delays stay as in
-``make synth`` (20 ps into an input, -10 ps at an output), measured from the
-same pin.
+The port delays of a layout run count from the clock at the unit's first flop
+by name (``-reference_pin``), so that after clock tree synthesis they follow
+the unit's own insertion delay at each corner, as a neighbour's flops would
+in the whole block. A fixed 120 ps latency on a virtual port clock matched
+the slow corner, but at the fast corner, where the unit's tree is about
+45 ps, it asked every output to hold about 75 ps longer than the whole block
+needs. The flow's repair after global route would have met that with hold
+buffers that the block does not need, so it stays skipped. The minimum delays
+stay as in ``make synth`` (20 ps into an input, -10 ps at an output),
+measured from the same pin.
 
 Running the layout
 ^^^^^^^^^^^^^^^^^^
