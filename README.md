@@ -316,18 +316,21 @@ unit that was laid out was flat, with its parts in the same run.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | rks_replay | 792 | 90.8 | 49.0 | +802.9 | 0.0 | +1.6 | +7.2 | +997.8 | 0 | 0 | +926.4 | 123.5 | pass |
 | rks_disp | 4,956 | 550.4 | 48.0 | +328.3 | 0.0 | +2.7 | +7.0 | +612.7 | 0 | 0 | +436.7 | 108.4 | pass |
+| rks_free | 6,664 | 736.5 | 47.8 | +70.2 | 0.0 | +1.6 | +6.5 | +649.6 | 0 | 0 | +179.8 | 109.6 | pass |
+| rks_alloc | 3,603 | 430.8 | 49.6 | +834.5 | 0.0 | +9.3 | +20.8 | +1,038.6 | 0 | 0 | +907.3 | 72.8 | pass |
+| rks_alloc, first run | 3,590 | 429.8 | 49.5 | +833.3 | 0.0 | +0.1 | -1.0 | +1,037.3 | 0 | 0 | +907.3 | 74.0 | hold missed at WC |
 | rks_regs, first run | 3,511 | 403.9 | 51.0 | +548.5 | 0.0 | -2.5 | -0.6 | +891.8 | 0 | 0 | +665.1 | 116.6 | hold missed |
 
-rks_replay and rks_disp ran without the hold margin (`HOLD_SLACK_MARGIN`),
-which was added after the first rks_regs run. That run missed hold on the
-removal check of `rst_ni` at the asynchronous reset of the APB read-data
-flops: +4.5 ps after clock tree synthesis, +1.9 ps after global route and
--2.5 ps after detailed route.
+The first runs of rks_alloc and rks_regs missed hold on the removal check of
+`rst_ni` at asynchronous resets, by 1.0 ps at WC and by 2.5 ps at BC. In
+rks_regs that check was +4.5 ps after clock tree synthesis, +1.9 ps after
+global route and -2.5 ps after detailed route. Hold has since been repaired
+with a 10 ps margin (`HOLD_SLACK_MARGIN`), and rks_alloc was run again from
+clock tree synthesis with it. rks_replay, rks_disp and rks_free ran without
+the margin. The placement of a run does not depend on the margin.
 
 | Unit | Cells after synthesis | Plan | Not laid out because |
 | --- | --- | --- | --- |
-| rks_alloc | 2,870 | flat | in detailed route when the figures were taken |
-| rks_free | 5,869 | flat | in detailed route when the figures were taken |
 | rks_ckpt | 19,111 | flat | not started in time |
 | rks_exu | 44,307 | flat | needs more memory than the machine left to layout |
 | rks_iq | 56,783 | hierarchical, four queue parts of 11,072 to 13,415 cells | RTL changing in this revision |
