@@ -215,7 +215,8 @@ module rks_rob_entries
 
   // Check that every read names exactly one first bank
   for (genvar r = 0; r < NUM_READ; r++) begin : g_assert_read
-    `RKS_ASSERT_INV(a_read_bank_onehot, $onehot(read_bank_i[r]))
+    `RKS_ASSERT_INV(a_read_bank_onehot,
+                    (read_bank_i[r] != '0) && ((read_bank_i[r] & (read_bank_i[r] - 1'b1)) == '0))
   end
 
   // Check that one DS group writes distinct entries
