@@ -204,38 +204,51 @@ missed slack or area limit is marked in the summary and does not fail it.
 
 ### Linked figures
 
-The figures below are from the linked runs of `make synth` on the RTL of this
-revision: every unit and part synthesized alone at full size, `rks_top`
-synthesized with the units as black boxes, and `syn/link.sh` timing each
-build as one design. The units were run one by one and in parallel by hand,
-as `syn/build.sh` does, on a shared machine, and then linked with
-`syn/link.sh full` and `syn/link.sh mgmt`. rks_iq and rks_rob were
-synthesized again after their last changes, and the netlists of the other
-units come from runs on RTL that has not changed since.
+The figures below are from `make synth` on the RTL of this revision: every
+unit and part synthesized alone at full size with `syn/synth.sh`, `rks_top`
+with the units as black boxes, and `syn/link.sh` timing each build as one
+design. The units were run by hand on a shared machine, as `syn/build.sh`
+does: rks_iq, rks_replay, rks_ckpt, rks_rob, rks_disp, rks_rename and
+`rks_top` after their last changes, and rks_prf, rks_exu, rks_free, rks_alloc
+and rks_regs, whose RTL this revision does not change, in a whole
+`syn/build.sh full mgmt` run at its start (130 minutes on six cores). The
+requirement is 400 MHz with the SDC's 100 ps setup uncertainty, and the
+allowance for wire delay asks for 250 ps of slack on top of it.
 
 | Figure | Full build | Management build |
 | --- | --- | --- |
-| Worst setup slack, slow corner | +49.5 ps (met) | +173.2 ps (met) |
+| Worst setup slack, slow corner | +91.3 ps (met; allowance of 250 ps missed) | +305.4 ps (met, allowance met) |
 | Setup TNS, violating endpoints | 0 ps, none | 0 ps, none |
-| Worst setup path | `res_miss_q` of rks_replay into the INT1 load-dependency vectors of rks_iq | `res_miss_q` of rks_replay into the INT0 load-dependency vectors of rks_iq |
-| Worst hold slack, fast corner | -14.7 ps, 255 endpoints (inputs into flops) | -14.7 ps, 110 endpoints (inputs into flops) |
-| Total cells, area | 1,561,120 cells, 182,368 um2 | 647,731 cells, 77,904 um2 |
+| Worst setup path | squash register of rks_rob into the FP read-port loans of rks_iq | ROB head of rks_rob into the INT1 ready bits of rks_iq |
+| Worst hold slack, fast corner | -14.7 ps, 255 endpoints, TNS -3,592 ps (inputs into flops) | -14.7 ps, 110 endpoints, TNS -1,542 ps (inputs into flops) |
+| Total cells, area | 1,535,033 cells, 180,763 um2 | 648,993 cells, 78,034 um2 |
 | rks_alloc share of area | 0.36% (limit 3%) | 0.54% (the limit applies to the full build) |
 
-| Unit | Full cells | Full area (um2) | Management cells | Management area (um2) |
-| --- | --- | --- | --- | --- |
-| rks_prf | 523,932 | 59,580.4 | 167,571 | 18,634.6 |
-| rks_rob | 390,640 | 43,919.3 | 129,716 | 15,777.7 |
-| rks_iq | 232,143 | 29,665.3 | 158,694 | 20,466.6 |
-| rks_rename | 221,469 | 24,655.1 | 89,727 | 10,164.9 |
-| rks_ckpt | 111,562 | 14,571.6 | 40,885 | 5,325.7 |
-| rks_exu | 44,184 | 5,444.3 | 44,640 | 5,481.5 |
-| rks_disp | 16,323 | 1,887.1 | 6,322 | 742.7 |
-| rks_free | 10,537 | 1,264.2 | 3,556 | 412.9 |
-| rks_alloc | 4,911 | 652.3 | 3,083 | 419.2 |
-| rks_regs | 4,473 | 594.1 | 2,677 | 362.3 |
-| rks_replay | 878 | 126.5 | 800 | 109.2 |
-| rks_top | 68 | 7.7 | 60 | 7.1 |
+The same link at the start of this revision gave +87.4 ps (full) and
++190.5 ps (management), with 1,120 endpoints under +250 ps in the full
+build: 1,001 from the load-miss flop of rks_replay into rks_iq, 89 from the
+squash register of rks_rob through the RN0 pick into rks_rename, and 29
+inside rks_rob. A link of this revision before the FP divide rule of R10-5
+gave +157.4 ps. The per-unit figures below are from each unit alone, with
+every port given half the cycle, so a path that passes through a unit with
+no flop shows as a miss there and is timed end to end in the linked run.
+Flop to flop, rks_iq meets by +339.5 ps (management build +393.5 ps) and
+rks_rob by +276.9 ps (+718.2 ps).
+
+| Unit | Full cells | Full area (um2) | Full WNS / TNS (ps) | Full hold (ps) | Management cells | Management area (um2) | Management WNS / TNS (ps) | Management hold (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rks_prf | 523,932 | 59,580.4 | -906.7 / -273,314 | -14.1 | 167,571 | 18,634.6 | -816.5 / -246,013 | -14.1 |
+| rks_rob | 375,710 | 43,021.4 | -714.5 / -43,220 | -14.7 | 125,920 | 15,591.6 | -663.1 / -42,450 | -14.7 |
+| rks_iq | 223,866 | 29,175.1 | -1,373.2 / -4,140,147 | +6.5 | 163,581 | 20,802.1 | -1,311.1 / -2,249,275 | +7.1 |
+| rks_rename | 219,693 | 24,560.9 | -587.0 / -246,944 | +7.5 | 89,735 | 10,120.7 | -561.2 / -123,894 | +4.9 |
+| rks_ckpt | 111,095 | 14,534.5 | -226.8 / -818 | +4.1 | 40,873 | 5,329.7 | -201.1 / -760 | +2.8 |
+| rks_exu | 44,184 | 5,444.3 | -1,248.0 / -119,988 | -14.7 | 44,640 | 5,481.5 | -1,184.6 / -115,572 | -14.7 |
+| rks_disp | 15,608 | 1,789.9 | -1,159.2 / -67,718 | -6.1 | 6,407 | 749.4 | -941.8 / -23,446 | -7.7 |
+| rks_free | 10,537 | 1,264.2 | -381.1 / -16,521 | -7.8 | 3,556 | 412.9 | -277.7 / -3,191 | -7.9 |
+| rks_alloc | 4,911 | 652.3 | +75.2 / 0 | +2.8 | 3,083 | 419.2 | +444.1 / 0 | +3.1 |
+| rks_regs | 4,473 | 594.1 | +571.5 / 0 | +5.6 | 2,677 | 362.3 | +528.0 / 0 | +3.8 |
+| rks_replay | 956 | 138.7 | +733.3 / 0 | +11.5 | 890 | 122.9 | +714.0 / 0 | +11.5 |
+| rks_top | 68 | 7.7 | none | none | 60 | 7.1 | none | none |
 
 ## Layout
 
@@ -360,9 +373,9 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Formal checks at two threads and 48 registers | proofs | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit. Bounded: free conservation depth 6, free count depth 4, checkpoint counts depth 4 (6 over eight registers), ownership depth 7 (17 in `make formal-deep` with a per-register owner check, sized for every register to be allocated, freed and allocated again, not yet run to its end), ROB commit rules depth 8, walk frees depth 7, progress depth 88 (136 in `make formal-deep`) | `make formal` |
 | Line and branch coverage of the RTL, both builds | 90% each | 100% of lines (684 of 684) and 99.4% of branches (1,109 of 1,116), with 20 points excluded by 17 rules, each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
 | Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); every RTL cover property hit, `c_replay_again` (201 times, `replay_pairs`) and `c_all_ports_lent` (3,913 cycles in `cov_ports_lent`) among them, these two counts from the data of this revision before R10-5 | `make coverage` |
-| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +175 ps, rks_rob +232 ps, rks_disp +812 ps, rks_free +1,204 ps, rks_alloc +1,203 ps. Overall, with the unit port budgets: rks_alloc +75 ps, rks_regs +572 ps, rks_replay +739 ps, rks_ckpt -227 ps, rks_free -381 ps, rks_rename -564 ps, rks_rob -716 ps, rks_prf -907 ps, rks_disp -913 ps, rks_exu -1,248 ps, rks_iq -1,400 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget. Management build flop to flop: rks_iq +240 ps, rks_rob +761 ps | `syn/synth.sh full rks_<unit>` |
-| Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup met: +49.5 ps full, +173.2 ps management (rks_replay miss flop into the load-dependency vectors of rks_iq); hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
-| rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,368 um2), linked | `make synth` |
+| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +339.5 ps, rks_rob +276.9 ps (management build +393.5 ps and +718.2 ps). Overall, with the unit port budgets: rks_replay +733.3 ps, rks_regs +571.5 ps, rks_alloc +75.2 ps, rks_ckpt -226.8 ps, rks_free -381.1 ps, rks_rename -587.0 ps, rks_rob -714.5 ps, rks_prf -906.7 ps, rks_disp -1,159.2 ps, rks_exu -1,248.0 ps, rks_iq -1,373.2 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget (Linked figures) | `make synth` (`syn/synth.sh full rks_<unit>`) |
+| Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met, 250 ps of setup slack for wires | setup met: +91.3 ps full (allowance missed, known issue), +305.4 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
+| rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 180,763 um2), linked | `make synth` |
 | Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) or fast (BC) corner, in every unit and part | not met (known issue): rks_replay, rks_disp, rks_free and rks_alloc pass, rks_regs misses hold by 2.5 ps at BC (run without the hold margin), rks_prf is refused by the run-size limit, and the other units were not laid out. Figures per unit under Layout results | `make pnr` |
 | Layout build synthesized and linked, before layout, RTL before this revision's rks_iq and rks_replay changes | none of its own | 533,868 cells, 62,305.9 um2; setup +446.6 ps at the slow corner, hold -14.7 ps at the fast corner (inputs into flops, 247 endpoints) | `make pnr` (synthesis step) |
 | Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of the RTL before this revision's rks_iq and rks_rob changes (535,401 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it; 80 payload bits still unknown in reset | `make gate` |
@@ -377,15 +390,20 @@ in `doc/verification.rst`.
   14.7 ps in both builds at top-level inputs that feed a flop directly
   (`irq_i` into rks_rob among them). The SDC's minimum input delay is already
   below the library's fastest clock-to-output, so these are left to hold
-  repair in layout. Setup is met at 400 MHz in both builds (+49.5 ps full,
-  +173.2 ps management). rks_iq has changed since these runs (the ALU2
-  write-slot and loan rule of R8-5, the idle-port loans of R8-2 and R8-3 and
-  the gate decode of R8-9), and the linked run has not been repeated with
-  it.
+  repair in layout.
+- The linked full build meets setup by only 91.3 ps, short of the 250 ps
+  allowance for wire delay on top of the setup uncertainty, after one
+  attempt (the management build meets it with 305.4 ps). The worst paths run
+  from the squash register of rks_rob into the read-port loan flops of
+  rks_iq (91.3 to 160.7 ps), and from `ld_fill_pending_i` into the release counts of rks_iq
+  (99.3 ps and more). Before the FP divide rule of R10-5 the same link gave
+  +157.4 ps, with the loans at the top of the list as well. The load-miss
+  paths from rks_replay (R11-1) and the RN0 pick and the ROB commit path
+  (R11-2, R11-3) are no longer among the paths under 250 ps.
 - In the unit runs of `make synth`, which give every port half of the cycle,
-  every unit with a path through it that has no flop misses (rks_iq -1,400 ps
-  from `ld_cancel_i` to `wakeup_o`, rks_rob -716 ps from `csr_req_i` to
-  `csr_rsp_o`, and others in the results table). These paths are timed end
+  every unit with a path through it that has no flop misses (rks_iq
+  -1,373 ps, rks_rob -715 ps from `csr_req_i` to `csr_rsp_o`, and others in
+  Linked figures). These paths are timed end
   to end in the linked run, where they meet, and the unit layout runs take
   their port budgets from it. In the last unit run before R8-9 was fixed,
   the worst flop-to-flop path of rks_iq alone started at the FP divider
@@ -406,12 +424,7 @@ in `doc/verification.rst`.
   parts leave out the cycles whose loans left the first port short while
   ALU0 and ALU1 were both held (`a_ready_wait_bounded` pauses there), and
   `a_read_port_wait_bounded` has no such exemption. It never fired.
-- The linked full build meets setup by 89.5 ps with the rks_iq and
-  rks_replay of review finding R11-1 and the other units' netlists of the
-  revision before it, short of the 250 ps allowance for wire delay. Its ten
-  worst paths run from the squash register of rks_rob into the rename
-  buffers of rks_rename, and none passes through rks_iq or rks_replay. The
-  management build was not linked with the new netlists.
+
 - The replay models of `make model` do not cover review finding R11-1. They
   still keep the load masks in the select, so a select dropped in its load's
   resolution cycle and the wakeup it does not send are checked only by the
