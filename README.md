@@ -319,14 +319,15 @@ unit that was laid out was flat, with its parts in the same run.
 | rks_free | 6,664 | 736.5 | 47.8 | +70.2 | 0.0 | +1.6 | +6.5 | +649.6 | 0 | 0 | +179.8 | 109.6 | pass |
 | rks_alloc | 3,603 | 430.8 | 49.6 | +834.5 | 0.0 | +9.3 | +20.8 | +1,038.6 | 0 | 0 | +907.3 | 72.8 | pass |
 | rks_alloc, first run | 3,590 | 429.8 | 49.5 | +833.3 | 0.0 | +0.1 | -1.0 | +1,037.3 | 0 | 0 | +907.3 | 74.0 | hold missed at WC |
+| rks_regs | 3,512 | 403.9 | 51.0 | +544.6 | 0.0 | +8.6 | +21.1 | +890.9 | 0 | 0 | +665.1 | 120.5 | pass |
 | rks_regs, first run | 3,511 | 403.9 | 51.0 | +548.5 | 0.0 | -2.5 | -0.6 | +891.8 | 0 | 0 | +665.1 | 116.6 | hold missed |
 
 The first runs of rks_alloc and rks_regs missed hold on the removal check of
 `rst_ni` at asynchronous resets, by 1.0 ps at WC and by 2.5 ps at BC. In
 rks_regs that check was +4.5 ps after clock tree synthesis, +1.9 ps after
 global route and -2.5 ps after detailed route. Hold has since been repaired
-with a 10 ps margin (`HOLD_SLACK_MARGIN`), and rks_alloc was run again from
-clock tree synthesis with it. rks_replay, rks_disp and rks_free ran without
+with a 10 ps margin (`HOLD_SLACK_MARGIN`), and rks_alloc and rks_regs were
+run again from clock tree synthesis with it. rks_replay, rks_disp and rks_free ran without
 the margin. The placement of a run does not depend on the margin.
 
 | Unit | Cells after synthesis | Plan | Not laid out because |
@@ -370,7 +371,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +175 ps, rks_rob +232 ps, rks_disp +812 ps, rks_free +1,204 ps, rks_alloc +1,203 ps. Overall, with the unit port budgets: rks_alloc +75 ps, rks_regs +572 ps, rks_replay +739 ps, rks_ckpt -227 ps, rks_free -381 ps, rks_rename -564 ps, rks_rob -716 ps, rks_prf -907 ps, rks_disp -913 ps, rks_exu -1,248 ps, rks_iq -1,400 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget. Management build flop to flop: rks_iq +240 ps, rks_rob +761 ps | `syn/synth.sh full rks_<unit>` |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met | setup met: +49.5 ps full, +173.2 ps management (rks_replay miss flop into the load-dependency vectors of rks_iq); hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,368 um2), linked | `make synth` |
-| Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) or fast (BC) corner, in every unit and part | not met (known issue): rks_replay, rks_disp, rks_free and rks_alloc pass, rks_regs misses hold by 2.5 ps at BC (run without the hold margin), rks_prf is refused by the run-size limit, and the other units were not laid out. Figures per unit under Layout results | `make pnr` |
+| Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) or fast (BC) corner, in every unit and part | not met (known issue): rks_replay, rks_regs, rks_alloc, rks_disp and rks_free pass, rks_prf is refused by the run-size limit, and the other units were not laid out or did not finish. Figures per unit under Layout results | `make pnr` |
 | Layout build synthesized and linked, before layout, RTL before this revision's rks_iq and rks_replay changes | none of its own | 533,868 cells, 62,305.9 um2; setup +446.6 ps at the slow corner, hold -14.7 ps at the fast corner (inputs into flops, 247 endpoints) | `make pnr` (synthesis step) |
 | Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of the RTL before this revision's rks_iq and rks_rob changes (535,401 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it; 80 payload bits still unknown in reset | `make gate` |
 | Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | passed on the same netlist: 20,712 commits compared in 39,730 cycles, the same counts as on the RTL; the netlist flattened to the Liberty functions of its cells, which match the flow's cell models for all 75 cell types (1,808 checks) | `make gate` |
@@ -536,17 +537,17 @@ in `doc/verification.rst`.
   this revision.
 - `make pnr` does not pass. The layout build was synthesized from the RTL
   before this revision's rks_iq and rks_replay changes and laid out on a
-  shared eight-core machine, from `RKS_PNR_SYN`, by two `syn/pnr.sh` calls
-  with named units side by side, each one unit at a time on one core (Layout
-  results gives the figures). rks_replay, rks_disp, rks_free and rks_alloc
-  pass every criterion, with hold met at the fast corner (+1.6, +2.7, +1.6
-  and +9.3 ps) where the fixed 120 ps port clock of the earlier runs missed
-  it by 6 to 16 ps. The first runs of rks_alloc and rks_regs missed hold on
-  the removal check of `rst_ni` after detailed route (-1.0 ps at WC, -2.5 ps
-  at BC), which the hold repair after clock tree synthesis had left a few
-  picoseconds positive. Hold is now repaired with a 10 ps margin
-  (`HOLD_SLACK_MARGIN`), and rks_alloc passes with it. rks_regs with the
-  margin and rks_ckpt had not finished when these figures were taken.
+  shared eight-core machine, from `RKS_PNR_SYN`, by `syn/pnr.sh` calls with
+  named units, two calls at a time, each laying out one unit at a time on
+  one core (Layout results gives the figures). rks_replay, rks_disp,
+  rks_free, rks_alloc and rks_regs pass every criterion, with hold met at the
+  fast corner (+1.6 to +9.3 ps) where the fixed 120 ps port clock of the
+  earlier runs missed it by 6 to 16 ps. The first runs of rks_alloc and
+  rks_regs missed hold on the removal check of `rst_ni` after detailed route
+  (-1.0 ps at WC, -2.5 ps at BC), which the hold repair after clock tree
+  synthesis had left a few picoseconds positive. Hold is now repaired with a
+  10 ps margin (`HOLD_SLACK_MARGIN`), and rks_alloc and rks_regs pass with
+  it. rks_ckpt had not finished when these figures were taken.
   rks_prf is refused by the run-size limit: rks_prf alone has 101,269 cells
   and its register files 90,799 (integer) and 55,621 (FP). Laying it out
   needs RTL work: `rks_prf_regfile` split into 16-bit slices of the data
