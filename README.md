@@ -314,7 +314,8 @@ unit that was laid out was flat, with its parts in the same run.
 
 | Unit | Cells | Area (um2) | Util. (%) | WC setup | WC setup TNS | BC hold | WC hold | BC setup | DRC | Unrouted | Synthesis setup | Lost | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| rks_replay | 792 | 90.8 | 49.0 | +802.9 | 0.0 | +1.6 | +7.2 | +997.8 | 0 | 0 | +926.4 | 123.5 | pass |
+| rks_replay | 794 | 90.9 | 49.1 | +804.6 | 0.0 | +13.8 | +28.3 | +998.6 | 0 | 0 | +926.4 | 121.8 | pass |
+| rks_replay, first run | 792 | 90.8 | 49.0 | +802.9 | 0.0 | +1.6 | +7.2 | +997.8 | 0 | 0 | +926.4 | 123.5 | pass |
 | rks_disp | 4,956 | 550.4 | 48.0 | +328.3 | 0.0 | +2.7 | +7.0 | +612.7 | 0 | 0 | +436.7 | 108.4 | pass |
 | rks_free | 6,664 | 736.5 | 47.8 | +70.2 | 0.0 | +1.6 | +6.5 | +649.6 | 0 | 0 | +179.8 | 109.6 | pass |
 | rks_alloc | 3,603 | 430.8 | 49.6 | +834.5 | 0.0 | +9.3 | +20.8 | +1,038.6 | 0 | 0 | +907.3 | 72.8 | pass |
@@ -326,13 +327,14 @@ The first runs of rks_alloc and rks_regs missed hold on the removal check of
 `rst_ni` at asynchronous resets, by 1.0 ps at WC and by 2.5 ps at BC. In
 rks_regs that check was +4.5 ps after clock tree synthesis, +1.9 ps after
 global route and -2.5 ps after detailed route. Hold has since been repaired
-with a 10 ps margin (`HOLD_SLACK_MARGIN`), and rks_alloc and rks_regs were
-run again from clock tree synthesis with it. rks_replay, rks_disp and rks_free ran without
-the margin. The placement of a run does not depend on the margin.
+with a 10 ps margin (`HOLD_SLACK_MARGIN`), and rks_alloc, rks_regs and
+rks_replay were run again from clock tree synthesis with it. rks_disp and
+rks_free ran without the margin. The placement of a run does not depend on
+the margin. rks_ckpt was stopped in detailed route for lack of time.
 
 | Unit | Cells after synthesis | Plan | Not laid out because |
 | --- | --- | --- | --- |
-| rks_ckpt | 19,111 | flat | not started in time |
+| rks_ckpt | 19,111 | flat | stopped in detailed route |
 | rks_exu | 44,307 | flat | needs more memory than the machine left to layout |
 | rks_iq | 56,783 | hierarchical, four queue parts of 11,072 to 13,415 cells | RTL changing in this revision |
 | rks_rob | 63,555 | hierarchical, entry part of 37,679 cells and two map parts | entry part needs more memory than the machine left to layout |
@@ -547,7 +549,7 @@ in `doc/verification.rst`.
   (-1.0 ps at WC, -2.5 ps at BC), which the hold repair after clock tree
   synthesis had left a few picoseconds positive. Hold is now repaired with a
   10 ps margin (`HOLD_SLACK_MARGIN`), and rks_alloc and rks_regs pass with
-  it. rks_ckpt had not finished when these figures were taken.
+  it. rks_ckpt was stopped in detailed route for lack of time.
   rks_prf is refused by the run-size limit: rks_prf alone has 101,269 cells
   and its register files 90,799 (integer) and 55,621 (FP). Laying it out
   needs RTL work: `rks_prf_regfile` split into 16-bit slices of the data
