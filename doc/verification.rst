@@ -2266,6 +2266,14 @@ the scoreboard model let two uops name the same destination and reached the
 event at step 12. That trace cannot occur in the block, because a source was
 woken a second time by another producer.
 
+The replay bmc task is in neither job list of ``formal/run.sh``. Its
+property ``a_replay_once`` states that no entry is cancelled twice, which
+held under the rule before R11-1 (Design review). Since a part can be
+selected in the cycle in which its last load bit resolves and is dropped on
+a miss, a second cancel is reachable, and ``replay_pairs`` hits
+``c_replay_again`` in simulation. On the landed rks_iq the task ran for more
+than 11 minutes at depth 11 without an answer and was stopped.
+
 Jobs and results
 ~~~~~~~~~~~~~~~~
 
@@ -2414,11 +2422,11 @@ depth.
      - abc bmc3
      - fails at step 7 (known issue)
      - 104 s
-   * - replay bmc
+   * - replay bmc (in no make target)
      - rks_iq, rks_replay
      - a_replay_once
      - abc bmc3
-     - depth 12
+     - depth 12 on the rks_iq before R11-1
      - 96 s
 
 The iq and replay rows come from one run of these five CI tasks at two jobs

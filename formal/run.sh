@@ -43,7 +43,7 @@ else
     "ckpt prove"
     "ckpt bmc"
     "ckpt cover"
-    "iq cover" "iq bmc" "replay cover" "iq prove" "replay bmc"
+    "iq cover" "iq bmc" "replay cover" "iq prove"
   )
 fi
 

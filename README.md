@@ -374,8 +374,8 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Suspension on against off, earlier mixes at TH_IH 0 | summed IPC at least +10%, harmonic no lower | +1.3%, +1.3%, +2.5% summed, with harmonic IPC lower (known issue) | `make top` (`susp_gain_*`) |
 | Mutants killed or proved equivalent (deliberate test bugs, each on a copy) | 30 of 30, at most two waived | 29 killed, M34 waived (not proved equivalent by eqy) | `make mutants` |
 | Formal checks at two threads and 48 registers | proofs | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit. Bounded: free conservation depth 6, free count depth 4, checkpoint counts depth 4 (6 over eight registers), ownership depth 7 (17 in `make formal-deep` with a per-register owner check, sized for every register to be allocated, freed and allocated again, not yet run to its end), ROB commit rules depth 8, walk frees depth 7, progress depth 88 (136 in `make formal-deep`) | `make formal` |
-| Line and branch coverage of the RTL, both builds | 90% each | 100% of lines (684 of 684) and 99.4% of branches (1,109 of 1,116), with 20 points excluded by 17 rules, each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
-| Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); every RTL cover property hit, `c_replay_again` (201 times, `replay_pairs`) and `c_all_ports_lent` (3,913 cycles in `cov_ports_lent`) among them, these two counts from the data of this revision before R10-5 | `make coverage` |
+| Line and branch coverage of the RTL, both builds | 90% each | 100% of lines (723 of 723) and 99.2% of branches (1,159 of 1,168), exclusions each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
+| Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); every RTL cover property hit, `c_replay_again` (201 times, `replay_pairs`) and `c_all_ports_lent` (5,496 cycles, most in `cov_ports_lent`) among them | `make coverage` |
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +339.5 ps, rks_rob +276.9 ps (management build +393.5 ps and +718.2 ps). Overall, with the unit port budgets: rks_replay +733.3 ps, rks_regs +571.5 ps, rks_alloc +75.2 ps, rks_ckpt -226.8 ps, rks_free -381.1 ps, rks_rename -587.0 ps, rks_rob -714.5 ps, rks_prf -906.7 ps, rks_disp -1,159.2 ps, rks_exu -1,248.0 ps, rks_iq -1,373.2 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget (Linked figures) | `make synth` (`syn/synth.sh full rks_<unit>`) |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met, 250 ps of setup slack for wires | setup met: +91.3 ps full (allowance missed, known issue), +305.4 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 180,763 um2), linked | `make synth` |
@@ -509,7 +509,11 @@ in `doc/verification.rst`.
   three times, R10-1); after the hold after every pass-over, `iq lend` passed
   to depth 10 and `iq wait` was stopped undecided after step 11. `iq short`
   passed to depth 16 and `iq mul` to depth 24. No task reaches a second
-  divide, so the divide bounds hold there only trivially.
+  divide, so the divide bounds hold there only trivially. The replay job's
+  bounded check that no entry is cancelled twice (`replay bmc`) is in no
+  make target: it held to depth 12 before the load masks left the select
+  (R11-1), and since then a second cancel is reachable (`replay_pairs` hits
+  `c_replay_again`), so its property no longer states the rule.
 - The FS and frm check at DS is exact only because CSR uops stay
   serializing, and the management build finds FP instructions by register
   class, so the front end must send an invalid register with class
@@ -522,12 +526,11 @@ in `doc/verification.rst`.
   from the free count only.
 - Every RTL cover property is hit. `c_replay_again` is hit 201 times by
   `replay_pairs`, which left it at zero before the load masks were taken out
-  of the select (R11-1), and `c_all_ports_lent` in 3,913 cycles of `cov_ports_lent`
-  and in other tests, because idle read ports are lent by default (R8-3).
-  These counts are from the coverage data of a clean-copy CI run of this
-  revision before the FP divide rule of R10-5, whose coverage stage did not
-  run because two tests failed (both fixed since). The line and branch
-  figures of the results table are from an earlier revision.
+  of the select (R11-1), and `c_all_ports_lent` in 5,496 cycles, most of them
+  in `cov_ports_lent`, because idle read ports are lent by default (R8-3).
+  `make coverage` passed in a clean-copy CI run of this revision before its
+  last fix of two formal harnesses; 9 of 1,168 branches are missed and listed
+  in `build/cov/missed.txt` after a run.
 - Part of the formal results are bounded, not proofs. k-induction proves
   the free-list queue, pick and limit invariants and the checkpoint table
   with its per-thread limit. The counting properties stay bounded: free-list
