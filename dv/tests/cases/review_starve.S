@@ -29,5 +29,15 @@ main:
   sub a0, a1, t0
   ret
 9:
+#ifdef LONG_WRONG_PATH
+  # Only a mispredicted path reaches this. It keeps the thread's rename buffer filled while
+  # the divide runs, so that ICOUNT passes the thread over until its starvation limit.
+  .rept 16
+  addi t1, t1, 1
+  addi t2, t2, 1
+  addi t3, t3, 1
+  addi t4, t4, 1
+  .endr
+#endif
   li a0, 1
   ret
