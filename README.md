@@ -140,16 +140,22 @@ job on the machine was kept off those cores, with more than 5 GB of memory
 free throughout. Its peak resident set was 1.6 GB. This revision adds four
 top-level tests and five formal tasks (about 9 minutes at two jobs), so a
 two-core run of it is expected to take about 10 minutes longer; that run was
-not made. The eight-core column is from a run of this revision on the shared
-machine, described under Known issues.
+not made. The eight-core column is from a clean-copy run of this revision on
+the shared eight-core machine while layout and synthesis runs went on beside
+it. Its formal stage failed on two formal harnesses that lacked the new
+squash-mask port and read a `$onehot` assertion, and on `replay bmc`, which
+was stopped; the harnesses were fixed and `replay bmc` taken out of
+`make formal` after it, and the formal figure is from `make formal` run
+alone on the fixed revision. The whole run of this revision was therefore
+not timed.
 
 | Stage | Target | Eight cores, measured | Two cores, measured |
 | --- | --- | --- | --- |
-| `make -jN COVERAGE=1 lint elab test` | 10 minutes | EIGHT_TEST | 42 minutes (2,508 s, 4,850 CPU s), 235 checks passed |
-| `make coverage` | none of its own | EIGHT_COV | 4 s |
-| `make formal` | none of its own | EIGHT_FORMAL | 4 minutes (234 s, 453 CPU s) |
-| `make mutants` | none of its own | EIGHT_MUT | 10 minutes (598 s, 1,132 CPU s), 29 killed, M34 waived |
-| Whole run, `.ci/run` | 30 minutes, coverage included | EIGHT_ALL | 56 minutes (3,368 s), inside the 120-minute limit |
+| `make -jN COVERAGE=1 lint elab test` | 10 minutes | 19 minutes (1,119 s, 4,729 CPU s), 242 checks passed, 6 known failures | 42 minutes (2,508 s, 4,850 CPU s), 235 checks passed |
+| `make coverage` | none of its own | 2 s, passed | 4 s |
+| `make formal` | none of its own | 2 minutes (135 s at six jobs), passed | 4 minutes (234 s, 453 CPU s) |
+| `make mutants` | none of its own | 6 minutes (364 s, 1,213 CPU s), 29 killed, M34 waived | 10 minutes (598 s, 1,132 CPU s), 29 killed, M34 waived |
+| Whole run, `.ci/run` | 30 minutes, coverage included | not timed (formal stage failed, see above) | 56 minutes (3,368 s), inside the 120-minute limit |
 
 ## Synthesis
 
@@ -579,10 +585,13 @@ in `doc/verification.rst`.
   the units, so a misreading shared by unit and model is not caught there. The
   top-level model and tests were written from the specification alone.
 - The top-level testbench classes are not Verible-formatted.
-- The test command's CI aim of 10 minutes is missed: it took 13 minutes on
-  eight cores. The whole run took 21 minutes against its aim of 30. The
-  two-core figure is an estimate from CPU seconds, not a measured run of
-  this revision.
+- The test command's CI aim of 10 minutes is missed: it took 19 minutes on
+  the shared eight-core machine with layout and synthesis runs beside it (13
+  minutes on an idle one at an earlier revision). The two-core figures are
+  from a whole run of the revision before this one (56 minutes, inside the
+  120-minute limit); a two-core run of this revision was not made, and no
+  whole run of this revision finished, because its formal stage failed on
+  two harnesses that were fixed afterwards.
 - `make pnr` does not pass. The layout build was synthesized from the RTL
   before this revision's rks_iq and rks_replay changes and laid out on a
   shared eight-core machine, from `RKS_PNR_SYN`, by `syn/pnr.sh` calls with
