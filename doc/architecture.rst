@@ -647,6 +647,15 @@ The fill writes the register and wakes the consumers through the normal late
 wakeup. Late wakeups (the fill and the FP results) carry an empty vector. A
 squashed load's slot is cleared in the cycle after the squash cycle.
 
+A part that a miss dropped or returned to waiting is not selected again
+before the fill of that load has woken the load's destination, and it is
+ready again in the cycle after the last wakeup of the sources that the cancel
+hit. A consumer of the load itself is therefore ready in the cycle after the
+fill's wakeup, and a consumer further down the tree in the cycle after the
+wakeup of its producer's second select. From then on the part waits no longer than the
+bound of its kind in `Shared ports and wait bounds`_. A part that depends on
+two loads can be cancelled once for each of them.
+
 AMO, LR and SC results are not speculated: their consumers wake on the result.
 
 Execute
@@ -1576,9 +1585,17 @@ wrong data, that each uop completes once, that no stale load-dependency bit
 remains, that each slot is held by one live load, and that every live uop
 eventually completes.
 
-Both models still select a dependent only when the masks of its cycle leave it
-ready. They do not cover a select in the resolution cycle that is dropped
-behind the select, nor the wakeup that such a select does not send.
+The pipeline model selects as `Load-hit speculation and replay`_ states. Its
+select reads the ready bits, the load-dependency vectors and the resolving
+slot, the masks of the cycle drop a selected dependent behind the select, a
+dropped dependent sends no wakeup, and no receiver masks the vector of a
+wakeup. It also checks that the resolving slot is cleared or cancelled in its
+cycle, that no wakeup carries a bit of its cycle's masks and that no dependent
+is selected while its load waits for the fill. The message model has no
+select cycle, and a dropped select is the same as no select there, so it was
+left as it was. A second cancel of one uop needs two load-dependent sources,
+which neither model has, so the formal replay job and the ``replay_pairs``
+test reach it instead.
 
 Synthesis
 ---------

@@ -2231,10 +2231,10 @@ Replay job
 ~~~~~~~~~~
 
 ``formal/rks_replay_formal.sv`` connects rks_iq and rks_replay as
-``rks_top`` does and asks whether a queue entry that a miss cancel returned
-to waiting can be cancelled again before it is written anew, the event of
-the cover property ``c_replay_again``. The harness rebuilds that cover's
-flag from the queues' per-entry replay views and write vectors.
+``rks_top`` does and checks the replay rule of the microarchitecture
+document (section Load-hit speculation and replay). The select reads no
+mask. A part that a miss hits is dropped behind the select or returned to
+waiting, and it waits for the fill of its load.
 
 The LSU and rks_prf are modeled. A load in the issue register is answered
 six cycles later with a hit or a miss of the solver's choice, and a load that
@@ -2247,32 +2247,76 @@ the end of its cycle, applies the cycle's clear and cancel masks, and clears
 the destinations written at DS. Uops are plain ALU uops, multiplies and loads
 with no older store, on registers 0 to 15 of the physical file. A register is
 a destination at most once and is never read before its producer is written,
-so every wakeup of a register comes from its own producer. The narrow task
-also keeps one thread, plain ALU uops and loads, and no squash.
+so every wakeup of a register comes from its own producer. A load takes an
+LQ entry of its thread that no load in flight holds, as rks_disp ensures, and
+keeps it until its hit, its fill or its squash.
 
-The cover task reaches the first replay at step 10 and a replay beside an
-entry already marked at step 11. replay bmc finds no second cancel of an
-entry up to depth 12. That bound ends before the earliest cycle in which a
-second cancel could come: a load written at DS in the first cycle after reset
-is selected in cycle 2, its consumer is returned to waiting in cycle 10 and
-is selected again in cycle 12 at the earliest, so a second cancel needs
-cycle 13. Step 12 did not finish: ``abc bmc3`` was stopped after 9 minutes
-on it in the bmc task and after 14 minutes in the narrow task, smtbmc with
-Yices after 4 minutes in the narrow task, and PDR on the narrow task after 15
-minutes without converging. The job is therefore only
-a bounded check that does not reach the case, and ``c_replay_again`` stays a
-known miss without an exclusion. An earlier version of the harness without
-the scoreboard model let two uops name the same destination and reached the
-event at step 12. That trace cannot occur in the block, because a source was
-woken a second time by another producer.
+The harness keeps two records of its own to state the rule. Each LQ entry
+holds the destination of its load, so each busy shadow slot names a register.
+Each register holds the set of loads whose results it was computed from,
+found at DS from the sources of its producer. The harness reads the entry
+state of every queue (``valid_q``, ``rdy_q``, ``vec_q``, the part states, the
+grants and drops of part A, and the kill and write vectors), because the rule
+is stated in terms of them. The bmc and cover tasks keep one thread, two uops
+a group, registers 0 to 7, plain ALU uops and loads, no squash and no
+fill-pending. The wide tasks run outside CI with everything above.
 
-The replay bmc task is in neither job list of ``formal/run.sh``. Its
-property ``a_replay_once`` states that no entry is cancelled twice, which
-held under the rule before R11-1 (Design review). Since a part can be
-selected in the cycle in which its last load bit resolves and is dropped on
-a miss, a second cancel is reachable, and ``replay_pairs`` hits
-``c_replay_again`` in simulation. On the landed rks_iq the task ran for more
-than 11 minutes at depth 11 without an answer and was stopped.
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+     - Concurrent assertion in the RTL
+   * - a_cancel_missed
+     - A shadow slot is cancelled only in the cycle after the LSU answered
+       the slot's own load with a miss.
+     - ``a_cancel_after_miss`` (rks_replay)
+   * - a_drop_cancelled
+     - A part dropped behind the select has a bit of its vector in the
+       cycle's cancel mask.
+     - ``a_drop_cancelled``, ``a_drop_data_cancelled`` (rks_iq_queue)
+   * - a_replay_cancelled
+     - A held part returns to waiting only with a bit of its vector in the
+       cycle's cancel mask.
+     - ``a_replay_cancelled`` (rks_iq_queue)
+   * - a_vec_ancestor
+     - Every load-dependency bit of a queued source names a busy slot whose
+       load the source was computed from.
+     - none, because a queue does not know the dataflow
+   * - a_replay_waits_fill
+     - A part whose vector met a cancel is not selected until the fill of
+       that load has woken the load's destination in an earlier cycle.
+     - ``a_replay_waits_wake`` and ``a_replay_data_waits_wake``
+       (rks_iq_queue): a source that a cancel hit is woken again before its
+       part is selected
+   * - a_wake_sets_ready
+     - A source that a wakeup names is ready in the next cycle.
+     - ``a_wake_sets_ready`` (rks_iq_queue)
+
+The first four together say that a part is dropped or cancelled only for a
+load that it depends on and that missed in that cycle. The last two give the
+wait after the fill, as the microarchitecture document states it: a part is
+ready in the cycle after the last wakeup of the sources that the cancel hit,
+and the wait bounds of the issue queue job apply from then on. The
+harness's properties are immediate assertions, and the RTL assertions run in
+every Verilator test. They are two implementations of the same rules, except
+a_vec_ancestor, which has no counterpart in simulation, where the reference
+model checks the data of every committed uop instead.
+
+The cover task reaches ``c_replay``, a cancel that returns an entry, and
+``c_replay_again``, a second cancel of one entry before it is written
+anew, at step 12. In its trace an INT0 ALU uop reads two loads selected in
+cycles 2 and 4. It is selected in cycle 10, the resolution cycle of the
+first load, and dropped on its miss. The first load's fill goes out in
+cycle 10 and wakes the uop in cycle 11, the uop is selected again in cycle
+12, the resolution cycle of the second load, and is dropped on its miss too.
+No earlier second cancel exists, so the cover skips the first 12 steps,
+which saves the proof that steps 0 to 11 reach no point. The bmc depth
+follows from the same timing. A load written at DS in the first cycle after
+reset is selected in cycle 2 and resolves in cycle 10, the earliest cancel.
+Its fill can go out in cycle 10 and wake in cycle 11, so a select in the
+wakeup cycle itself, the earliest fault of a_replay_waits_fill, is at step 11,
+and the second cancel of the cover at step 12.
 
 Jobs and results
 ~~~~~~~~~~~~~~~~
@@ -2635,6 +2679,53 @@ The ROB jobs start from reset with an empty ROB. At depth 8 the commits of
 the first three cycles in which an entry can retire are checked, and at depth
 7 the first cycle of walk frees. Deeper runs did not fit the time budget of
 ``make formal``.
+
+Replay models
+-------------
+
+``make model`` runs ``model/run.sh`` outside CI. It checks the two Murphi
+models of the microarchitecture document (section Replay models) with rumur
+and then plants deliberate faults, each in a copy of a model, to show that the
+checks can fail. You need the Debian package ``rumur`` and a C compiler. Each
+model is translated to C with deadlock detection off, compiled with ``-O2
+-mcx16`` and run with ``MODEL_THREADS`` threads (2 by default). A model that
+runs past ``MODEL_TIMEOUT`` seconds (300 by default) fails, as does a model
+that ends without a verdict, a missing tool, a fault line that is no longer
+found and a fault that is not caught. The script prints a line per model
+with its states, rules fired and time, a line per fault with the check that
+caught it, and ``PASS`` at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Run time
+   * - ``replay_msg``
+     - MSGSTATES
+     - MSGRULES
+     - MSGTIME
+   * - ``replay_pipe``
+     - PIPESTATES
+     - PIPERULES
+     - PIPETIME
+
+The figures are those of one ``make model`` run on a shared eight-core
+machine under a load average of about LOADAVG, with two threads, on the
+RTL revision whose replay rule the models follow. Both models stay well
+inside the five-minute limit, so neither was cut down beyond the scope the
+microarchitecture document gives. No model found an error, so no
+counterexample became a test.
+
+The faults are: a cancel that leaves the scoreboard ready bits of the tree, a
+fill delivered before its miss, a confirm before every bit clears (message
+model), and in the pipeline model a dispatch that ignores the cancel of its
+cycle, a response matched to a slot that a squash cleared in its cycle, a
+selected part that is not dropped on the cancel of its cycle, a uop that
+cannot issue speculatively requesting with a bit that does not resolve, a
+slot offered again while allocated, an entry freed at a speculative select
+and a dropped part that still wakes its consumers. Every one is caught.
 
 Thread suspension
 -----------------

@@ -1,37 +1,36 @@
-# Repeated replay of one queue entry, rks_iq with rks_replay, formal build
+# Replay rule of rks_iq with rks_replay, formal build
 
 [tasks]
-bmc wide
-narrow slim
-prove wide
-narrow_prove slim
-cover wide
+bmc slim
+cover slim
+dataflow slim_flow
+wide wide
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 14
 bmc: timeout 900
-narrow: mode bmc
-narrow: depth 14
-narrow: timeout 2400
-prove: mode prove
-prove: timeout 1800
-narrow_prove: mode prove
-narrow_prove: timeout 1800
 cover: mode cover
-cover: depth 16
+cover: depth 13
+cover: skip 12
 cover: timeout 900
+dataflow: mode bmc
+dataflow: depth 13
+dataflow: timeout 7200
+wide: mode bmc
+wide: depth 14
+wide: timeout 3600
 
 [engines]
 bmc: abc bmc3
-narrow: abc bmc3
-prove: abc pdr
-narrow_prove: abc pdr
-cover: smtbmc yices
+cover: smtbmc boolector
+dataflow: abc bmc3
+wide: abc bmc3
 
 [script]
-wide: read_slang -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rks_replay_formal.sv --top rks_replay_formal
 slim: read_slang -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rks_replay_formal.sv -G NARROW=1 --top rks_replay_formal
+slim_flow: read_slang -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rks_replay_formal.sv -G NARROW=1 -G DATAFLOW=1 --top rks_replay_formal
+wide: read_slang -D RKS_BUILD_FORMAL -I rtl -y rtl --libext .sv rtl/rks_pkg.sv rks_replay_formal.sv --top rks_replay_formal
 prep -top rks_replay_formal
 flatten
 

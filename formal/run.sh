@@ -25,6 +25,7 @@ if [ "${FORMAL_SET:-ci}" = deep ]; then
     "owner reuse"
     "progress bmc"
     "iq lend" "iq short" "iq mul" "iq wait"
+    "replay dataflow" "replay wide"
   )
 else
   jobs=(
@@ -43,7 +44,7 @@ else
     "ckpt prove"
     "ckpt bmc"
     "ckpt cover"
-    "iq cover" "iq bmc" "replay cover" "iq prove"
+    "iq cover" "iq bmc" "replay bmc" "replay cover" "iq prove"
   )
 fi
 

@@ -3,7 +3,9 @@
 -- Thread 0 runs L0, A = f(L0), B = f(A). Thread 1 runs L1, C = f(L1).
 -- A and B are single-cycle ALU uops. C is an ALU uop or, by start state, a
 -- uop that may not issue speculatively. One rule fires per clock cycle and
--- its parameters are the environment's choices for that cycle.
+-- its parameters are the environment's choices for that cycle. The select
+-- reads flops only: the masks of its cycle act behind it, where they drop a
+-- selected part.
 
 const
   NSLOT: 2;
@@ -70,6 +72,12 @@ end;
 function may_spec(d: dep_t): boolean;
 begin
   return d != 2 | c_spec;
+end;
+
+-- Load whose result the dependent is computed from
+function load_of(d: dep_t): load_t;
+begin
+  if d = 2 then return 1; else return 0; endif;
 end;
 
 function empty(v: vec_t): boolean;
@@ -139,6 +147,8 @@ var
   wake: array [prod_t] of boolean;
   wvec: array [prod_t] of vec_t;
   sel: array [dep_t] of boolean;
+  drop: array [dep_t] of boolean;
+  res: vec_t;
   evec: array [dep_t] of vec_t;
   resp: boolean;
   resp_load: load_t;
@@ -166,21 +176,45 @@ begin
     endif;
   endfor;
 
+  -- Slot that resolves in this cycle, known from its allocation three
+  -- cycles before
+  res := none_vec();
+  for s: slot_t do
+    if slot[s].busy then
+      if ld[slot[s].owner].state = LD_PIPE then
+        if ld[slot[s].owner].age = 8 then
+          res[s] := true;
+          assert clr[s] | can[s] "resolving slot neither cleared nor cancelled";
+        endif;
+      endif;
+    endif;
+  endfor;
+
   -- Wakeups of this cycle
   for q: prod_t do
     wake[q] := false;
     wvec[q] := none_vec();
   endfor;
 
-  -- Select of the dependents
+  -- Select of the dependents from flops, then the drop behind the select.
+  -- A uop that cannot issue speculatively requests when its only bits
+  -- belong to the resolving slot.
   for d: dep_t do
     sel[d] := false;
+    drop[d] := false;
     evec[d] := minus(dep[d].vec, clr);
     if selgate & dep[d].entry = EN_WAIT & !kill[d + 2] & dep[d].rdy &
-       !meets(dep[d].vec, can) & (may_spec(d) | empty(evec[d])) then
-      sel[d] := true;
-      wake[d + 2] := true;
-      wvec[d + 2] := evec[d];
+       (may_spec(d) | empty(minus(dep[d].vec, res))) then
+      assert ld[load_of(d)].state != LD_WAIT_FILL & ld[load_of(d)].state != LD_FILLED
+        "part selected before the fill of its load wakes it";
+      if meets(dep[d].vec, can) then
+        drop[d] := true;
+      else
+        assert may_spec(d) | empty(evec[d]) "uop issues with a load bit it may not carry";
+        sel[d] := true;
+        wake[d + 2] := true;
+        wvec[d + 2] := evec[d];
+      endif;
     endif;
   endfor;
 
@@ -201,12 +235,12 @@ begin
     endif;
   endfor;
 
-  -- Drop wakeups that this cycle's cancel hits, clear the rest
+  -- No wakeup carries a bit of its cycle's masks, so every receiver takes
+  -- its vector as it is
   for q: prod_t do
-    if wake[q] & meets(wvec[q], can) then
-      wake[q] := false;
+    if wake[q] then
+      assert !meets(wvec[q], can) & !meets(wvec[q], clr) "wakeup carries a bit of its cycle's masks";
     endif;
-    wvec[q] := minus(wvec[q], clr);
   endfor;
 
   -- Dependent pipelines: write back first, then execute
@@ -304,7 +338,7 @@ begin
     endif;
   endfor;
 
-  -- Dispatch: the scoreboard read and this cycle's wakeups, both masked
+  -- Dispatch: the scoreboard read with the masks, this cycle's wakeups as they are
   for d: dep_t do
     if (d = 0 & ds0 & ds_next0 = 0) | (d = 1 & ds0 & ds_next0 = 1) |
        (d = 2 & ds1) then

@@ -828,4 +828,70 @@ module rks_iq_queue
   assign replay_again_o = 1'b0;
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Replay rule
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [IQ_SIZE-1:0][NumSrc-1:0] replay_woken;
+  logic [IQ_SIZE-1:0][NumSrc-1:0] replay_woken_q;
+  logic [IQ_SIZE-1:0][NumSrc-1:0] replay_hit;
+  logic [IQ_SIZE-1:0][NumSrc-1:0] replay_hit_q;
+  logic [IQ_SIZE-1:0][NumSrc-1:0] replay_need_a;
+
+  // Find the sources that a wakeup names and those that a cancel hits
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      for (int s = 0; s < NumSrc; s++) begin
+        replay_woken[i][s] = 1'b0;
+        for (int w = 0; w < NUM_WAKE_IN; w++) begin
+          if (wakeup_i[w].valid && src_valid[i][s] &&
+              (wakeup_i[w].rclass == src_pr[i][s].rclass) &&
+              (wakeup_i[w].preg == src_pr[i][s].preg)) begin
+            replay_woken[i][s] = valid_q[i] && !kill[i] && !wr_any[i];
+          end
+        end
+        replay_hit[i][s] = valid_q[i] && rdy_q[i][s] && ((vec_q[i][s] & ld_cancel_i) != '0);
+      end
+      replay_need_a[i] = is_store[i] ? NumSrc'(1) : '1;
+    end
+  end
+
+  // Keep a cancelled source marked until a wakeup names it again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_woken_q <= '0;
+      replay_hit_q   <= '0;
+    end else begin
+      replay_woken_q <= replay_woken;
+      replay_hit_q   <= (replay_hit_q | replay_hit) & ~replay_woken;
+      for (int i = 0; i < IQ_SIZE; i++) begin
+        if (wr_any[i]) begin
+          replay_hit_q[i] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < IQ_SIZE; i++) begin : g_replay_assert
+    // A part is dropped behind the select only for a bit of the cycle's cancel
+    `RKS_ASSERT_INV(a_drop_cancelled,
+                    !(grant_a[i] && drop_a[i]) || ((a_vec_raw[i] & ld_cancel_i) != '0))
+    `RKS_ASSERT_INV(a_drop_data_cancelled,
+                    !(grant_b[i] && drop_b[i]) || ((vec_q[i][1] & ld_cancel_i) != '0))
+
+    // A held part returns to waiting only for a bit of the cycle's cancel
+    `RKS_ASSERT_INV(a_replay_cancelled,
+                    !(valid_q[i] && !wr_any[i] && (part_a_q[i] == PART_HELD) &&
+                      (part_a_d[i] == PART_WAIT)) || ((a_vec_raw[i] & ld_cancel_i) != '0))
+
+    // A source that a cancel hit is not selected before a wakeup names it
+    `RKS_ASSERT_INV(a_replay_waits_wake,
+                    !(grant_a[i] && !kill[i]) || ((replay_hit_q[i] & replay_need_a[i]) == '0))
+    `RKS_ASSERT_INV(a_replay_data_waits_wake, !(grant_b[i] && !kill[i]) || !replay_hit_q[i][1])
+
+    // A source named by a wakeup is ready in the next cycle
+    `RKS_ASSERT_INV(a_wake_sets_ready, (replay_woken_q[i] & ~rdy_q[i]) == '0)
+  end
+`endif
+
 endmodule

@@ -161,6 +161,12 @@ module rks_replay
   `RKS_ASSERT_INV(a_clear_resolves, ld_clear_o == (kill_q | (res_miss_q ? '0 : res_match_q)))
   `RKS_ASSERT_INV(a_cancel_resolves, ld_cancel_o == (res_miss_q ? res_match_q : '0))
 
+  // A slot is cancelled only in the cycle after a miss of its own load
+  ldvec_t miss_match;
+  assign miss_match = (ld_rsp_i.kind == LD_MISS) ? rsp_match : '0;
+
+  `RKS_ASSERT(a_cancel_after_miss, (ld_cancel_o & ~$past(miss_match)) == '0)
+
   // Miss cancel of a load after a mispredict squash of its thread in the load's shadow. A
   // cancelled load was spared by that squash, so only its younger uops were killed.
   `RKS_COVER(c_corner_miss_squashed, (ld_cancel_o != '0) && (($past
