@@ -652,9 +652,9 @@ before the fill of that load has woken the load's destination, and it is
 ready again in the cycle after the last wakeup of the sources that the cancel
 hit. A consumer of the load itself is therefore ready in the cycle after the
 fill's wakeup, and a consumer further down the tree in the cycle after the
-wakeup of its producer's second select. From then on the part waits no longer than the
-bound of its kind in `Shared ports and wait bounds`_. A part that depends on
-two loads can be cancelled once for each of them.
+wakeup of its producer's second select. From then on the part waits no longer
+than the bound of its kind in `Shared ports and wait bounds`_. A part that
+depends on two loads can be cancelled once for each of them.
 
 AMO, LR and SC results are not speculated: their consumers wake on the result.
 

@@ -2257,9 +2257,10 @@ Each register holds the set of loads whose results it was computed from,
 found at DS from the sources of its producer. The harness reads the entry
 state of every queue (``valid_q``, ``rdy_q``, ``vec_q``, the part states, the
 grants and drops of part A, and the kill and write vectors), because the rule
-is stated in terms of them. The bmc and cover tasks keep one thread, two uops
-a group, registers 0 to 7, plain ALU uops and loads, no squash and no
-fill-pending. The wide tasks run outside CI with everything above.
+is stated in terms of them. The bmc, cover and dataflow tasks keep one
+thread, two uops a group, registers 0 to 7, plain ALU uops and loads, no
+squash and no fill-pending. The wide task keeps everything above and runs
+outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -2279,33 +2280,42 @@ fill-pending. The wide tasks run outside CI with everything above.
      - A held part returns to waiting only with a bit of its vector in the
        cycle's cancel mask.
      - ``a_replay_cancelled`` (rks_iq_queue)
-   * - a_vec_ancestor
-     - Every load-dependency bit of a queued source names a busy slot whose
-       load the source was computed from.
-     - none, because a queue does not know the dataflow
-   * - a_replay_waits_fill
-     - A part whose vector met a cancel is not selected until the fill of
-       that load has woken the load's destination in an earlier cycle.
-     - ``a_replay_waits_wake`` and ``a_replay_data_waits_wake``
-       (rks_iq_queue): a source that a cancel hit is woken again before its
-       part is selected
+   * - a_replay_waits_wake
+     - A source that a cancel hit is named by a wakeup before its part is
+       selected.
+     - ``a_replay_waits_wake``, ``a_replay_data_waits_wake`` (rks_iq_queue)
    * - a_wake_sets_ready
      - A source that a wakeup names is ready in the next cycle.
      - ``a_wake_sets_ready`` (rks_iq_queue)
+   * - a_vec_ancestor (dataflow task)
+     - Every load-dependency bit of a queued source names a busy slot whose
+       load the source was computed from.
+     - none
+   * - a_replay_waits_fill (dataflow task)
+     - A part whose vector met a cancel is not selected until the fill of
+       that load has woken the load's destination in an earlier cycle.
+     - none
 
-The first four together say that a part is dropped or cancelled only for a
-load that it depends on and that missed in that cycle. The last two give the
-wait after the fill, as the microarchitecture document states it: a part is
+a_cancel_missed, a_drop_cancelled, a_replay_cancelled and a_vec_ancestor
+together say that a part is dropped or cancelled only for a load that it
+depends on and that missed in that cycle. a_replay_waits_wake and
+a_wake_sets_ready give the wait after the fill as the microarchitecture
+document states it (section Load-hit speculation and replay): a part is
 ready in the cycle after the last wakeup of the sources that the cancel hit,
-and the wait bounds of the issue queue job apply from then on. The
-harness's properties are immediate assertions, and the RTL assertions run in
-every Verilator test. They are two implementations of the same rules, except
-a_vec_ancestor, which has no counterpart in simulation, where the reference
-model checks the data of every committed uop instead.
+and the wait bounds of the issue queue job apply from then on. The harness's
+properties are immediate assertions, and the RTL assertions run in every
+Verilator test as two implementations of the same rules. The two dataflow
+properties need the harness's records of which load each register came
+from, which no unit has, so they have no counterpart in simulation, where
+the reference model checks the data of every committed uop instead. They
+also take the solver far longer: with them, abc bmc3 spent more than five
+minutes on step 9 of the narrow harness, and without them it passes step 13
+in under four minutes. They therefore run only in the dataflow task, outside
+CI.
 
 The cover task reaches ``c_replay``, a cancel that returns an entry, and
 ``c_replay_again``, a second cancel of one entry before it is written
-anew, at step 12. In its trace an INT0 ALU uop reads two loads selected in
+anew, at step 12. In its trace an ALU2 uop reads two loads selected in
 cycles 2 and 4. It is selected in cycle 10, the resolution cycle of the
 first load, and dropped on its miss. The first load's fill goes out in
 cycle 10 and wakes the uop in cycle 11, the uop is selected again in cycle
@@ -2466,17 +2476,36 @@ depth.
      - abc bmc3
      - fails at step 7 (known issue)
      - 104 s
-   * - replay bmc (in no make target)
+   * - replay bmc
      - rks_iq, rks_replay
-     - a_replay_once
+     - a_cancel_missed, a_drop_cancelled, a_replay_cancelled,
+       a_replay_waits_wake, a_wake_sets_ready, with one thread and two uops
+       a group
      - abc bmc3
-     - depth 12 on the rks_iq before R11-1
-     - 96 s
+     - depth 14
+     - 216 s
+   * - replay dataflow (outside CI)
+     - rks_iq, rks_replay
+     - as replay bmc, with a_vec_ancestor and a_replay_waits_fill
+     - abc bmc3
+     - depth 13
+     - DATAFLOWRESULT
+   * - replay wide (outside CI)
+     - rks_iq, rks_replay
+     - as replay bmc, with two threads, four uops a group, multiplies,
+       squashes, fill-pending and registers 0 to 15
+     - abc bmc3
+     - depth 14
+     - 632 s by hand
 
-The iq and replay rows come from one run of these five CI tasks at two jobs
-on the same shared machine. It passed in about 9 minutes. iq cover reached
-its seven cover points by step 8 in 333 s and replay cover its two by step 11
-in 149 s. ``formal/run.sh`` prints only the first five reached points of a
+The iq rows come from one run of the iq CI tasks at two jobs on the same
+shared machine. It passed in about 9 minutes, and iq cover reached its seven
+cover points by step 8 in 333 s. The replay rows are runs of one task by
+hand (``sby -f replay.sby TASK`` in ``formal/``) on this revision, two at a
+time under a load average of about 17. replay cover
+reached ``c_replay`` and ``c_replay_again`` at step 12 in 162 s. ``make
+formal-deep`` also runs replay dataflow and replay wide.
+``formal/run.sh`` prints only the first five reached points of a
 cover task, because SymbiYosys's summary lists five traces and counts the
 rest. The deep iq rows are runs of one task by hand.
 
@@ -2703,20 +2732,19 @@ caught it, and ``PASS`` at the end.
      - Rules fired
      - Run time
    * - ``replay_msg``
-     - MSGSTATES
-     - MSGRULES
-     - MSGTIME
+     - 1,380
+     - 4,705
+     - 3 s
    * - ``replay_pipe``
-     - PIPESTATES
-     - PIPERULES
-     - PIPETIME
+     - 74,532
+     - 951,264
+     - 154 s
 
-The figures are those of one ``make model`` run on a shared eight-core
-machine under a load average of about LOADAVG, with two threads, on the
-RTL revision whose replay rule the models follow. Both models stay well
-inside the five-minute limit, so neither was cut down beyond the scope the
-microarchitecture document gives. No model found an error, so no
-counterexample became a test.
+The figures are those of one ``make model MODEL_THREADS=1`` run on a shared
+eight-core machine under a load average of about 19. The whole run, with the
+ten faults, took 446 s. Both models stay well inside the five-minute limit,
+so neither was cut down beyond the scope that the microarchitecture document
+gives. No model found an error, so no counterexample became a test.
 
 The faults are: a cancel that leaves the scoreboard ready bits of the tree, a
 fill delivered before its miss, a confirm before every bit clears (message
