@@ -2311,7 +2311,8 @@ the reference model checks the data of every committed uop instead. They
 also take the solver far longer: with them, abc bmc3 spent more than five
 minutes on step 9 of the narrow harness, and without them it passes step 13
 in under four minutes. They therefore run only in the dataflow task, outside
-CI.
+CI, and are checked so far only to step 8, before the first cancel. That
+task was stopped after 19 minutes of work on step 9.
 
 The cover task reaches ``c_replay``, a cancel that returns an entry, and
 ``c_replay_again``, a second cancel of one entry before it is written
@@ -2489,7 +2490,7 @@ depth.
      - as replay bmc, with a_vec_ancestor and a_replay_waits_fill
      - abc bmc3
      - depth 13
-     - DATAFLOWRESULT
+     - not run to the end (step 9 undecided after 19 minutes)
    * - replay wide (outside CI)
      - rks_iq, rks_replay
      - as replay bmc, with two threads, four uops a group, multiplies,

@@ -16,7 +16,7 @@ cover: skip 12
 cover: timeout 900
 dataflow: mode bmc
 dataflow: depth 13
-dataflow: timeout 7200
+dataflow: timeout 28800
 wide: mode bmc
 wide: depth 14
 wide: timeout 3600
