@@ -2310,7 +2310,7 @@ from, which no unit has, so they have no counterpart in simulation, where
 the reference model checks the data of every committed uop instead. They
 also take the solver far longer: with them, abc bmc3 spent more than five
 minutes on step 9 of the narrow harness, and without them it passes step 13
-in under four minutes. They therefore run only in the dataflow task, outside
+in under five minutes. They therefore run only in the dataflow task, outside
 CI, and are checked so far only to step 8, before the first cancel. That
 task was stopped after 19 minutes of work on step 9.
 
@@ -2484,7 +2484,7 @@ depth.
        a group
      - abc bmc3
      - depth 14
-     - 216 s
+     - 277 s
    * - replay dataflow (outside CI)
      - rks_iq, rks_replay
      - as replay bmc, with a_vec_ancestor and a_replay_waits_fill
@@ -2501,11 +2501,13 @@ depth.
 
 The iq rows come from one run of the iq CI tasks at two jobs on the same
 shared machine. It passed in about 9 minutes, and iq cover reached its seven
-cover points by step 8 in 333 s. The replay rows are runs of one task by
-hand (``sby -f replay.sby TASK`` in ``formal/``) on this revision, two at a
-time under a load average of about 17. replay cover
-reached ``c_replay`` and ``c_replay_again`` at step 12 in 162 s. ``make
-formal-deep`` also runs replay dataflow and replay wide.
+cover points by step 8 in 333 s. With replay bmc added, ``make formal
+JOBS=2`` passed in 546 s on this revision under a load average of about 14,
+and the replay bmc row and replay cover come from that run. replay cover
+reached ``c_replay`` and ``c_replay_again`` at step 12 in 217 s. The replay
+dataflow and wide rows are runs of one task by hand (``sby -f replay.sby
+TASK`` in ``formal/``) beside one other task under a load average of about
+17. ``make formal-deep`` also runs replay dataflow and replay wide.
 ``formal/run.sh`` prints only the first five reached points of a
 cover task, because SymbiYosys's summary lists five traces and counts the
 rest. The deep iq rows are runs of one task by hand.
