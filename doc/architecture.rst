@@ -1579,11 +1579,11 @@ only after the miss. The pipeline model runs the timing of this page with one
 load port and two slots. It allows one RR refusal per load and one squash per
 run and places fills in any free result cycle. It leaves out fill-pending,
 multiplies, divides, stores and FP, contention between dependents, uops with
-two load-dependent sources, and the reuse of LQ indices or ROB ids after a
-squash. Both check that no uop reads an unwritten register or completes with
-wrong data, that each uop completes once, that no stale load-dependency bit
-remains, that each slot is held by one live load, and that every live uop
-eventually completes.
+two load-dependent sources other than the one described below, and the reuse
+of LQ indices or ROB ids after a squash. Both check that no uop reads an
+unwritten register or completes with wrong data, that each uop completes
+once, that no stale load-dependency bit remains, that each slot is held by
+one live load, and that every live uop eventually completes.
 
 The pipeline model selects as `Load-hit speculation and replay`_ states. Its
 select reads the ready bits, the load-dependency vectors and the resolving
@@ -1591,11 +1591,15 @@ slot, the masks of the cycle drop a selected dependent behind the select, a
 dropped dependent sends no wakeup, and no receiver masks the vector of a
 wakeup. It also checks that the resolving slot is cleared or cancelled in its
 cycle, that no wakeup carries a bit of its cycle's masks and that no dependent
-is selected while its load waits for the fill. The message model has no
-select cycle, and a dropped select is the same as no select there, so it was
-left as it was. A second cancel of one uop needs two load-dependent sources,
-which neither model has, so the formal replay job and the ``replay_pairs``
-test reach it instead.
+is selected while its load waits for the fill. By start state the first
+consumer of one load also reads the other load, as if both loads belonged to
+one thread whose squash point lies after the other load and its consumer, so
+that one uop can be cancelled once for each load. That case needs the fill to take the first free result
+cycle, which can be the resolution cycle of its miss. The model first let a
+fill go only from the cycle after, which left the second cancel out of
+reach, so the fill may now take the resolution cycle. The message model has
+no select cycle, and a dropped select is the same as no select there, so it
+was left as it was.
 
 Synthesis
 ---------

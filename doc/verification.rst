@@ -2737,17 +2737,22 @@ caught it, and ``PASS`` at the end.
    * - ``replay_msg``
      - 1,380
      - 4,705
-     - 3 s
+     - 2 s
    * - ``replay_pipe``
-     - 74,532
-     - 951,264
-     - 154 s
+     - 127,896
+     - 1,790,592
+     - 158 s
 
-The figures are those of one ``make model MODEL_THREADS=1`` run on a shared
-eight-core machine under a load average of about 19. The whole run, with the
-ten faults, took 446 s. Both models stay well inside the five-minute limit,
-so neither was cut down beyond the scope that the microarchitecture document
-gives. No model found an error, so no counterexample became a test.
+The figures are those of one ``make model`` run with two threads on a shared
+eight-core machine under a load average of about 14. The whole run, with the
+eleven faults, took 445 s. Both models stay well inside the five-minute
+limit, so neither was cut down beyond the scope that the microarchitecture
+document gives. Before the consumer of one load could read the other load
+and the fill could take the resolution cycle of its miss, the pipeline model
+had 74,532 states and took 154 s with one thread. No model found an error in
+the replay rule, so no counterexample became a test. A probe of the model
+(a copy with an invariant that fails on a second cancel of one uop) reached
+that event, while the model without the second source had not.
 
 The faults are: a cancel that leaves the scoreboard ready bits of the tree, a
 fill delivered before its miss, a confirm before every bit clears (message
@@ -2755,8 +2760,9 @@ model), and in the pipeline model a dispatch that ignores the cancel of its
 cycle, a response matched to a slot that a squash cleared in its cycle, a
 selected part that is not dropped on the cancel of its cycle, a uop that
 cannot issue speculatively requesting with a bit that does not resolve, a
-slot offered again while allocated, an entry freed at a speculative select
-and a dropped part that still wakes its consumers. Every one is caught.
+slot offered again while allocated, an entry freed at a speculative select,
+a dropped part that still wakes its consumers, and a cancel of one source
+that leaves the other load's source ready. Every one is caught.
 
 Thread suspension
 -----------------

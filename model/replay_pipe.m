@@ -2,7 +2,8 @@
 
 -- Thread 0 runs L0, A = f(L0), B = f(A). Thread 1 runs L1, C = f(L1).
 -- A and B are single-cycle ALU uops. C is an ALU uop or, by start state, a
--- uop that may not issue speculatively. One rule fires per clock cycle and
+-- uop that may not issue speculatively. By start state A also reads L1, which
+-- stands for one thread running L1, C, L0, A, B with the squash after C. One rule fires per clock cycle and
 -- its parameters are the environment's choices for that cycle. The select
 -- reads flops only: the masks of its cycle act behind it, where they drop a
 -- selected part.
@@ -38,6 +39,8 @@ var
     entry: entry_state_t;
     rdy: boolean;
     vec: vec_t;
+    rdy2: boolean;       -- second source, L1, of A only
+    vec2: vec_t;
     page: dep_age_t;     -- 1 RR, 2 EX, 3 WB
     pvec: vec_t;
     pgood: boolean;
@@ -61,6 +64,7 @@ var
   rsp_vec: vec_t;
   squashed: boolean;
   c_spec: boolean;
+  a_pair: boolean;
   ds_next0: 0..2;
   ds_c: boolean;
 
@@ -74,10 +78,16 @@ begin
   return d != 2 | c_spec;
 end;
 
--- Load whose result the dependent is computed from
-function load_of(d: dep_t): load_t;
+-- Loads whose results the dependent is computed from
+function depends(d: dep_t; l: load_t): boolean;
 begin
-  if d = 2 then return 1; else return 0; endif;
+  if d = 2 then return l = 1; else return l = 0 | a_pair; endif;
+end;
+
+-- A reads L1 as a second source
+function has2(d: dep_t): boolean;
+begin
+  return d = 0 & a_pair;
 end;
 
 function empty(v: vec_t): boolean;
@@ -95,6 +105,13 @@ function minus(v: vec_t; m: vec_t): vec_t;
 var r: vec_t;
 begin
   for s: slot_t do r[s] := v[s] & !m[s]; endfor;
+  return r;
+end;
+
+function either(a: vec_t; b: vec_t): vec_t;
+var r: vec_t;
+begin
+  for s: slot_t do r[s] := a[s] | b[s]; endfor;
   return r;
 end;
 
@@ -135,7 +152,8 @@ rule "cycle"
   (!refuse | exists l: load_t do ld[l].state = LD_PIPE & ld[l].age = 1 & !ld[l].refused endexists) &
   (!hit | exists l: load_t do (ld[l].state = LD_PIPE & ld[l].age = 7) |
                              (ld[l].ghost & ld[l].ghost_age = 7) endexists) &
-  (!fill | exists l: load_t do ld[l].state = LD_WAIT_FILL | ld[l].ghost_fill > 0 endexists) &
+  (!fill | exists l: load_t do ld[l].state = LD_WAIT_FILL | ld[l].ghost_fill > 0 |
+                              (ld[l].state = LD_PIPE & ld[l].age = 8 & !ld[l].hit) endexists) &
   (!ds0 | ds_next0 < 2) &
   (!ds1 | !ds_c) &
   (sq = 0 | !squashed)
@@ -149,6 +167,7 @@ var
   sel: array [dep_t] of boolean;
   drop: array [dep_t] of boolean;
   res: vec_t;
+  avec: vec_t;
   evec: array [dep_t] of vec_t;
   resp: boolean;
   resp_load: load_t;
@@ -202,12 +221,14 @@ begin
   for d: dep_t do
     sel[d] := false;
     drop[d] := false;
-    evec[d] := minus(dep[d].vec, clr);
-    if selgate & dep[d].entry = EN_WAIT & !kill[d + 2] & dep[d].rdy &
-       (may_spec(d) | empty(minus(dep[d].vec, res))) then
-      assert ld[load_of(d)].state != LD_WAIT_FILL & ld[load_of(d)].state != LD_FILLED
-        "part selected before the fill of its load wakes it";
-      if meets(dep[d].vec, can) then
+    avec := either(dep[d].vec, dep[d].vec2);
+    evec[d] := minus(avec, clr);
+    if selgate & dep[d].entry = EN_WAIT & !kill[d + 2] & dep[d].rdy & dep[d].rdy2 &
+       (may_spec(d) | empty(minus(avec, res))) then
+      assert forall l: load_t do
+               depends(d, l) -> (ld[l].state != LD_WAIT_FILL & ld[l].state != LD_FILLED)
+             endforall "part selected before the fill of its load wakes it";
+      if meets(avec, can) then
         drop[d] := true;
       else
         assert may_spec(d) | empty(evec[d]) "uop issues with a load bit it may not carry";
@@ -280,8 +301,8 @@ begin
 
   for d: dep_t do
     if dep[d].page = 2 then
-      assert avail[src_of(d)] "uop reads a register not yet written";
-      dep[d].pgood := good[src_of(d)];
+      assert avail[src_of(d)] & (!has2(d) | avail[1]) "uop reads a register not yet written";
+      dep[d].pgood := good[src_of(d)] & (!has2(d) | good[1]);
     endif;
   endfor;
 
@@ -307,6 +328,8 @@ begin
       dep[d].entry := EN_DEAD;
       dep[d].rdy := false;
       dep[d].vec := none_vec();
+      dep[d].rdy2 := !has2(d);
+      dep[d].vec2 := none_vec();
       dep[d].page := 0;
       dep[d].pvec := none_vec();
       undefine dep[d].pgood;
@@ -317,23 +340,37 @@ begin
       else
         dep[d].entry := EN_HELD;
       endif;
-      dep[d].vec := evec[d];
+      dep[d].vec := minus(dep[d].vec, clr);
+      dep[d].vec2 := minus(dep[d].vec2, clr);
     elsif dep[d].entry = EN_WAIT | dep[d].entry = EN_HELD then
+      -- A cancel makes only the sources it hits not ready
       if dep[d].rdy & meets(dep[d].vec, can) then
         dep[d].entry := EN_WAIT;
         dep[d].rdy := false;
         dep[d].vec := none_vec();
       else
         dep[d].vec := minus(dep[d].vec, clr);
-        if dep[d].entry = EN_HELD & empty(dep[d].vec) then
-          dep[d].entry := EN_FREE;
-        endif;
+      endif;
+      if dep[d].rdy2 & meets(dep[d].vec2, can) then
+        dep[d].entry := EN_WAIT;
+        dep[d].rdy2 := false;
+        dep[d].vec2 := none_vec();
+      else
+        dep[d].vec2 := minus(dep[d].vec2, clr);
+      endif;
+      if dep[d].entry = EN_HELD & empty(either(dep[d].vec, dep[d].vec2)) then
+        dep[d].entry := EN_FREE;
       endif;
       p := src_of(d);
       if wake[p] & dep[d].entry = EN_WAIT then
         assert !dep[d].rdy "wakeup of a source that is already ready";
         dep[d].rdy := true;
         dep[d].vec := wvec[p];
+      endif;
+      if has2(d) & wake[1] & dep[d].entry = EN_WAIT then
+        assert !dep[d].rdy2 "wakeup of a source that is already ready";
+        dep[d].rdy2 := true;
+        dep[d].vec2 := wvec[1];
       endif;
     endif;
   endfor;
@@ -358,6 +395,19 @@ begin
         if wake[p] then
           dep[d].rdy := true;
           dep[d].vec := wvec[p];
+        endif;
+        if has2(d) then
+          if sb[1].rdy & !meets(sb[1].vec, can) then
+            dep[d].rdy2 := true;
+            dep[d].vec2 := minus(sb[1].vec, clr);
+          else
+            dep[d].rdy2 := false;
+            dep[d].vec2 := none_vec();
+          endif;
+          if wake[1] then
+            dep[d].rdy2 := true;
+            dep[d].vec2 := wvec[1];
+          endif;
         endif;
       endif;
     endif;
@@ -461,8 +511,12 @@ begin
           ld[l].hit := hit;
           ld[l].age := 8;
         elsif ld[l].age = 8 then
+          -- The fill may take the first free result cycle after the miss
           if ld[l].hit then
             ld[l].state := LD_DONE;
+          elsif fill_ok & !filled then
+            filled := true;
+            ld[l].state := LD_FILLED;
           else
             ld[l].state := LD_WAIT_FILL;
           endif;
@@ -518,7 +572,7 @@ begin
 end;
 end;
 
-ruleset cs: boolean do
+ruleset cs: boolean; bp: boolean do
 startstate "reset"
 begin
   for l: load_t do
@@ -534,6 +588,8 @@ begin
     dep[d].entry := EN_NONE;
     dep[d].rdy := false;
     dep[d].vec := none_vec();
+    dep[d].rdy2 := !(d = 0 & bp);
+    dep[d].vec2 := none_vec();
     dep[d].page := 0;
     dep[d].pvec := none_vec();
     undefine dep[d].pgood;
@@ -557,6 +613,7 @@ begin
   rsp_vec := none_vec();
   squashed := false;
   c_spec := cs;
+  a_pair := bp;
   ds_next0 := 0;
   ds_c := false;
 end;
@@ -568,7 +625,7 @@ invariant "no stale load-dependency bit"
     !slot[s].busy ->
       (forall q: prod_t do !(sb[q].rdy & sb[q].vec[s]) endforall) &
       (forall d: dep_t do
-         !((dep[d].entry = EN_WAIT | dep[d].entry = EN_HELD) & dep[d].vec[s]) &
+         !((dep[d].entry = EN_WAIT | dep[d].entry = EN_HELD) & (dep[d].vec[s] | dep[d].vec2[s])) &
          !(dep[d].page != 0 & dep[d].pvec[s])
        endforall)
   endforall;

@@ -73,11 +73,12 @@ replay_msg#    ld[l].owes_fill & ld[l].rsp = MSG_NONE & !ld[l].fill#    ld[l].ow
 replay_msg#      if dep[d].state = DP_SPEC & empty(dep[d].vec) then#      if dep[d].state = DP_SPEC & true then#confirm before every bit clears
 replay_pipe#        if sb[p].rdy & !meets(sb[p].vec, can) then#        if sb[p].rdy then#dispatch ignores the cancel of its cycle
 replay_pipe#      new_rsp_vec[s] := slot[s].busy & slot[s].owner = resp_load & !clr[s];#      new_rsp_vec[s] := slot[s].busy & slot[s].owner = resp_load;#response matched to a slot cleared by a squash in its cycle
-replay_pipe#      if meets(dep[d].vec, can) then#      if false then#selected part not dropped on the cancel of its cycle
-replay_pipe#       (may_spec(d) | empty(minus(dep[d].vec, res))) then#       (may_spec(d) | true) then#non-speculative uop requests with a bit that does not resolve
+replay_pipe#      if meets(avec, can) then#      if false then#selected part not dropped on the cancel of its cycle
+replay_pipe#       (may_spec(d) | empty(minus(avec, res))) then#       (may_spec(d) | true) then#non-speculative uop requests with a bit that does not resolve
 replay_pipe#      slot[offer].busy := true;#      slot[offer].busy := slot[offer].busy;#slot offered again while allocated
 replay_pipe#        dep[d].entry := EN_HELD;#        dep[d].entry := EN_FREE;#entry freed at a speculative select
 replay_pipe#        drop[d] := true;#        drop[d] := true; wake[d + 2] := true; wvec[d + 2] := evec[d];#dropped part wakes its consumers
+replay_pipe#        dep[d].rdy2 := false;#        dep[d].rdy2 := true;#cancel of one source leaves the other load's source ready
 EOF
 )
 
