@@ -3,10 +3,10 @@
 -- Thread 0 runs L0, A = f(L0), B = f(A). Thread 1 runs L1, C = f(L1).
 -- A and B are single-cycle ALU uops. C is an ALU uop or, by start state, a
 -- uop that may not issue speculatively. By start state A also reads L1, which
--- stands for one thread running L1, C, L0, A, B with the squash after C. One rule fires per clock cycle and
--- its parameters are the environment's choices for that cycle. The select
--- reads flops only: the masks of its cycle act behind it, where they drop a
--- selected part.
+-- stands for one thread running L1, C, L0, A, B with the squash after C.
+-- One rule fires per clock cycle and its parameters are the environment's
+-- choices for that cycle. The select reads flops only: the masks of its
+-- cycle act behind it, where they drop a selected part.
 
 const
   NSLOT: 2;
@@ -108,6 +108,7 @@ begin
   return r;
 end;
 
+-- Bits of either vector
 function either(a: vec_t; b: vec_t): vec_t;
 var r: vec_t;
 begin
