@@ -2244,8 +2244,9 @@ hit or miss due and wakes the load's consumers one cycle later, without a
 load dependency. A scoreboard kept as rks_prf keeps it gives the ready bit
 and load-dependency vector of each source at DS. It records every wakeup at
 the end of its cycle, applies the cycle's clear and cancel masks, and clears
-the destinations written at DS. Uops are plain ALU uops, multiplies and loads
-with no older store, on registers 0 to 15 of the physical file. A register is
+the destinations written at DS. Uops are plain ALU uops and multiplies with
+at most two sources and loads with no older store and one source, on
+registers 0 to 15 of the physical file. A register is
 a destination at most once and is never read before its producer is written,
 so every wakeup of a register comes from its own producer. A load takes an
 LQ entry of its thread that no load in flight holds, as rks_disp ensures, and
