@@ -26,8 +26,11 @@ rtl/rks_iq_read.sv
 rtl/rks_prf.sv
 rtl/rks_prf_fp.sv
 rtl/rks_prf_mem.sv
+rtl/rks_prf_opnd.sv
+rtl/rks_prf_opnd_slice.sv
 rtl/rks_prf_ready.sv
 rtl/rks_prf_regfile.sv
+rtl/rks_prf_regfile_slice.sv
 rtl/rks_regs.sv
 rtl/rks_rename.sv
 rtl/rks_rename_buffer.sv

@@ -56,6 +56,7 @@ module rks_prf
   localparam int unsigned FP_WR_LD = 2;
   localparam int unsigned REQ_LOAD = 0;
   localparam int unsigned REQ_STORE = 1;
+  localparam int unsigned SLICE_W = 16;  // bits of the data word per register-file and operand slice
 
   // ---------------------------------------------------------------------------
   // Write ports
@@ -345,7 +346,8 @@ module rks_prf
   rks_prf_regfile #(
       .NUM_REGS (NUM_PREG_INT),
       .NUM_READ (NUM_IQ_INT_RD),
-      .NUM_WRITE(NUM_INT_WR)
+      .NUM_WRITE(NUM_INT_WR),
+      .SLICE_W  (SLICE_W)
   ) u_rf_int (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -372,7 +374,8 @@ module rks_prf
     rks_prf_regfile #(
         .NUM_REGS (NUM_PREG_FP),
         .NUM_READ (NUM_IQ_FP_RD),
-        .NUM_WRITE(NUM_FP_WR)
+        .NUM_WRITE(NUM_FP_WR),
+        .SLICE_W  (SLICE_W)
     ) u_rf_fp (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -389,13 +392,9 @@ module rks_prf
   // ---------------------------------------------------------------------------
   // RR to EX registers
   // ---------------------------------------------------------------------------
-  logic      [    NUM_PORTS-1:0]              ex_valid_q;
-  issue_t    [    NUM_PORTS-1:0]              ex_q;
-  opnd_sel_t [    NUM_PORTS-1:0][NUM_SRC-1:0] ex_sel_q;
-  xlen_t     [NUM_IQ_INT_RD-1:0]              rd_int_q;
-  xlen_t     [ NUM_IQ_FP_RD-1:0]              rd_fp_q;
-  xlen_t     [   NUM_INT_WR-1:0]              byp2_int_q;
-  xlen_t     [    NUM_FP_WR-1:0]              byp2_fp_q;
+  logic      [NUM_PORTS-1:0]              ex_valid_q;
+  issue_t    [NUM_PORTS-1:0]              ex_q;
+  opnd_sel_t [NUM_PORTS-1:0][NUM_SRC-1:0] ex_sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,53 +409,47 @@ module rks_prf
   always_ff @(posedge clk_i) begin
     ex_q     <= iss_i;
     ex_sel_q <= rr_sel;
-    rd_int_q <= rdata_int;
-    rd_fp_q  <= rdata_fp;
-    for (int j = 0; j < NUM_INT_WR; j++) begin
-      byp2_int_q[j] <= int_wr[j].data;
-    end
-    for (int j = 0; j < NUM_FP_WR; j++) begin
-      byp2_fp_q[j] <= fp_wr[j].data;
-    end
   end
 
   // ---------------------------------------------------------------------------
   // EX: bypass mux
   // ---------------------------------------------------------------------------
-  xlen_t     [ NUM_WAKE-1:0]              byp1_data;
-  xlen_t     [NUM_PORTS-1:0][NUM_SRC-1:0] ex_val;
-  issue_t    [NUM_PORTS-1:0]              ex_uop;
-  operands_t [NUM_PORTS-1:0]              ex_opnd;
+  // The read data and write data of RR are registered inside the operand slices
+  xlen_t     [NUM_INT_WR-1:0]              wr_int_data;
+  xlen_t     [ NUM_FP_WR-1:0]              wr_fp_data;
+  xlen_t     [  NUM_WAKE-1:0]              byp1_data;
+  xlen_t     [ NUM_PORTS-1:0][NUM_SRC-1:0] ex_val;
+  issue_t    [ NUM_PORTS-1:0]              ex_uop;
+  operands_t [ NUM_PORTS-1:0]              ex_opnd;
 
   always_comb begin
+    for (int j = 0; j < NUM_INT_WR; j++) begin
+      wr_int_data[j] = int_wr[j].data;
+    end
+    for (int j = 0; j < NUM_FP_WR; j++) begin
+      wr_fp_data[j] = fp_wr[j].data;
+    end
     for (int w = 0; w < NUM_WAKE; w++) begin
       byp1_data[w] = (w == LOAD_WB) ? ld_wb.data : exu_wb_i[w%NUM_ALU].data;
     end
+  end
 
+  rks_prf_opnd #(
+      .SLICE_W(SLICE_W)
+  ) u_opnd (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .rd_int_i(rdata_int),
+      .wr_int_i(wr_int_data),
+      .rd_fp_i (rdata_fp),
+      .wr_fp_i (wr_fp_data),
+      .wb_i    (byp1_data),
+      .sel_i   (ex_sel_q),
+      .val_o   (ex_val)
+  );
+
+  always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int s = 0; s < NUM_SRC; s++) begin
-        opnd_sel_t sel;
-        sel = ex_sel_q[p][s];
-        unique case (sel.src)
-          OPND_RF: begin
-            if (sel.rclass == RC_INT) begin
-              ex_val[p][s] = rd_int_q[int'(sel.idx)%NUM_IQ_INT_RD];
-            end else begin
-              ex_val[p][s] = rd_fp_q[int'(sel.idx)%NUM_IQ_FP_RD];
-            end
-          end
-          OPND_BYP1: ex_val[p][s] = byp1_data[int'(sel.idx)%NUM_WAKE];
-          OPND_BYP2: begin
-            if (sel.rclass == RC_INT) begin
-              ex_val[p][s] = byp2_int_q[int'(sel.idx)%NUM_INT_WR];
-            end else begin
-              ex_val[p][s] = byp2_fp_q[int'(sel.idx)%NUM_FP_WR];
-            end
-          end
-          default:   ex_val[p][s] = '0;
-        endcase
-      end
-
       ex_uop[p]       = ex_q[p];
       ex_uop[p].valid = ex_valid_q[p];
       ex_opnd[p].a    = ex_val[p][0];

@@ -8,7 +8,8 @@ module rks_prf_regfile
 #(
     parameter int unsigned NUM_REGS  = NUM_PREG_INT,
     parameter int unsigned NUM_READ  = 2,
-    parameter int unsigned NUM_WRITE = 1
+    parameter int unsigned NUM_WRITE = 1,
+    parameter int unsigned SLICE_W   = 16
 ) (
     input  logic                  clk_i,
     // Assertions sample the asynchronous reset in their disable condition
@@ -22,39 +23,54 @@ module rks_prf_regfile
     input  xlen_t [NUM_WRITE-1:0] wdata_i
 );
 
-  xlen_t [NUM_REGS-1:0] mem_q;
+  localparam int unsigned NUM_SLICES = XLEN / SLICE_W;
 
-  // Write one entry per matching port, data not reset
-  for (genvar r = 0; r < NUM_REGS; r++) begin : g_entry
-    logic  hit;
-    xlen_t data;
+  if (XLEN % SLICE_W != 0) begin : g_slice_check
+    $error("rks_prf_regfile: XLEN must be a multiple of the slice width");
+  end
 
-    always_comb begin
-      hit  = 1'b0;
-      data = '0;
-      for (int w = 0; w < NUM_WRITE; w++) begin
-        if (we_i[w] && (waddr_i[w] == preg_t'(r))) begin
-          hit  = 1'b1;
-          data = wdata_i[w];
-        end
-      end
-    end
+  typedef logic [SLICE_W-1:0] slice_t;
 
-    always_ff @(posedge clk_i) begin
-      if (hit) begin
-        mem_q[r] <= data;
+  // Decode the write enables once for every slice
+  logic [NUM_WRITE-1:0][NUM_REGS-1:0] wen;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WRITE; w++) begin
+      for (int r = 0; r < NUM_REGS; r++) begin
+        wen[w][r] = we_i[w] && (waddr_i[w] == preg_t'(r));
       end
     end
   end
 
-  // Read ports
+  // Cut the data word into slices
+  slice_t [NUM_SLICES-1:0][NUM_WRITE-1:0] slice_wdata;
+  slice_t [NUM_SLICES-1:0][ NUM_READ-1:0] slice_rdata;
+
   always_comb begin
-    for (int p = 0; p < NUM_READ; p++) begin
-      rdata_o[p] = '0;
-      if (int'(raddr_i[p]) < NUM_REGS) begin
-        rdata_o[p] = mem_q[raddr_i[p]];
+    for (int i = 0; i < NUM_SLICES; i++) begin
+      for (int w = 0; w < NUM_WRITE; w++) begin
+        slice_wdata[i][w] = wdata_i[w][i*SLICE_W+:SLICE_W];
+      end
+      for (int p = 0; p < NUM_READ; p++) begin
+        rdata_o[p][i*SLICE_W+:SLICE_W] = slice_rdata[i][p];
       end
     end
+  end
+
+  for (genvar i = 0; i < NUM_SLICES; i++) begin : g_slice
+    rks_prf_regfile_slice #(
+        .NUM_REGS (NUM_REGS),
+        .NUM_READ (NUM_READ),
+        .NUM_WRITE(NUM_WRITE),
+        .SLICE_W  (SLICE_W)
+    ) u_slice (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .raddr_i(raddr_i),
+        .rdata_o(slice_rdata[i]),
+        .wen_i  (wen),
+        .wdata_i(slice_wdata[i])
+    );
   end
 
   // Check write ports
