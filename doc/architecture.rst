@@ -1528,6 +1528,37 @@ sure to come from the bypass has no port, and the assertion
 bypass, for every uop that the squash and the load-miss cancel of that cycle
 do not kill. Nothing is refused in RR.
 
+Both register files and the operand mux are built of identical bit slices, so
+that each slice can be synthesized and laid out as a part of its own. Every
+slice holds ``SLICE_W`` bits (16 in every build) of the data word, and XLEN
+must be a multiple of it. ``rks_prf_regfile`` decodes the write enable of every
+register and write port once and gives the enables and the read addresses to
+all of its slices. ``rks_prf_opnd`` decodes each registered operand select
+once into a one-hot pick of the sources below and gives it to all of its
+slices. A slice registers its bits of the read-port and write-port values at
+the end of RR and, in EX, ORs the picked source into each operand. No pick
+gives zero. The slices move no flop across a cycle boundary, so the timing of
+this page holds unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Each instance holds
+   * - ``rks_prf_regfile_slice``
+     - XLEN / ``SLICE_W`` per register file
+     - Its bits of every register, every read port and every write port
+   * - ``rks_prf_opnd_slice``
+     - XLEN / ``SLICE_W``
+     - Its bits of the RR flops of every read port and write port, and of
+       operands ``a`` and ``b`` of every port and ``c`` of the FP ports
+
+The sources of an operand are the integer read ports, the integer write ports
+(bypass level 2), the FP read ports and FP write ports where the build has FP,
+and the four WB flops (bypass level 1). Operand ``c`` of the integer ports is
+the immediate and is not formed in the slices.
+
 The FP ports register ``rm`` resolved with ``fp_rm()`` from the thread's frm
 on ``fp_csr_i``. A load of size ``MEM_W`` into an FP register is NaN-boxed on
 its way into the load WB flop, so the bypass and the register file see the
@@ -1591,10 +1622,10 @@ Before placement only data pins are timed, because the reset net has no buffer
 tree yet.
 
 A unit is synthesized flat apart from its parts. A part is an instance of one
-of the storage and queue modules in ``RKS_PARTS``. It gets a flat run of its
-own with the parameters of that instance and is a black box in the unit's run.
-Its module is named after the source module and the instance path, so
-``u_int0`` of rks_iq becomes ``rks_iq_queue_u_int0``. The unit and its parts
+of the storage, queue and bit-slice modules in ``RKS_PARTS``. It gets a flat
+run of its own with the parameters of that instance and is a black box in the
+unit's run. Its module is named after the source module and the instance path,
+so ``u_int0`` of rks_iq becomes ``rks_iq_queue_u_int0``. The unit and its parts
 are mapped ``NUM_CORES`` at a time. OpenSTA then links their netlists under the
 unit and times them against the unit's port budgets, so the paths between a
 part and the rest of the unit are timed end to end.
@@ -1605,7 +1636,10 @@ part and the rest of the unit are timed end to end.
    * - Unit
      - Parts in the full build
    * - rks_prf
-     - ``rks_prf_regfile`` (``u_rf_int``, ``g_rf_fp.u_rf_fp``)
+     - ``rks_prf_regfile_slice`` (``g_slice[0..3].u_slice`` of ``u_rf_int``
+       and of ``g_rf_fp.u_rf_fp``), ``rks_prf_opnd_slice``
+       (``u_opnd.g_slice[0..3].u_slice``), ``rks_prf_ready`` (``u_ready_int``,
+       ``g_ready_fp.u_ready_fp``)
    * - rks_iq
      - ``rks_iq_queue`` (``u_int0``, ``u_int1``, ``u_mem``, ``g_fp.u_fp``)
    * - rks_rob
@@ -1729,14 +1763,16 @@ and routed alone up to M5, and the flow's abstract step writes its LEF
 abstract and one timing model per corner from the routed part. The unit is
 then laid out with its parts as macros, timed with those models, and its M6
 power straps reach the M5 grid of each part. A run that would still be above
-the limit is refused, and the unit fails. rks_prf is such a unit. Its
-register files are parts of 90,799 cells (integer) and 55,621 cells (FP), and
-the rest of the unit, mostly the operand select and bypass muxes, has
-101,269 cells. It can be laid out only once ``rks_prf_regfile`` is split in
-the RTL into 16-bit slices of the data word, each slice with every entry and
-every port (about 23,000 and 14,000 cells), and the RR operand select and EX
-bypass mux of ``rks_prf`` are moved into a module of their own, sliced the
-same way and listed in ``RKS_PARTS``.
+the limit is refused, and the unit fails.
+
+rks_prf is laid out hierarchically with 14 parts: the four 16-bit slices of
+each register file, the four slices of the operand mux (see `Register read and
+bypass (rks_prf)`_) and the two scoreboards (``rks_prf_ready``). In the layout
+build an integer register-file slice has about 22,300 cells, an FP slice about
+15,400, an operand slice about 4,800 and a scoreboard about 24,700, and the
+rest of the unit about 13,100. The slices of one module are identical, but
+every part is renamed after its instance, so each slice is placed, routed and
+hardened in a run of its own.
 
 A unit run takes its port delays from the linked timing of the whole layout
 build. ``syn/budget.tcl`` links the synthesized netlists of the top, the units
