@@ -773,6 +773,17 @@ Options
      - Watch older jumps in recoveries (see `Older jumps in a recovery`_),
        fail on an older jump resolving in *R* + 3, and fail unless N
        recoveries have an older jump resolving correctly in *R* + 4
+   * - ``+fill_hold_period=N``, ``+fill_hold_phase=K``
+     - 0, 0
+     - Let the data of a fill arrive only in the cycles *K* of a period of *N*
+       counted from the select cycle of the last load issued, one fill a
+       cycle and too late to be placed in it (see `Fill pending in the loan
+       cycles`_). 0 switches it off
+   * - ``+load_wait_bound=N``, ``+min_pending_waiting=N``
+     - none, 1
+     - Fill-hold class only. Fail when a load waits more than N cycles for
+       its select, and unless ``ld_fill_pending_i`` is high in N select cycles
+       with a load waiting
    * - ``+watchdog=N``, ``+max_cycles=N``
      - 20,000, 2,000,000
      - Cycles without a commit, and cycles in all, before the test fails
@@ -887,10 +898,13 @@ Tests
        cycle (``+min_starved_mispredicts=1``, cover ``c_starved_mispredict``)
    * - ``review_starved_recovery_often``
      - full
-     - ``review_starve_often``, then ``alumem_steady`` on every other thread
+     - ``review_starve_often``, then ``alumem_steady_long`` on every other
+       thread
      - ``review_starved_recovery`` with a long mispredicted path, so that the
-       thread keeps uops to rename and reaches its starvation limit, and with
-       at least 20 such mispredicts required (``+min_starved_mispredicts=20``)
+       thread keeps uops to rename and reaches its starvation limit, with
+       1,200 rounds of the loop beside peers that run 6,600 rounds and end with
+       it, and with at least 20 such mispredicts required
+       (``+min_starved_mispredicts=20``)
    * - ``review_mul_chains``
      - full, management
      - ``mul_chain`` on threads 0 to 2 and ``alu2_stream`` on thread 3;
@@ -949,6 +963,14 @@ Tests
        (``+min_four_lent=50``), which is the most the loan rules allow (see
        Limitations). The management build has no FP ports and does not run
        it
+   * - ``fill_hold_loan_phase0`` to ``2`` (full), ``0`` and ``1``
+       (management)
+     - full, management
+     - ``fill_hold_fp`` on every thread, ``fill_hold`` in the management
+       build
+     - ``ld_fill_pending_i`` high in one phase of the load port's loan period
+       while every integer read port is busy (Design review, R10-3). See
+       `Fill pending in the loan cycles`_
 
 Targets
 -------
@@ -1047,7 +1069,9 @@ to the uop by the physical register of its commit slot, and the port names its
 queue). A load is released at its select, three cycles before its issue, and
 a store at the select of its later part (both matched by ROB id). Admission
 sees a release two cycles after the select at the latest and one cycle after
-it at the earliest. Any other retired uop is taken to hold its entry until
+it at the earliest. A multiply writes five cycles after its select and a
+divide ``DIV_LATENCY`` + 2 cycles after it, so their selects are found from
+their writes with those delays. Any other retired uop is taken to hold its entry until
 two cycles after its commit slot, and a killed uop until two cycles after the
 squash cycle of its redirect. For a uop whose release the ports do not show,
 the earliest release is two cycles after its rename is traced, because it is
@@ -1068,7 +1092,9 @@ path in *R* + 2, and the mispredicting branch was shown to get a checkpoint:
 at its rename, the branches of its thread and of all threads that were
 renamed and not yet committed number fewer than six and sixteen. The test
 fails on a lost or undecided cycle, on a recovery longer than four cycles and
-when fewer than 200 recoveries are judged.
+when fewer than 200 recoveries are judged. For the first five undecided
+cycles it prints the RN0 cycle, the candidate thread and the entries that
+every thread holds in each queue, counted low and high.
 It also prints the idle cycles outside recoveries by the same classes, for
 which the specification allows no idle cycle with an admissible thread either.
 
@@ -1161,6 +1187,45 @@ jump resolved, with the count of recoveries in which another thread renamed
 in *R* + 4. The test fails on any recovery longer than four cycles, on any
 older jump resolving in *R* + 3, and when no recovery has an older jump
 resolving in *R* + 4.
+
+Fill pending in the loan cycles
+-------------------------------
+
+The ``fill_hold_loan_phase*`` tests meet the case of the design review's
+R10-3: every integer read port busy, demand on every other borrowing port, and
+``ld_fill_pending_i`` high in the cycles in which the load port holds its loan.
+The ``fill_hold`` program gives each hart one role. In the full build hart 0
+runs loads of the cold region, so every load misses and its base is ready at
+dispatch. Hart 1 runs integer stores, hart 2 moves and conversions from
+integer registers on FP1 with a divide every 15 uops, and hart 3 runs
+independent two-source ALU uops whose sources are in the register file. A
+divide that waits for the divider keeps ALU2's ports busy, and the ALU stream
+keeps those of ALU0 and ALU1 busy. FP0 has no uop, so three borrowing ports
+have demand and the load port ranks first in one decision of three. In the
+management build hart 0 runs the loads and hart 1 the stores, with a divide a
+round and eight two-source ALU uops between two stores, and the load port
+ranks first in one decision of two.
+
+With ``+fill_hold_period`` the LSU model lets the data of a fill arrive only
+in one phase of that period, counted from the select cycle of the last load
+issued (its issue cycle minus three), which was a cycle in which the load port
+held a loan. One fill arrives in such a cycle, too late to be placed in it, so
+the model holds it and raises ``ld_fill_pending_i`` there, and the fill goes
+out in the next result cycle that is free. Fill pending is therefore high only
+while the model holds a fill, as the Interface page requires. Phase 0 is the
+cycle in which the loan comes back if the load is refused, and every phase of
+the period runs as a test of its own.
+
+The test follows every load from its LQ entry. A load shown on the rename
+trace in *r* is written at DS in *r*, its base is ready, and it can be
+selected from *r* + 1, which its issue shows in *r* + 4. In each select cycle
+*s* (the issue cycle minus three) a load is waiting when it was traced by
+*s* - 1 and has not issued, and the LSU squash drops the entries it names. A
+run of select cycles with a load waiting and no load selected is the wait of
+the oldest waiting load. The test fails when a run exceeds
+``+load_wait_bound``, and unless ``ld_fill_pending_i`` was high in at least
+one select cycle with a load waiting. It prints both counts, and the longest
+run counted only over cycles with the input low since its last high cycle.
 
 Fairness
 --------

@@ -96,6 +96,7 @@ class rks_tb_flow;
   localparam bit [15:0] FLOW_ALU2 = 16'd512;
   localparam bit [15:0] FLOW_FP_QUEUE = 16'd1024;
   localparam bit [15:0] FLOW_KILLED = 16'd2048;
+  localparam bit [15:0] FLOW_DIV = 16'd4096;
 
   // Queues of the room check, and the uop queue when not one of them
   localparam int Q_INT0 = 0;
@@ -185,6 +186,8 @@ class rks_tb_flow;
   longint             nested_undecided;
   longint             nested_by_gap[8];
   int                 nested_printed;
+  int                 undecided_printed;
+  string              undecided_reason;
 
   function new(rks_tb_cfg cfg, rks_tb_log log);
     this.cfg = cfg;
@@ -242,6 +245,7 @@ class rks_tb_flow;
     flags |= (flags & FLOW_INT_QUEUE) != 0 && int_dst ? FLOW_INT_DST : 16'd0;
     flags |= u.uclass inside {UC_BRANCH, UC_JAL, UC_JALR, UC_CSR, UC_SYSTEM} ? FLOW_ALU0 : 16'd0;
     flags |= u.uclass inside {UC_MUL, UC_DIV} ? FLOW_ALU2 : 16'd0;
+    flags |= u.uclass == UC_DIV ? FLOW_DIV : 16'd0;
     flags |= u.ckpt_req ? FLOW_CKPT : 16'd0;
     flags |= injected ? FLOW_INJECTED : 16'd0;
     flags |= u.serialize ? FLOW_SERIAL : 16'd0;
@@ -350,34 +354,42 @@ class rks_tb_flow;
     now[t].committed_serial += longint'((flags & FLOW_SERIAL) != 0);
   endfunction
 
+  // Cycles from a select to its write on an ALU port, by the uop's class
+  static function int write_delay(bit [15:0] flags);
+    if ((flags & FLOW_DIV) != 0) return 2 + DIV_LATENCY;
+    if ((flags & FLOW_ALU2) != 0) return 2 + MUL_LATENCY;
+    return 3;
+  endfunction
+
   // Set the release cycles of a retired uop. A select in s is seen at the ports
-  // in s + 3 and by admission from s + 2 at the latest and s + 1 at the
-  // earliest. A release that no port shows is taken at the commit, seen in m.
+  // in s + 3 (a multiply's write in s + 5 and a divide's in s + 68) and by
+  // admission from s + 2 at the latest and s + 1 at the earliest. A release that
+  // no port shows is taken at the commit, seen in m.
   function void retire(int t, longint seq, commit_trace_t c);
     int        idx;
     int        robid;
     bit [15:0] flags;
     longint    shown;
-    longint    seen;
+    longint    selected;
     idx = int'(seq % FLOW_RING);
     flags = uop_flags[t][idx];
     shown = uop_shown[t][idx];
     robid = int'(c.robid) % ROB_SIZE;
-    seen = -1;
+    selected = -1;
     if ((flags & FLOW_INT_DST) != 0 && !c.trap && c.dst_valid && c.rclass == RC_INT &&
-        write_cycle[int'(c.preg) % MAX_PREG] >= shown + 4) begin
-      seen = write_cycle[int'(c.preg) % MAX_PREG];
+        write_cycle[int'(c.preg) % MAX_PREG] >= shown + 1 + write_delay(flags)) begin
+      selected = write_cycle[int'(c.preg) % MAX_PREG] - write_delay(flags);
       uop_queue[t][idx] = write_port[int'(c.preg) % MAX_PREG] == 2 ? Q_INT1 : Q_INT0;
     end else if ((flags & FLOW_LOAD) != 0 && !c.trap && load_cycle[t][robid] >= shown + 4) begin
-      seen = load_cycle[t][robid];
+      selected = load_cycle[t][robid] - 3;
     end else if ((flags & FLOW_STORE) != 0 && !c.trap && store_cycle[t][robid][0] >= shown + 4 &&
                  store_cycle[t][robid][1] >= shown + 4) begin
-      seen = store_cycle[t][robid][0] > store_cycle[t][robid][1] ? store_cycle[t][robid][0] :
-             store_cycle[t][robid][1];
+      selected = (store_cycle[t][robid][0] > store_cycle[t][robid][1] ? store_cycle[t][robid][0] :
+                  store_cycle[t][robid][1]) - 3;
     end
-    if (seen >= 0) begin
-      uop_left[t][idx] = seen - 1;
-      uop_left_early[t][idx] = seen - 2;
+    if (selected >= 0) begin
+      uop_left[t][idx] = selected + 2;
+      uop_left_early[t][idx] = selected + 1;
     end else begin
       uop_left[t][idx] = log.cycle + 2;
     end
@@ -694,7 +706,8 @@ class rks_tb_flow;
   endfunction
 
   // Judge an idle cycle: 2 when some candidate was admissible, 1 when one may
-  // have been, 0 when none was
+  // have been, 0 when none was. The entries behind an undecided judgment are kept
+  // for the report.
   function int judge_idle(rks_tb_flow_idle_t idle);
     int high[NUM_THREADS][Q_COUNT];
     int low[NUM_THREADS][Q_COUNT];
@@ -703,6 +716,7 @@ class rks_tb_flow;
     int where;
     held(idle, high, low);
     best = 0;
+    undecided_reason = "";
     for (int u = 0; u < cfg.threads; u++) begin
       if (!idle.candidate[u]) continue;
       where = queue_of(idle.head[u]);
@@ -714,6 +728,15 @@ class rks_tb_flow;
         room = queue_room(u, where, high, low);
       end else begin
         room = (idle.head[u] & FLOW_FP_QUEUE) != 0 ? 1 : 2;
+      end
+      if (room == 1) begin
+        undecided_reason = {undecided_reason, $sformatf(" thread %0d (head for queue %0d):", u, where)};
+        for (int q = 0; q < Q_COUNT; q++) begin
+          undecided_reason = {undecided_reason, $sformatf(" queue %0d held", q)};
+          for (int v = 0; v < cfg.threads; v++) begin
+            undecided_reason = {undecided_reason, $sformatf(" %0d-%0d", low[v][q], high[v][q])};
+          end
+        end
       end
       best = room > best ? room : best;
     end
@@ -765,7 +788,13 @@ class rks_tb_flow;
     offset = idle.offset;
     if (best > 0) windows[idle.window].offsets |= 1 << (offset < 7 ? offset : 7);
     if (best == 2) windows[idle.window].lost++;
-    if (best == 1) windows[idle.window].undecided++;
+    if (best == 1) begin
+      windows[idle.window].undecided++;
+      if (undecided_printed++ < 5) begin
+        $display("INFO: RN0 cycle %0d, RN1 cycle R + %0d of a recovery of thread %0d: queue room undecided for%s (entries held per thread, low-high)",
+                 idle.p, offset, windows[idle.window].thread, undecided_reason);
+      end
+    end
     if (best == 0) loss_not_admissible++;
     windows[idle.window].open_idle--;
     if (windows[idle.window].closed && windows[idle.window].open_idle == 0) finish(idle.window);
@@ -782,6 +811,7 @@ class rks_tb_flow;
       end
       if (stale) begin
         loss_unresolved++;
+        undecided_reason = " uops that left the ring unresolved";
         count_idle(idle_queue[0], 1);
       end else if (resolved(idle_queue[0])) begin
         count_idle(idle_queue[0], judge_idle(idle_queue[0]));
@@ -910,6 +940,7 @@ class rks_tb_flow;
     judge_resolved();
     while (idle_queue.size() > 0) begin
       loss_unresolved++;
+      undecided_reason = " uops unresolved at the end of the run";
       count_idle(idle_queue[0], 1);
       void'(idle_queue.pop_front());
     end

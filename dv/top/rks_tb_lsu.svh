@@ -49,6 +49,7 @@ typedef struct packed {
   bit        usign;
   int        sq_idx;
   bit        sq_any;
+  bit        arrived;
 } rks_tb_fill_t;
 
 class rks_tb_lsu;
@@ -93,6 +94,8 @@ class rks_tb_lsu;
   longint           gap_deadline;
   longint           gap_violations;
   bit [2:0]         pending_history;
+  bit               pending_at[RSP_PIPE];
+  longint           last_select;
   int               viol_valid_out;
   int               viol_tid_out;
   int               viol_lq_out;
@@ -107,6 +110,8 @@ class rks_tb_lsu;
   longint           pending_rises_busy;
   longint           gap_lengths[4];
   longint           pending_idle_after[4];
+  longint           hold_cycles;
+  longint           hold_arrivals;
 
   function new(virtual rks_tb_lsu_if vif, rks_tb_cfg cfg, rks_tb_rng rng, rks_tb_log log);
     this.vif = vif;
@@ -154,6 +159,8 @@ class rks_tb_lsu;
     ld_out = '0;
     st_out = '0;
     fill_pending_out = 1'b0;
+    for (int p = 0; p < RSP_PIPE; p++) pending_at[p] = 1'b0;
+    last_select = 0;
     gap_open = 1'b0;
     pending_history = '0;
     viol_valid_out = 0;
@@ -272,6 +279,7 @@ class rks_tb_lsu;
       gap_open = 1'b0;
     end
     if (!valid) return;
+    last_select = log.cycle - 3;
 
     t = int'(req.tid);
     if (t >= cfg.threads || !fe.used[t]) begin
@@ -351,6 +359,7 @@ class rks_tb_lsu;
         fills[i].usign = req.usign;
         fills[i].sq_idx = int'(req.sq_idx);
         fills[i].sq_any = req.sq_any;
+        fills[i].arrived = 1'b0;
         lq[t][req.lq_idx].waiting_sq = forwarded ? -1 : wait_entry;
         return;
       end
@@ -569,11 +578,25 @@ class rks_tb_lsu;
     return n;
   endfunction
 
-  // Choose the results of the next cycle: a hit or miss due, else a ready fill
+  // Hold cycles of the fill-hold knob: one phase of a period counted from the select
+  // cycle of the last load issued, which is a cycle in which the load port held a loan
+  function bit hold_cycle(longint now);
+    longint since;
+    if (cfg.fill_hold_period <= 0) return 1'b0;
+    since = now - last_select;
+    return int'(since % longint'(cfg.fill_hold_period)) == cfg.fill_hold_phase;
+  endfunction
+
+  // Choose the results of the next cycle: a hit or miss due, else a ready fill. With the
+  // fill-hold knob, the data of a fill arrive only in a hold cycle, one fill a cycle and
+  // too late to be placed in it, so the fill is pending in that cycle and goes out in the
+  // next free result cycle.
   function void choose_results();
     longint         now;
     bit             slot_free;
     bit             waiting_fill;
+    bit             hold;
+    bit             arrival;
     bit [63:0]      value;
     int             wait_entry;
 
@@ -583,12 +606,26 @@ class rks_tb_lsu;
     if (ld_out.valid && !lq[ld_out.tid][ld_out.lq_idx].live) ld_out.valid = 1'b0;
     slot_free = !ld_issue_history[(now + RSP_PIPE - 4) % RSP_PIPE];
     waiting_fill = 1'b0;
+    hold = hold_cycle(now);
+    arrival = 1'b0;
+    hold_cycles += longint'(hold);
     for (int i = 0; i < MAX_FILLS; i++) begin
       if (!fills[i].valid || fills[i].ready_cycle > now) continue;
 
       // A fill waiting for store data becomes ready once the data part issued
       if (!load_value(fills[i].tid, fills[i].addr, fills[i].size, fills[i].usign, fills[i].sq_any,
                       fills[i].sq_idx, value, wait_entry)) begin
+        continue;
+      end
+
+      // Let one fill arrive in a hold cycle and none in another
+      if (cfg.fill_hold_period > 0 && !fills[i].arrived) begin
+        if (hold && !arrival) begin
+          fills[i].arrived = 1'b1;
+          arrival = 1'b1;
+          hold_arrivals++;
+          waiting_fill = 1'b1;
+        end
         continue;
       end
       if (slot_free && !ld_out.valid) begin
@@ -606,6 +643,7 @@ class rks_tb_lsu;
       end
     end
     fill_pending_out = waiting_fill;
+    pending_at[now % RSP_PIPE] = waiting_fill;
 
     // Store responses
     st_out = st_pipe[now % RSP_PIPE];

@@ -24,7 +24,7 @@ class rks_tb_test;
                                   "aside_no_register", "fp_chain_extra",
                                   "fp_chain_extra_three", "min_pairs", "min_starved_mispredicts",
                                   "min_reserve_full", "wait_thread", "wait_bound",
-                                  "min_four_lent"};
+                                  "min_four_lent", "load_wait_bound", "min_pending_waiting"};
 
   function new(rks_tb_env env);
     this.env = env;
@@ -749,6 +749,170 @@ class rks_tb_test_wait extends rks_tb_test_policy;
   endfunction
 endclass
 
+// Loads passed over at the load port while the LSU model holds fills in one phase of
+// the loan period. The LSU squash and the issue port name every LQ entry, so each load
+// is followed from its rename to its issue. A load traced in r is written at DS in r,
+// its base is ready then, and it can be selected from r + 1, which its issue shows in
+// r + 4.
+class rks_tb_test_fill_hold extends rks_tb_test;
+  localparam int HISTORY = 16;
+
+  int     load_wait_bound;
+  int     min_pending_waiting;
+  longint traced_cycle[NUM_THREADS][LQ_PER_THREAD];
+  bit     waiting[NUM_THREADS][LQ_PER_THREAD];
+  int     lq_tail[NUM_THREADS];
+  longint run;
+  longint run_low;
+  longint longest;
+  longint longest_at;
+  longint longest_low;
+  longint pending_waiting;
+  longint waiting_cycles;
+  longint over_bound;
+  longint loads_issued;
+  longint earliest;
+
+  function new(rks_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function string kind();
+    return "fill_hold";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return knob inside {"load_wait_bound", "min_pending_waiting"};
+  endfunction
+
+  virtual function void configure();
+    load_wait_bound = plusarg_int("load_wait_bound", -1);
+    min_pending_waiting = plusarg_int("min_pending_waiting", 1);
+    if (load_wait_bound < 0 || env.cfg.fill_hold_period <= 0) begin
+      $display("ERROR: the fill_hold test needs +load_wait_bound and +fill_hold_period");
+      failed = 1'b1;
+    end
+    earliest = -1;
+  endfunction
+
+  // A load was waiting in select cycle s when it was traced by s - 1 and not yet issued
+  function bit load_waiting(longint s);
+    for (int t = 0; t < env.cfg.threads; t++) begin
+      for (int i = 0; i < LQ_PER_THREAD; i++) begin
+        if (waiting[t][i] && traced_cycle[t][i] <= s - 1) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Read the ports of the cycle c that the models are about to sample
+  virtual function void at_cycle();
+    rn1_sum_t    rename;
+    lsu_squash_t squash;
+    logic        ld_valid;
+    load_req_t   ld_req;
+    longint      c;
+    longint      s;
+    bit          pending;
+    int          t;
+    int          idx;
+
+    if (env.reset_cycles > 0) begin
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        lq_tail[u] = 0;
+        for (int i = 0; i < LQ_PER_THREAD; i++) waiting[u][i] = 1'b0;
+      end
+      return;
+    end
+    c = env.log.cycle;
+    s = c - 3;
+
+    // Judge the select cycle that this cycle's load issue shows
+    ld_valid = env.lsu_vif.cb.ld_valid;
+    ld_req = env.lsu_vif.cb.ld_req;
+    pending = env.lsu.pending_at[int'(s % RSP_PIPE)];
+    if (s > 0 && load_waiting(s)) begin
+      waiting_cycles++;
+      pending_waiting += longint'(pending);
+      if (ld_valid) begin
+        run = 0;
+        run_low = 0;
+      end else begin
+        run++;
+        run_low = pending ? 0 : run_low + 1;
+      end
+    end else begin
+      run = 0;
+      run_low = 0;
+    end
+    if (run > longest) begin
+      longest = run;
+      longest_at = s;
+    end
+    if (run_low > longest_low) longest_low = run_low;
+    if (run == longint'(load_wait_bound) + 1) begin
+      over_bound++;
+      if (over_bound <= 5) begin
+        $display("INFO: cycle %0d: a load traced by cycle %0d waits for its select for more than %0d cycles",
+                 s, s - 1, load_wait_bound);
+      end
+    end
+
+    // Follow each load from its LQ entry
+    if (ld_valid) begin
+      t = int'(ld_req.tid);
+      idx = int'(ld_req.lq_idx);
+      if (waiting[t][idx] && !ld_req.amo) begin
+        if (earliest < 0 || s - traced_cycle[t][idx] < earliest) earliest = s - traced_cycle[t][idx];
+        loads_issued++;
+      end
+      waiting[t][idx] = 1'b0;
+    end
+    squash = env.lsu_vif.cb.lsu_squash;
+    if (squash.valid && !squash.lq_none) begin
+      t = int'(squash.tid);
+      idx = int'(squash.lq_tail);
+      while (idx != lq_tail[t]) begin
+        waiting[t][idx] = 1'b0;
+        idx = (idx + 1) % LQ_PER_THREAD;
+      end
+      lq_tail[t] = int'(squash.lq_tail);
+    end
+    rename = env.trace_vif.cb.rename_trace;
+    if (rename.valid) begin
+      t = int'(rename.tid);
+      for (int k = 0; k < int'(rename.loads); k++) begin
+        traced_cycle[t][lq_tail[t]] = c;
+        waiting[t][lq_tail[t]] = 1'b1;
+        lq_tail[t] = (lq_tail[t] + 1) % LQ_PER_THREAD;
+      end
+    end
+  endfunction
+
+  virtual function void judge();
+    $display("INFO: measure: fill hold: period %0d, phase %0d after the last load select, %0d hold cycles, %0d fills arrived in them",
+             env.cfg.fill_hold_period, env.cfg.fill_hold_phase, env.lsu.hold_cycles,
+             env.lsu.hold_arrivals);
+    $display("INFO: measure: %0d loads followed, earliest select %0d cycles after the rename trace, %0d select cycles with a load waiting",
+             loads_issued, earliest, waiting_cycles);
+    $display("INFO: measure: longest run of select cycles with a load waiting and none selected: %0d (ending at cycle %0d), %0d counting only cycles with ld_fill_pending_i low since the last high one",
+             longest, longest_at + longest, longest_low);
+    $display("INFO: target: %0d select cycles with ld_fill_pending_i high while a load waited, required at least %0d",
+             pending_waiting, min_pending_waiting);
+    $display("INFO: target: longest load wait %0d cycles, bound %0d; %0d waits over the bound",
+             longest, load_wait_bound, over_bound);
+    if (pending_waiting < min_pending_waiting) begin
+      $display("ERROR: too few cycles with fill pending while a load waited, so the test did not reach its state");
+      failed = 1'b1;
+    end
+    if (longest > load_wait_bound) begin
+      $display("ERROR: a load waited %0d cycles for its select, more than the bound of %0d",
+               longest, load_wait_bound);
+      failed = 1'b1;
+    end
+  endfunction
+endclass
+
 // Test class by name
 function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
   rks_tb_test_throughput throughput;
@@ -757,6 +921,7 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
   rks_tb_test_recovery   recovery;
   rks_tb_test_policy     policy;
   rks_tb_test_wait       wait_test;
+  rks_tb_test_fill_hold  fill_hold;
 `ifdef RKS_FP
   rks_tb_test_fp_chain   fp_chain;
   rks_tb_test_loans      loans;
@@ -786,6 +951,10 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
     "wait": begin
       wait_test = new(env);
       return wait_test;
+    end
+    "fill_hold": begin
+      fill_hold = new(env);
+      return fill_hold;
     end
 `ifdef RKS_FP
     "fp_chain": begin

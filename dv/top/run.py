@@ -143,9 +143,10 @@ TESTS = [
       "+min_recoveries=200", "+min_starved_mispredicts=1",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
     # The same with a mispredicted path that keeps the thread's rename buffer filled while
-    # the divide runs, so that the state is reached at least 20 times
+    # the divide runs, and twice the rounds beside peers that last as long, so that the
+    # state is reached at least 20 times
     ("review_starved_recovery_often", ["full"],
-     ["review_starve_often", "alumem_steady", "alumem_steady", "alumem_steady"],
+     ["review_starve_often", "alumem_steady_long", "alumem_steady_long", "alumem_steady_long"],
      ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+loss_check=1",
       "+min_recoveries=200", "+min_starved_mispredicts=20",
       "+turnaround=0", "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2"]),
@@ -191,7 +192,7 @@ PROGRAMS += ["cov_fault.S", "cov_ckpt_fault.S"]
 # admissible once its own CSR read has drained its ROB partition (at most 32 cycles), and it
 # is then picked within 4 x STARVE_LIMIT cycles. A stall until a miss returns exceeds both.
 PROGRAMS += ["review_alu.S", "review_chase.c", "review_starve.S", "review_starve_often.S",
-             "two_pending.S"]
+             "alumem_steady_long.S", "two_pending.S"]
 REVIEW_GAP_LIMITS = {
     "review_queue_reserve": ([0, 2], 32 + 4 * 16),
 }
@@ -238,6 +239,28 @@ TESTS += [
      ["+class=recovery", "+mispredict=1000", "+mispredict_threads=1", "+turnaround=0",
       "+slot_empty=0", "+miss=0", "+release_block=0", "+drain_delay=2", "+target_recovery=4",
       "+min_older_jumps=1"]),
+]
+
+# Fill pending in the load port's loan cycles (Design review, R10-3). Every integer read port
+# is kept busy by two-source ALU uops, and stores with integer data and, in the full build,
+# conversions from integer registers wait on the store and FP1 ports, so the load port holds
+# a loan only when it ranks first. Every load of thread 0 misses, and the LSU model lets a
+# fill arrive only in one phase of a period counted from the select cycle of the last load
+# issued, too late to be placed in that cycle, so ld_fill_pending_i is high then. Every
+# phase runs. A test fails when a load waits more than the load bound for its select, and
+# unless fill pending is high in at least one select cycle with a load waiting.
+FILL_HOLD_PERIOD = {"full": 3, "mgmt": 2}
+LOAD_WAIT_BOUND = {"full": 8, "mgmt": 4}
+FILL_HOLD_RUN = ["+class=fill_hold", "+miss=0", "+miss_latency=40", "+mispredict=0",
+                 "+slot_empty=0", "+release_block=0", "+drain_delay=2"]
+PROGRAMS += ["fill_hold.S"]
+FP_PROGRAMS += ["fill_hold_fp.S"]
+FP_NAMES.add("fill_hold_fp")
+TESTS += [
+    (f"fill_hold_loan_phase{phase}", [build], ["fill_hold_fp" if build == "full" else "fill_hold"] * 4,
+     FILL_HOLD_RUN + [f"+fill_hold_period={FILL_HOLD_PERIOD[build]}", f"+fill_hold_phase={phase}",
+                      f"+load_wait_bound={LOAD_WAIT_BOUND[build]}"])
+    for build in ("full", "mgmt") for phase in range(FILL_HOLD_PERIOD[build])
 ]
 
 # Integer read ports lent to the load, store and FP1 ports at once: AMOs of thread 0 at its
@@ -323,9 +346,19 @@ KNOWN_FAILING = {
     "susp_gain_mixed_full": "this mix is not register-bound, and suspension gains little in it",
     "susp_bound_one_full": "beside one chase the three other threads already keep the three"
                            " ALUs busy, so suspending the chase gains nothing",
-    "review_starved_recovery_often_full": "the state is reached 14 times against 20, and two"
-                                          " rename cycles of its recoveries are undecided",
+    "review_starved_recovery_often_full": "two rename cycles of its recoveries (R + 1 and"
+                                          " R + 2) stay undecided, because the ports do not"
+                                          " show whether the other threads' queue reserves"
+                                          " were raised",
 }
+# Fill pending in the load port's loan cycles holds a ready load past its bound until the
+# loan rule of Design review R10-3 changes
+KNOWN_FAILING.update({
+    f"fill_hold_loan_phase{phase}_{build}": "a load waits past its bound when the LSU raises"
+                                            " ld_fill_pending_i in the load port's loan cycles"
+                                            " (Design review, R10-3)"
+    for build in FILL_HOLD_PERIOD for phase in range(FILL_HOLD_PERIOD[build])
+})
 
 
 PRINT_LOCK = threading.Lock()
@@ -394,6 +427,7 @@ RUN_TIMEOUT = int(os.environ.get("RUN_TIMEOUT", "3600"))
 # taken from its measurement interval, or from this list of the longest other runs, in
 # thousands of cycles. Any other run is taken to be short.
 RUN_KILOCYCLES = {
+    "review_starved_recovery_often": 110,
     "fill_starve": 150,
     "susp_corner": 150,
     "recovery_rename_loss_wrong_path": 150,

@@ -1,11 +1,15 @@
 # Independent integer work that the ports can take at four uops a cycle
 
+#ifndef STEADY_ROUNDS
+#define STEADY_ROUNDS 3000
+#endif
+
   .text
   .globl main
 main:
   la s2, src
   la s3, dst
-  li t0, 3000
+  li t0, STEADY_ROUNDS
   .align 3
 
   # Twelve ALU uops, four hitting loads and two stores an iteration: at four uops

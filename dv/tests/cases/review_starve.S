@@ -1,9 +1,13 @@
 # Branches behind a divide, for recovery tests of a thread that ICOUNT passes over
 
+#ifndef ROUNDS
+#define ROUNDS 600
+#endif
+
   .text
   .globl main
 main:
-  li t0, 600
+  li t0, ROUNDS
   li s7, 1
   addi s6, a0, 1
 
@@ -24,7 +28,7 @@ main:
   bnez t0, 1b
 
   # The quotient never changes, so the sums are known
-  li t0, 600
+  li t0, ROUNDS
   mul t0, t0, s6
   sub a0, a1, t0
   ret
