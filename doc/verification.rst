@@ -1222,10 +1222,18 @@ selected from *r* + 1, which its issue shows in *r* + 4. In each select cycle
 *s* (the issue cycle minus three) a load is waiting when it was traced by
 *s* - 1 and has not issued, and the LSU squash drops the entries it names. A
 run of select cycles with a load waiting and no load selected is the wait of
-the oldest waiting load. The test fails when a run exceeds
-``+load_wait_bound``, and unless ``ld_fill_pending_i`` was high in at least
-one select cycle with a load waiting. It prints both counts, and the longest
-run counted only over cycles with the input low since its last high cycle.
+the oldest waiting load. The load bound of the microarchitecture document
+(Shared ports and wait bounds) leaves out the cycles in which the load fits
+its loan and ``ld_fill_pending_i`` refuses it. The ports do not show the
+loan, so the wait counts only the cycles with the input low and pauses in the
+others, which can only miss a wait. The bound also leaves out decisions that
+left the first port short, at most two in a row, which the ports do not show
+either, so the test allows ``RR_REFUSE_MAX`` + 1 + 2 cycles (7 in the full
+build, 5 in the management build). The test fails on a longer wait, and unless
+``ld_fill_pending_i`` was high in at least one select cycle with a load
+waiting. It prints both counts, the longest run over all cycles, and the
+longest run over the cycles with the input low since its last high cycle,
+which is how the bound was counted before the fix of R10-3.
 
 Fairness
 --------

@@ -753,7 +753,8 @@ endclass
 // the loan period. The LSU squash and the issue port name every LQ entry, so each load
 // is followed from its rename to its issue. A load traced in r is written at DS in r,
 // its base is ready then, and it can be selected from r + 1, which its issue shows in
-// r + 4.
+// r + 4. The wait counts the cycles with fill pending low and pauses in the others,
+// because the ports do not show whether the load fitted its loan there.
 class rks_tb_test_fill_hold extends rks_tb_test;
   localparam int HISTORY = 16;
 
@@ -764,9 +765,12 @@ class rks_tb_test_fill_hold extends rks_tb_test;
   int     lq_tail[NUM_THREADS];
   longint run;
   longint run_low;
+  longint counted;
   longint longest;
   longint longest_at;
   longint longest_low;
+  longint longest_counted;
+  longint longest_counted_at;
   longint pending_waiting;
   longint waiting_cycles;
   longint over_bound;
@@ -837,24 +841,31 @@ class rks_tb_test_fill_hold extends rks_tb_test;
       if (ld_valid) begin
         run = 0;
         run_low = 0;
+        counted = 0;
       end else begin
         run++;
         run_low = pending ? 0 : run_low + 1;
+        counted += longint'(!pending);
       end
     end else begin
       run = 0;
       run_low = 0;
+      counted = 0;
     end
     if (run > longest) begin
       longest = run;
       longest_at = s;
     end
     if (run_low > longest_low) longest_low = run_low;
-    if (run == longint'(load_wait_bound) + 1) begin
+    if (counted > longest_counted) begin
+      longest_counted = counted;
+      longest_counted_at = s;
+    end
+    if (counted == longint'(load_wait_bound) + 1 && !pending) begin
       over_bound++;
       if (over_bound <= 5) begin
-        $display("INFO: cycle %0d: a load traced by cycle %0d waits for its select for more than %0d cycles",
-                 s, s - 1, load_wait_bound);
+        $display("INFO: cycle %0d: a load has waited for its select in more than %0d cycles with ld_fill_pending_i low",
+                 s, load_wait_bound);
       end
     end
 
@@ -895,19 +906,19 @@ class rks_tb_test_fill_hold extends rks_tb_test;
              env.lsu.hold_arrivals);
     $display("INFO: measure: %0d loads followed, earliest select %0d cycles after the rename trace, %0d select cycles with a load waiting",
              loads_issued, earliest, waiting_cycles);
-    $display("INFO: measure: longest run of select cycles with a load waiting and none selected: %0d (ending at cycle %0d), %0d counting only cycles with ld_fill_pending_i low since the last high one",
-             longest, longest_at + longest, longest_low);
+    $display("INFO: measure: longest run of select cycles with a load waiting and none selected: %0d in all (ending at cycle %0d), %0d with ld_fill_pending_i low since its last high cycle",
+             longest, longest_at, longest_low);
     $display("INFO: target: %0d select cycles with ld_fill_pending_i high while a load waited, required at least %0d",
              pending_waiting, min_pending_waiting);
-    $display("INFO: target: longest load wait %0d cycles, bound %0d; %0d waits over the bound",
-             longest, load_wait_bound, over_bound);
+    $display("INFO: target: longest load wait %0d cycles with ld_fill_pending_i low (ending at cycle %0d), bound %0d; %0d waits over the bound",
+             longest_counted, longest_counted_at, load_wait_bound, over_bound);
     if (pending_waiting < min_pending_waiting) begin
       $display("ERROR: too few cycles with fill pending while a load waited, so the test did not reach its state");
       failed = 1'b1;
     end
-    if (longest > load_wait_bound) begin
-      $display("ERROR: a load waited %0d cycles for its select, more than the bound of %0d",
-               longest, load_wait_bound);
+    if (longest_counted > load_wait_bound) begin
+      $display("ERROR: a load waited in %0d cycles with ld_fill_pending_i low for its select, more than the bound of %0d",
+               longest_counted, load_wait_bound);
       failed = 1'b1;
     end
   endfunction

@@ -244,13 +244,17 @@ TESTS += [
 # Fill pending in the load port's loan cycles (Design review, R10-3). Every integer read port
 # is kept busy by two-source ALU uops, and stores with integer data and, in the full build,
 # conversions from integer registers wait on the store and FP1 ports, so the load port holds
-# a loan only when it ranks first. Every load of thread 0 misses, and the LSU model lets a
-# fill arrive only in one phase of a period counted from the select cycle of the last load
-# issued, too late to be placed in that cycle, so ld_fill_pending_i is high then. Every
-# phase runs. A test fails when a load waits more than the load bound for its select, and
-# unless fill pending is high in at least one select cycle with a load waiting.
+# a loan only when it ranks first. FP0 has no uop, so the full build's period is three.
+# Every load of thread 0 misses, and the LSU model lets a fill arrive only in one phase of a
+# period counted from the select cycle of the last load issued, too late to be placed in
+# that cycle, so ld_fill_pending_i is high then. Every phase runs. A test fails when a load
+# waits past the load bound of the microarchitecture document (Shared ports and wait
+# bounds), RR_REFUSE_MAX + 1, counted over the cycles with fill pending low, and unless fill
+# pending is high in at least one select cycle with a load waiting. The bound also leaves
+# out decisions that left the first port short, at most two in a row, which the ports do
+# not show, so two cycles are added.
 FILL_HOLD_PERIOD = {"full": 3, "mgmt": 2}
-LOAD_WAIT_BOUND = {"full": 8, "mgmt": 4}
+LOAD_WAIT_BOUND = {"full": 4 + 1 + 2, "mgmt": 2 + 1 + 2}
 FILL_HOLD_RUN = ["+class=fill_hold", "+miss=0", "+miss_latency=40", "+mispredict=0",
                  "+slot_empty=0", "+release_block=0", "+drain_delay=2"]
 PROGRAMS += ["fill_hold.S"]
