@@ -1235,6 +1235,14 @@ waiting. It prints both counts, the longest run over all cycles, and the
 longest run over the cycles with the input low since its last high cycle,
 which is how the bound was counted before the fix of R10-3.
 
+On the RTL before that fix, the full-build runs wait 12 to 16 cycles with the
+input low (18 to 24 in all) and fail. The management runs do not reach the
+state: their longest wait is 2 cycles with the input low before and after the
+fix, because the store hart alone cannot keep the ALU read ports busy while
+its stores wait for loans, so the load port also gets free ports when it does
+not rank first. In the management build the test therefore checks the bound
+without showing the fault.
+
 Fairness
 --------
 

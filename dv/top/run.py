@@ -356,12 +356,12 @@ KNOWN_FAILING = {
                                           " were raised",
 }
 # Fill pending in the load port's loan cycles holds a ready load past its bound until the
-# loan rule of Design review R10-3 changes
+# loan rule of Design review R10-3 changes. The management runs do not reach that state.
 KNOWN_FAILING.update({
-    f"fill_hold_loan_phase{phase}_{build}": "a load waits past its bound when the LSU raises"
-                                            " ld_fill_pending_i in the load port's loan cycles"
-                                            " (Design review, R10-3)"
-    for build in FILL_HOLD_PERIOD for phase in range(FILL_HOLD_PERIOD[build])
+    f"fill_hold_loan_phase{phase}_full": "a load waits past its bound when the LSU raises"
+                                         " ld_fill_pending_i in the load port's loan cycles"
+                                         " (Design review, R10-3)"
+    for phase in range(FILL_HOLD_PERIOD["full"])
 })
 
 
