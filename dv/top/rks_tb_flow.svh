@@ -187,6 +187,7 @@ class rks_tb_flow;
   longint             nested_by_gap[8];
   int                 nested_printed;
   int                 undecided_printed;
+  int                 lost_printed;
   string              undecided_reason;
 
   function new(rks_tb_cfg cfg, rks_tb_log log);
@@ -777,6 +778,13 @@ class rks_tb_flow;
     windows.delete(id);
   endfunction
 
+  // Print rks_disp's admission of an RN0 cycle, which the verdict does not read
+  function void show_probe(longint p);
+    string text;
+    text = admit_probe(p);
+    if (text != "") $display("INFO: admission probe: RN0 cycle %0d: %s", p, text);
+  endfunction
+
   // Count the judgment of an idle cycle in its window, or among the idle cycles
   // outside recoveries
   function void count_idle(rks_tb_flow_idle_t idle, int best);
@@ -793,7 +801,13 @@ class rks_tb_flow;
       if (undecided_printed++ < 5) begin
         $display("INFO: RN0 cycle %0d, RN1 cycle R + %0d of a recovery of thread %0d: queue room undecided for%s (entries held per thread, low-high)",
                  idle.p, offset, windows[idle.window].thread, undecided_reason);
+        show_probe(idle.p);
       end
+    end
+    if (best == 2 && lost_printed++ < 5) begin
+      $display("INFO: RN0 cycle %0d, RN1 cycle R + %0d of a recovery of thread %0d: rename cycle lost",
+               idle.p, offset, windows[idle.window].thread);
+      show_probe(idle.p);
     end
     if (best == 0) loss_not_admissible++;
     windows[idle.window].open_idle--;

@@ -74,6 +74,19 @@ package rks_tb_pkg;
   int unsigned unit_reserve_full_cycles;
   int unsigned unit_squash_rn1_regs;
 
+  // Admission state of rks_disp by RN0 cycle, written by the probe in tb_top
+  // for the idle cycles of the rename trace and read by the rename-loss check
+  localparam int ADMIT_PROBE_RING = 16384;
+  string  admit_probe_text[ADMIT_PROBE_RING];
+  longint admit_probe_cycle[ADMIT_PROBE_RING];
+
+  function automatic string admit_probe(longint cycle);
+    int at;
+    if (cycle < 0) return "";
+    at = int'(cycle % ADMIT_PROBE_RING);
+    return admit_probe_cycle[at] == cycle ? admit_probe_text[at] : "";
+  endfunction
+
   typedef class rks_tb_fe;
   typedef class rks_tb_lsu;
   typedef class rks_tb_fp;

@@ -39,7 +39,7 @@ FP_ISA = "rv64imafdc"
 FP_NAMES = {os.path.splitext(p)[0] for p in FP_PROGRAMS}
 RANDOM_SEEDS = [1, 2, 3]
 MODEL_SOURCES = ["rks_tb_dpi.c", "rks_iss.c", "rks_decode.c", "rks_elf.c", "rks_fpu.c"]
-TB_SOURCES = ["rks_tb_if.sv", "rks_tb_pkg.sv", "tb_top.sv"]
+TB_SOURCES = ["rks_tb_if.sv", "rks_tb_pkg.sv", "rks_tb_probe.sv", "tb_top.sv"]
 
 # Select-to-select distance of dependent FP uops beyond the producer's pipe latency, as the
 # microarchitecture document states it (Pipeline, Cycle numbering): a chain alone on one
@@ -353,7 +353,8 @@ KNOWN_FAILING = {
     "review_starved_recovery_often_full": "two rename cycles of its recoveries (R + 1 and"
                                           " R + 2) stay undecided, because the ports do not"
                                           " show whether the other threads' queue reserves"
-                                          " were raised",
+                                          " were raised (the admission probe shows no other"
+                                          " thread admissible in either)",
 }
 # Fill pending in the load port's loan cycles holds a ready load past its bound until the
 # loan rule of Design review R10-3 changes. The management runs do not reach that state.

@@ -143,6 +143,12 @@ module tb_top;
     unit_reserve_full_cycles = u_dut.u_disp.u_queue.reserve_full_cycles_q;
     unit_squash_rn1_regs = u_dut.u_disp.squash_rn1_regs_q;
   end
+
+  // Keep rks_disp's admission state of idle rename cycles for the rename-loss check
+  rks_tb_probe u_probe (
+    .clk_i (clk),
+    .rst_ni(sys_if.rst_n)
+  );
 `endif
 
   // Call the FP arithmetic once over DPI: 1.0 + 2.0 in double
