@@ -58,6 +58,10 @@ module rks_iq
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [      NUM_IQ-1:0]                                    short_wait;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Only the memory queue holds loads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [      NUM_IQ-1:0]                                    load_found;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read-port loans, and the demand for the next cycle's, by issue port. The
   // ALU ports have no demand and the borrowing ports no busy ports.
@@ -65,6 +69,7 @@ module rks_iq
   logic     [   NUM_PORTS-1:0][             1:0]                  loan_int;
   logic     [   NUM_PORTS-1:0][             1:0]                  loan_fp;
   logic                                                           loan_short;
+  logic                                                           loan_kept;
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [   NUM_PORTS-1:0][             1:0]                  dem_int;
   logic     [   NUM_PORTS-1:0][             1:0]                  dem_fp;
@@ -183,6 +188,7 @@ module rks_iq
       .loan_int_i    (loan_int[PORT_ALU1:PORT_ALU0]),
       .loan_fp_i     (loan_fp[PORT_ALU1:PORT_ALU0]),
       .loan_short_i  (loan_short),
+      .loan_kept_i   (loan_kept),
       .sel_valid_o   (sel_valid[PORT_ALU1:PORT_ALU0]),
       .sel_uop_o     (sel_uop[PORT_ALU1:PORT_ALU0]),
       .sel_kill_o    (sel_kill[PORT_ALU1:PORT_ALU0]),
@@ -194,6 +200,7 @@ module rks_iq
       .alu_wait_o    (alu_wait[PORT_ALU1:PORT_ALU0]),
       .short_wait_o  (short_wait[IQ_INT0]),
       .idle_o        (idle[PORT_ALU1:PORT_ALU0]),
+      .load_found_o  (load_found[IQ_INT0]),
       .freed_o       (freed[IQ_INT0]),
       .sel_leave_o   (sel_leave[IQ_INT0]),
       .shadow_vec_o  (shadow_vec[IQ_INT0]),
@@ -226,6 +233,7 @@ module rks_iq
       .loan_int_i    (loan_int[PORT_ALU2]),
       .loan_fp_i     (loan_fp[PORT_ALU2]),
       .loan_short_i  (loan_short),
+      .loan_kept_i   (loan_kept),
       .sel_valid_o   (sel_valid[PORT_ALU2]),
       .sel_uop_o     (sel_uop[PORT_ALU2]),
       .sel_kill_o    (sel_kill[PORT_ALU2]),
@@ -237,6 +245,7 @@ module rks_iq
       .alu_wait_o    (alu_wait[PORT_ALU2]),
       .short_wait_o  (short_wait[IQ_INT1]),
       .idle_o        (idle[PORT_ALU2]),
+      .load_found_o  (load_found[IQ_INT1]),
       .freed_o       (freed[IQ_INT1]),
       .sel_leave_o   (sel_leave[IQ_INT1][0]),
       .shadow_vec_o  (shadow_vec[IQ_INT1]),
@@ -271,6 +280,7 @@ module rks_iq
       .loan_int_i    (loan_int[PORT_STORE:PORT_LOAD]),
       .loan_fp_i     (loan_fp[PORT_STORE:PORT_LOAD]),
       .loan_short_i  (loan_short),
+      .loan_kept_i   (loan_kept),
       .sel_valid_o   (sel_valid[PORT_STORE:PORT_LOAD]),
       .sel_uop_o     (sel_uop[PORT_STORE:PORT_LOAD]),
       .sel_kill_o    (sel_kill[PORT_STORE:PORT_LOAD]),
@@ -282,6 +292,7 @@ module rks_iq
       .alu_wait_o    (alu_wait[PORT_STORE:PORT_LOAD]),
       .short_wait_o  (short_wait[IQ_MEM]),
       .idle_o        (idle[PORT_STORE:PORT_LOAD]),
+      .load_found_o  (load_found[IQ_MEM]),
       .freed_o       (freed[IQ_MEM]),
       .sel_leave_o   (sel_leave[IQ_MEM]),
       .shadow_vec_o  (shadow_vec[IQ_MEM]),
@@ -315,6 +326,7 @@ module rks_iq
         .loan_int_i    (loan_int[NUM_PORTS-1:NUM_PORTS-2]),
         .loan_fp_i     (loan_fp[NUM_PORTS-1:NUM_PORTS-2]),
         .loan_short_i  (loan_short),
+        .loan_kept_i   (loan_kept),
         .sel_valid_o   (sel_valid[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_uop_o     (sel_uop[NUM_PORTS-1:NUM_PORTS-2]),
         .sel_kill_o    (sel_kill[NUM_PORTS-1:NUM_PORTS-2]),
@@ -326,6 +338,7 @@ module rks_iq
         .alu_wait_o    (alu_wait[NUM_PORTS-1:NUM_PORTS-2]),
         .short_wait_o  (short_wait[NUM_IQ-1]),
         .idle_o        (idle[NUM_PORTS-1:NUM_PORTS-2]),
+        .load_found_o  (load_found[NUM_IQ-1]),
         .freed_o       (freed[NUM_IQ-1]),
         .sel_leave_o   (sel_leave[NUM_IQ-1]),
         .shadow_vec_o  (shadow_vec[NUM_IQ-1]),
@@ -346,10 +359,13 @@ module rks_iq
       .idle_i     (idle[NUM_ALU-1:0]),
       .alu_wait_i (alu_wait[NUM_ALU-1:0]),
       .alu2_hold_i(short_wait[IQ_INT1]),
+      .load_found_i(load_found[IQ_MEM]),
+      .fill_pending_i(fill_pending_i),
       .alu_lent_o (alu_lent[NUM_ALU-1:0]),
       .loan_int_o (loan_int[NUM_PORTS-1:NUM_ALU]),
       .loan_fp_o  (loan_fp[NUM_PORTS-1:NUM_ALU]),
       .unserved_o (loan_short),
+      .kept_o     (loan_kept),
       .sel_valid_i(sel_valid),
       .sel_uop_i  (sel_uop),
       .sel_need_i (sel_need),
@@ -383,13 +399,23 @@ module rks_iq
   // Issue registers and release counts
   // ---------------------------------------------------------------------------
   // Add the selected entries that leave last, to keep the select off the
-  // per-entry counts
-  logic [NUM_IQ-1:0][NUM_THREADS-1:0][1:0] sel_left;
+  // per-entry counts. The load port's entry is added after everything else,
+  // so that fill-pending meets only the final increment.
+  logic [NUM_IQ-1:0][NUM_THREADS-1:0][         1:0] sel_left;
+  logic [NUM_IQ-1:0][NUM_THREADS-1:0]               load_left;
+  logic [NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] release_base;
 
   always_comb begin
     for (int q = 0; q < NUM_IQ; q++) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        sel_left[q][t] = 2'(sel_leave[q][0][t]) + 2'(sel_leave[q][1][t]);
+        if (q == int'(IQ_MEM)) begin
+          sel_left[q][t]  = 2'(sel_leave[q][1][t]);
+          load_left[q][t] = sel_leave[q][0][t] && !fill_pending_i;
+        end else begin
+          sel_left[q][t]  = 2'(sel_leave[q][0][t]) + 2'(sel_leave[q][1][t]);
+          load_left[q][t] = 1'b0;
+        end
+        release_base[q][t] = freed[q][t] + ds_drop[q][t] + IQ_CNT_W'(sel_left[q][t]);
       end
     end
   end
@@ -406,7 +432,7 @@ module rks_iq
       end
       for (int q = 0; q < NUM_IQ; q++) begin
         for (int t = 0; t < NUM_THREADS; t++) begin
-          release_q[q][t] <= freed[q][t] + ds_drop[q][t] + IQ_CNT_W'(sel_left[q][t]);
+          release_q[q][t] <= load_left[q][t] ? (release_base[q][t] + 1'b1) : release_base[q][t];
         end
       end
     end

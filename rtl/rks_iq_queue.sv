@@ -44,8 +44,10 @@ module rks_iq_queue
     input logic [NUM_QPORTS-1:0][1:0] alu_lent_i,
     input logic [NUM_QPORTS-1:0][1:0] loan_int_i,
     input logic [NUM_QPORTS-1:0][1:0] loan_fp_i,
-    // The first borrowing port of this cycle's loans is short (assertions only)
+    // The first borrowing port of this cycle's loans is short, or the load
+    // port was kept first for a refused load (assertions only)
     input logic                       loan_short_i,
+    input logic                       loan_kept_i,
 
     // Selects, which always have their read ports
     output logic   [NUM_QPORTS-1:0]      sel_valid_o,
@@ -66,6 +68,9 @@ module rks_iq_queue
 
     // ALU read ports that no queued or dispatched uop of the port reads
     output logic [NUM_QPORTS-1:0][1:0] idle_o,
+
+    // The load port's age-matrix select found a load, before fill-pending
+    output logic load_found_o,
 
     output logic [NUM_THREADS-1:0][IQ_CNT_W-1:0] freed_o,
     output logic [NUM_QPORTS-1:0][NUM_THREADS-1:0] sel_leave_o,
@@ -325,8 +330,8 @@ module rks_iq_queue
       .is_fp_i    (is_fp),
       .is_alu_i   (is_alu_port),
       .port_idx_i (port_idx),
-      .a_live_i   (a_ready & ~kill),
-      .b_live_i   (b_raw & ~kill),
+      .a_live_i   (a_ready),
+      .b_live_i   (b_raw),
       .a_req_i    (a_raw & ~kill),
       .alu_lent_i (alu_lent_i),
       .loan_int_i (loan_int_i),
@@ -396,6 +401,8 @@ module rks_iq_queue
       grant[p]      = fill_block[p] ? '0 : age_grant[p];
     end
   end
+
+  assign load_found_o = HasLoad && (age_grant[0] != '0);
 
   // Address part first when both parts of a store are ready
   always_comb begin
@@ -564,18 +571,25 @@ module rks_iq_queue
       end
     end
 
-    // Count what leaves, keeping the select out of the count. A selected
-    // entry that leaves is reported per port in sel_leave_o and added later.
+    // Count what leaves, keeping the select and fill-pending out of the
+    // count. An entry that can request is never done without a select, so the
+    // entries that leave unselected follow from their part states alone. A
+    // selected entry that leaves is reported per port in sel_leave_o, from
+    // the age-matrix select, and rks_iq applies fill-pending and adds it last.
     for (int i = 0; i < IQ_SIZE; i++) begin
+      logic a_idle_done;
       logic selected;
       logic a_done;
       logic b_done;
-      selected = (grant_a[i] && !drop_a[i]) || (grant_b[i] && !drop_b[i]);
-      a_done = grant_a[i] ? (!is_alu_port[i] || (a_vec[i] == '0)) : (part_a_q[i] == PART_DONE);
-      b_done = grant_b[i] || (part_b_q[i] == PART_DONE);
-      leave_now[i] = valid_q[i] && (kill[i] ||
-                                    (!selected && (part_a_d[i] == PART_DONE) &&
-                                     (part_b_d[i] == PART_DONE)));
+      a_idle_done = (part_a_q[i] == PART_DONE) ||
+                    ((part_a_q[i] == PART_HELD) && ((a_vec_raw[i] & ld_cancel_i) == '0) &&
+                     (a_vec[i] == '0));
+      leave_now[i] = valid_q[i] && (kill[i] || (a_idle_done && (part_b_q[i] == PART_DONE)));
+
+      // A granted entry takes its part A exactly when that part requests
+      selected = a_req[i] ? !drop_a[i] : !drop_b[i];
+      a_done = a_req[i] ? (!is_alu_port[i] || (a_vec[i] == '0)) : (part_a_q[i] == PART_DONE);
+      b_done = !a_req[i] || (part_b_q[i] == PART_DONE);
       leave_if_taken[i] = valid_q[i] && !kill[i] && selected && a_done && b_done;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -588,7 +602,7 @@ module rks_iq_queue
       for (int p = 0; p < NUM_QPORTS; p++) begin
         sel_leave_o[p][t] = 1'b0;
         for (int i = 0; i < IQ_SIZE; i++) begin
-          if (leave_if_taken[i] && grant[p][i] && (uop_q[i].tid == tid_t'(t))) begin
+          if (leave_if_taken[i] && age_grant[p][i] && (uop_q[i].tid == tid_t'(t))) begin
             sel_leave_o[p][t] = 1'b1;
           end
         end
@@ -690,6 +704,16 @@ module rks_iq_queue
     end
   end
 
+  // A store or FP part does not count the cycles whose loans kept the load
+  // port first
+  logic [IQ_SIZE-1:0] kept_paused;
+
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      kept_paused[i] = loan_kept_i && !is_alu_port[i] && (uop_q[i].port != PORT_LOAD);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       passed_q <= '{default: '0};
@@ -697,7 +721,7 @@ module rks_iq_queue
       for (int i = 0; i < IQ_SIZE; i++) begin
         if (!passed[i]) begin
           passed_q[i] <= '0;
-        end else if (passed_q[i] != '1) begin
+        end else if (!kept_paused[i] && (passed_q[i] != '1)) begin
           passed_q[i] <= passed_q[i] + 1'b1;
         end
       end
@@ -716,9 +740,11 @@ module rks_iq_queue
 
   // Count the cycles in a row in which the oldest ready part A of a port is
   // not selected. Ready ignores the write slots, dividers, fill-pending and
-  // read ports; killed entries count as older ready parts. A load counts only
-  // cycles with fill-pending low, and a borrowing part skips cycles whose
-  // loans left the first port short. Store parts keep the pass-over bound.
+  // read ports; killed entries count as older ready parts. A load skips the
+  // cycles in which it fits its loan and fill-pending refuses it, and counts
+  // every other cycle. A borrowing part skips cycles whose loans left the
+  // first port short, and a store or FP part those that kept the load port
+  // first. Store parts keep the pass-over bound.
   localparam int unsigned ShortWaitMax = 4;
   localparam int unsigned MulWaitMax = 12;
   localparam int unsigned ShortRunMax = 5;
@@ -736,9 +762,10 @@ module rks_iq_queue
         same_port[j] = uop_q[j].port == uop_q[i].port;
       end
       ready_oldest[i] = a_ready[i] && ((a_ready & same_port & older[i]) == '0);
-      ready_waiting[i] = ready_oldest[i] && !kill[i] && !grant_a[i] && !is_store[i] &&
-                         !((uop_q[i].port == PORT_LOAD) && fill_pending_i);
-      ready_paused[i] = ready_waiting[i] && !is_alu_port[i] && loan_short_i;
+      ready_waiting[i] = ready_oldest[i] && !kill[i] && !grant_a[i] && !is_store[i];
+      ready_paused[i] = ready_waiting[i] && !is_alu_port[i] &&
+                        (loan_short_i || kept_paused[i] ||
+                         ((uop_q[i].port == PORT_LOAD) && fill_pending_i && fit_a[i]));
       unique case (uop_q[i].port)
         PORT_ALU0, PORT_ALU1: ready_wait_max[i] = AluLendWaitMax;
         PORT_ALU2: begin
@@ -757,7 +784,8 @@ module rks_iq_queue
             ready_wait_max[i] = 2 * RR_REFUSE_MAX;
           end
         end
-        default: ready_wait_max[i] = RR_REFUSE_MAX;
+        PORT_LOAD: ready_wait_max[i] = RR_REFUSE_MAX + 1;
+        default:   ready_wait_max[i] = RR_REFUSE_MAX;
       endcase
     end
   end

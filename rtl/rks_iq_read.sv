@@ -25,6 +25,11 @@ module rks_iq_read
     // A single-cycle ALU2 uop waits, so ALU2 lends no port
     input logic alu2_hold_i,
 
+    // The load port's select found a load that fits its loan, and the LSU
+    // holds a fill in this cycle
+    input logic load_found_i,
+    input logic fill_pending_i,
+
     // Loans of this cycle, from flops
     output logic [          NUM_ALU-1:0][1:0] alu_lent_o,
     output logic [NUM_PORTS-NUM_ALU-1:0][1:0] loan_int_o,
@@ -32,6 +37,9 @@ module rks_iq_read
     // The first borrowing port got none of its integer demand, because ALU0
     // and ALU1 were held (read by assertions)
     output logic                              unserved_o,
+    // The load port was kept first for a load that fill-pending refused
+    // (read by assertions)
+    output logic                              kept_o,
 
     // Selects of this cycle, and the sources that need a register-file port
     input logic   [NUM_PORTS-1:0]      sel_valid_i,
@@ -49,6 +57,7 @@ module rks_iq_read
   localparam int unsigned FpFull = 3;
   localparam int unsigned ReqFp0 = (int'(PORT_FP0) - NUM_ALU) % NumReq;
   localparam int unsigned ReqFp1 = (int'(PORT_FP1) - NUM_ALU) % NumReq;
+  localparam int unsigned ReqLoad = int'(PORT_LOAD) - NUM_ALU;
   localparam int unsigned NumVictim = NUM_ALU - 1;
 
   // Ports not read by an ALU uop go first, second sources before first ones
@@ -75,6 +84,10 @@ module rks_iq_read
   logic [              1:0]                    victim_d;
   logic                                        busy_lent;
   logic                                        loan_short_q;
+  logic                                        loan_kept_q;
+  logic                                        keep_q;
+  logic                                        keep_d;
+  logic                                        keep_load;
   logic                                        unserved;
   logic [      NUM_ALU-1:0]                    held;
 
@@ -104,7 +117,8 @@ module rks_iq_read
   sum_t                                        fp_total;
   logic                                        fp0_full;
 
-  // Find the first port with a demand from the round-robin pointer
+  // Find the first port with a demand from the round-robin pointer. A load
+  // port kept for a refused load ranks first while it has a demand.
   always_comb begin
     logic [ReqW:0] idx;
     found = 1'b0;
@@ -113,6 +127,7 @@ module rks_iq_read
     for (int q = 0; q < NumReq; q++) begin
       hungry[q] = (dem_int_i[q] != '0) || (dem_fp_i[q] != '0);
     end
+    keep_load = keep_q && hungry[ReqLoad];
     for (int k = 0; k < NumReq; k++) begin
       idx = {1'b0, first_q} + (ReqW + 1)'(k);
       if (idx >= (ReqW + 1)'(NumReq)) begin
@@ -122,6 +137,10 @@ module rks_iq_read
         found = 1'b1;
         first = idx[ReqW-1:0];
       end
+    end
+    if (keep_load) begin
+      found = 1'b1;
+      first = ReqW'(ReqLoad);
     end
   end
 
@@ -310,8 +329,9 @@ module rks_iq_read
 
   // Move the pointers past the port served first and the ALU port lent. A
   // first port left short because ALU0 and ALU1 are held keeps its rank, and
-  // both holds end within two decisions. Hold an ALU port for the decision
-  // after a cycle in which one of its requesting uops needed a lent port.
+  // both holds end within two decisions. A kept load port leaves the pointer
+  // where it was. Hold an ALU port for the decision after a cycle in which
+  // one of its requesting uops needed a lent port.
   always_comb begin
     lent_d = '0;
     for (int q = 0; q < NumReq; q++) begin
@@ -319,7 +339,7 @@ module rks_iq_read
     end
     unserved = first_short && !victim_ok;
     first_d  = first_q;
-    if (found && !unserved) begin
+    if (found && !unserved && !keep_load) begin
       first_d = (first == ReqW'(NumReq - 1)) ? '0 : first + 1'b1;
     end
     victim_d = victim_q;
@@ -328,6 +348,11 @@ module rks_iq_read
     end
     hold_d = alu_wait_i;
   end
+
+  // Keep the load port first after a fitting load was refused by fill-pending,
+  // until a load is selected or the port has no demand. The late input meets
+  // only this mux in front of the flop.
+  assign keep_d = load_found_i ? fill_pending_i : keep_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,6 +365,8 @@ module rks_iq_read
       first_q      <= '0;
       victim_q     <= 2'(PORT_ALU1);
       loan_short_q <= 1'b0;
+      loan_kept_q  <= 1'b0;
+      keep_q       <= 1'b0;
     end else begin
       loan_int_q   <= loan_int_d;
       loan_fp_q    <= loan_fp_d;
@@ -350,6 +377,8 @@ module rks_iq_read
       first_q      <= first_d;
       victim_q     <= victim_d;
       loan_short_q <= unserved;
+      loan_kept_q  <= keep_load;
+      keep_q       <= keep_d;
     end
   end
 
@@ -362,6 +391,7 @@ module rks_iq_read
   assign loan_int_o = int_cnt_q;
   assign loan_fp_o  = fp_cnt_q;
   assign unserved_o = loan_short_q;
+  assign kept_o     = loan_kept_q;
 
   // ---------------------------------------------------------------------------
   // Read ports of every source
@@ -488,5 +518,6 @@ module rks_iq_read
 
   `RKS_COVER(c_busy_port_lent, busy_lent)
   `RKS_COVER(c_all_ports_lent, lent_q == '1)
+  `RKS_COVER(c_load_kept, loan_kept_q)
 
 endmodule

@@ -109,6 +109,11 @@ module tb_rks_iq;
   bit           allow_div;
   bit           allow_serial;
   bit           allow_fp;
+  // The LSU raises fill-pending in each cycle in which the load port holds an
+  // integer loan, unless it was high in the cycle before
+  bit           fill_on_loan;
+  bit           fill_last;
+  bit           hold_fp_csr;
 
   // Directed plans: uops dispatched in the next cycle, forced outcomes
   rn_uop_t      plan_uops          [          $];
@@ -324,7 +329,7 @@ module tb_rks_iq;
     if (in.squash.valid && in.squash.kind == SQ_RESTORE) in.restore_mask[in.squash.tid] = 1'b1;
 
     // FP state of the threads, changed now and then
-    if ($urandom_range(0, 99) == 0) begin
+    if (!hold_fp_csr && $urandom_range(0, 99) == 0) begin
       t = $urandom_range(0, NUM_THREADS - 1);
       in.fp_csr[t].off = $urandom_range(0, 9) == 0;
       in.fp_csr[t].frm = ($urandom_range(0, 7) == 0) ? 3'($urandom_range(5, 7)) :
@@ -426,7 +431,12 @@ module tb_rks_iq;
       end
     end
     in.shadow_free  = offer;
-    in.fill_pending = $urandom_range(0, 99) < p_fill_pending;
+    if (fill_on_loan) begin
+      in.fill_pending = (model.arb.int_count(int'(PORT_LOAD) - NUM_ALU) > 0) && !fill_last;
+    end else begin
+      in.fill_pending = $urandom_range(0, 99) < p_fill_pending;
+    end
+    fill_last = in.fill_pending;
   endtask
 
   task automatic drive_inputs();
@@ -1224,6 +1234,99 @@ module tb_rks_iq;
     drain();
   endtask
 
+  // Every integer read port is busy and the store and FP ports always have
+  // demand, so the load port holds a loan only when it ranks first. The LSU
+  // raises fill-pending in each such cycle unless it was high in the cycle
+  // before. Each load must still be selected, within its bound, which
+  // a_ready_wait_bounded and the model's count check.
+  task automatic case_fill_on_loan();
+    localparam int Loads = 4;
+    localparam int Cycles = 200;
+    localparam int AluWaiting = 3;
+    localparam int OtherWaiting = 2;
+    port_e   others  [$];
+    tb_uop_c loads   [$];
+    int      waiting [NUM_PORTS];
+    int      refused;
+    int      next_other;
+    int      longest;
+    int      sent;
+    $display("INFO: directed: fill-pending raised whenever the load port holds a loan");
+    others = '{PORT_STORE};
+    if (HAS_FP) begin
+      others.push_back(PORT_FP0);
+      others.push_back(port_e'(NUM_PORTS - 1));
+    end
+    hold_fp_csr = 1'b1;
+    foreach (in.fp_csr[t]) in.fp_csr[t] = '0;
+    fill_on_loan = 1'b1;
+    fill_last    = 1'b0;
+    refused      = 0;
+    next_other   = 0;
+    for (int c = 0; c < Cycles; c++) begin
+      bit   load_waits;
+      tid_t t;
+
+      // Count the parts that still wait for their select, per port
+      foreach (waiting[p]) waiting[p] = 0;
+      load_waits = 1'b0;
+      foreach (model.entries[i]) begin
+        entry_c e = model.entries[i];
+        if (e.a == PART_WAIT || e.b == PART_WAIT) waiting[int'(e.uop.port)]++;
+      end
+      foreach (loads[k]) if (loads[k].issues == 0) load_waits = 1'b1;
+
+      // Send a new load alone on thread 0 once the last one has issued, and
+      // keep the ALU, store and FP ports supplied from the other threads
+      if (!load_waits && loads.size() < Loads && c >= 8) begin
+        t = '0;
+        plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, '0));
+      end else begin
+        t = tid_t'(1 + c % (NUM_THREADS - 1));
+      end
+      for (int p = 0; p < NUM_ALU; p++) begin
+        if (waiting[p] < AluWaiting) begin
+          plan_uops.push_back(plain(UC_ALU, port_e'(p), ready_reg(), ready_reg(), '0));
+        end
+      end
+      for (int k = 0; k < others.size() && plan_uops.size() < RENAME_WIDTH; k++) begin
+        port_e p = others[(next_other + k) % others.size()];
+        if (t == 0 || waiting[int'(p)] >= OtherWaiting) continue;
+        if (p == PORT_STORE) begin
+          plan_uops.push_back(plain(UC_STORE, p, ready_reg(), ready_reg(), '0));
+        end else if (p == PORT_FP0) begin
+          plan_uops.push_back(plain(UC_FP_FMA, p, ready_reg(), '0, '0));
+        end else begin
+          plan_uops.push_back(plain(UC_FP_MISC, p, ready_reg(), '0, '0));
+        end
+        next_other = (next_other + k + 1) % others.size();
+      end
+      while (plan_uops.size() > RENAME_WIDTH) void'(plan_uops.pop_back());
+      sent = open[0].size();
+      dispatch(t);
+      for (int k = sent; k < open[0].size(); k++) begin
+        if (open[0][k].uop.uclass == UC_LOAD) loads.push_back(open[0][k]);
+      end
+      if (in.fill_pending) refused++;
+    end
+    fill_on_loan = 1'b0;
+    hold_fp_csr  = 1'b0;
+
+    longest = 0;
+    foreach (loads[k]) begin
+      if (loads[k].issues == 0) begin
+        fail($sformatf("load %0d of the fill-on-loan case was never selected", k));
+      end else if (loads[k].first_issue - loads[k].ds_cycle > longest) begin
+        longest = int'(loads[k].first_issue - loads[k].ds_cycle);
+      end
+    end
+    $display("INFO: %0d loads, fill-pending raised in %0d loan cycles, longest DS to RR %0d cycles",
+             loads.size(), refused, longest);
+    if (loads.size() < Loads) fail("the fill-on-loan case sent too few loads");
+    if (refused == 0) fail("the fill-on-loan case never refused a load");
+    drain();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1245,6 +1348,9 @@ module tb_rks_iq;
     force_hit      = 1'b0;
     hold_ds        = 1'b0;
     plan_restore   = null;
+    fill_on_loan   = 1'b0;
+    fill_last      = 1'b0;
+    hold_fp_csr    = 1'b0;
     foreach (in.fp_csr[t]) in.fp_csr[t] = '0;
 
     do_reset();
@@ -1265,6 +1371,7 @@ module tb_rks_iq;
     case_select_in_cancel_cycle();
     case_nonspec_in_resolve_cycle(1'b0);
     case_nonspec_in_resolve_cycle(1'b1);
+    case_fill_on_loan();
     hold_ds = 1'b0;
 
     $display("INFO: random dispatch and wakeup traffic");

@@ -32,7 +32,7 @@ package tb_rks_iq_model;
       4,
       12,
       DIV_LATENCY - 1,
-      RR_REFUSE_MAX,
+      RR_REFUSE_MAX + 1,
       RR_REFUSE_MAX,
       2 * RR_REFUSE_MAX,
       FPDIV_LATENCY - 1 + RR_REFUSE_MAX
@@ -143,6 +143,8 @@ package tb_rks_iq_model;
     int       dem_fp              [  NUM_REQ];
     bit       busy                [NUM_IQ_INT_RD];
     bit       alu_wait            [      NUM_ALU];
+    // The load port's select would take a load if fill-pending were low
+    bit       load_found;
 
     // Wait counts run across resets
     function new();
@@ -331,11 +333,15 @@ package tb_rks_iq_model;
           if (src(in.ds_uop[k], s).valid) arb.idle[2*int'(in.ds_uop[k].port)+s] = 1'b0;
         end
       end
+      // Parts killed in this cycle still add their demand and make their
+      // ports busy, but set no hold
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
-        if (squash_hit(in.squash, e.uop.tid, e.uop.robid)) continue;
-        if (is_alu_port(e.uop.port) && raw_request(e, 0, in) && !fits(e, 0)) alu_wait[p] = 1'b1;
+        if (is_alu_port(e.uop.port) && raw_request(e, 0, in) && !fits(e, 0) &&
+            !squash_hit(in.squash, e.uop.tid, e.uop.robid)) begin
+          alu_wait[p] = 1'b1;
+        end
         for (int part = 0; part < 2; part++) begin
           int n_int = 0;
           int n_fp = 0;
@@ -447,6 +453,18 @@ package tb_rks_iq_model;
           sel_vec[p] = ea ? part_vec(e, 0, in.clear, 1'b0) : '0;
         end
       end
+      // A load that fits its loan, whatever fill-pending says
+      load_found = 1'b0;
+      begin
+        in_t open_in = in;
+        open_in.fill_pending = 1'b0;
+        foreach (entries[i]) begin
+          if (entries[i].uop.port == PORT_LOAD && eligible(entries[i], 0, open_in)) begin
+            load_found = 1'b1;
+          end
+        end
+      end
+
       // A part selected with a bit that this cycle does not clear is dropped
       // behind the select, a speculative uop only for a cancelled bit
       foreach (sel[p]) begin
@@ -545,11 +563,13 @@ package tb_rks_iq_model;
         sel_kill[p] = squash_hit(in.squash, sel[p].uop.tid, sel[p].uop.robid) || sel_drop[p];
       end
 
-      // Parts passed over for their read ports
+      // Parts passed over for their read ports. A store or FP part does not
+      // count the cycles whose loans kept the load port first.
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
         if (oldest[p] == e && sel[p] != e) begin
+          if (arb.kept && !is_alu_port(e.uop.port) && e.uop.port != PORT_LOAD) continue;
           e.passed++;
           e.passed_total++;
           if (is_alu_port(e.uop.port)) begin
@@ -581,10 +601,14 @@ package tb_rks_iq_model;
               oldest = 1'b0;
             end
           end
-          if (k != WAIT_NONE && oldest && live && !(sel[int'(e.uop.port)] == e && !sel_b[int'(e.uop.port)]) &&
-              !(e.uop.port == PORT_LOAD && in.fill_pending)) begin
-            // Cycles whose loans left the first port short are not counted
-            if (is_alu_port(e.uop.port) || !arb.unserved) e.ready_wait++;
+          if (k != WAIT_NONE && oldest && live && !(sel[int'(e.uop.port)] == e && !sel_b[int'(e.uop.port)])) begin
+            // Cycles whose loans left the first port short are not counted, a
+            // store or FP part skips those that kept the load port first, and
+            // a load those in which it fits and fill-pending refuses it
+            bit paused = arb.unserved ||
+                (arb.kept && e.uop.port != PORT_LOAD) ||
+                (e.uop.port == PORT_LOAD && in.fill_pending && fits(e, 0));
+            if (is_alu_port(e.uop.port) || !paused) e.ready_wait++;
             if (e.ready_wait > max_wait[k]) max_wait[k] = e.ready_wait;
             if (e.ready_wait == WAIT_BOUND[k] + 1) begin
               $display("INFO: model: cycle %0d %s part t%0d rob%0d unselected %0d cycles, hold %b%b%b short %b victim %0d first %0d",
@@ -596,6 +620,7 @@ package tb_rks_iq_model;
           end
         end
         arb.decide(dem_int, dem_fp, busy, short_wait);
+        arb.update_keep(load_found, in.fill_pending);
         short_wait = short_ready && !short_sel;
       end
       arb.update_hold(alu_wait);

@@ -8,6 +8,7 @@ package tb_rks_read_arb;
   // Integer ports lent without a busy ALU reader, in this order
   localparam int FREE_ORDER[NUM_IQ_INT_RD] = '{3, 5, 1, 2, 4, 0};
   localparam int NUM_VICTIM = NUM_ALU - 1;
+  localparam int LOAD_REQ = int'(PORT_LOAD) - NUM_ALU;
 
   // Lend read ports to the load, store and FP ports one cycle ahead, as rks_iq
   // does: decide() at the end of a cycle sets the loans of the next one. Only
@@ -23,6 +24,11 @@ package tb_rks_read_arb;
     bit idle       [NUM_IQ_INT_RD];
     // The first port of the current loans got none of its integer demand
     bit unserved;
+    // A fitting load was refused by fill-pending and no load was selected
+    // since, so the load port ranks first while it has a demand
+    bit keep;
+    // The current loans ranked the load port first for that reason
+    bit kept;
 
     function new();
       first       = 0;
@@ -33,6 +39,8 @@ package tb_rks_read_arb;
       foreach (hold[a]) hold[a] = 1'b0;
       foreach (idle[j]) idle[j] = 1'b0;
       unserved = 1'b0;
+      keep     = 1'b0;
+      kept     = 1'b0;
     endfunction
 
     // Order of the borrowing ports for idle ports lent by default: load,
@@ -117,6 +125,8 @@ package tb_rks_read_arb;
         int q = (first + k) % NUM_REQ;
         if ((f < 0) && ((dem_int[q] > 0) || (dem_fp[q] > 0))) f = q;
       end
+      kept = keep && ((dem_int[LOAD_REQ] > 0) || (dem_fp[LOAD_REQ] > 0));
+      if (kept) f = LOAD_REQ;
       foreach (rank[q]) rank[q] = (q + NUM_REQ - ((f < 0) ? first : f)) % NUM_REQ;
 
       // Free ports are numbered idle ones first, each group in the free order
@@ -192,8 +202,15 @@ package tb_rks_read_arb;
           else loan_fp[q0][j] = 1'b1;
         end
       end
-      // A first port left short because ALU0 and ALU1 are held keeps its rank
-      if (f >= 0 && !unserved) first = (f + 1) % NUM_REQ;
+      // A first port left short because ALU0 and ALU1 are held keeps its
+      // rank, and a kept load port leaves the pointer where it was
+      if (f >= 0 && !unserved && !kept) first = (f + 1) % NUM_REQ;
+    endfunction
+
+    // After decide(): a load that fit its loan in this cycle, selected or
+    // refused by fill-pending, sets the keep flag to the refusal
+    function automatic void update_keep(bit load_found, bit fill_pending);
+      keep = load_found ? fill_pending : kept;
     endfunction
   endclass
 
