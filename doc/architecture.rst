@@ -588,7 +588,11 @@ selected only when every older store of its thread has had its address part
 selected, so a load reaches the LSU only after every older address part of its
 thread.
 Serializing uops (CSR, fence, fence.i, AMO, mret, ecall, ebreak, wfi) issue
-only at their thread's ROB head (``rob_head_i``). Branches, JAL and JALR of a
+only at their thread's ROB head (``rob_head_i``). Each queue compares its
+entries with the heads one cycle ahead and registers the match, so a
+serializing uop requests from the cycle after it reaches the head, and the
+head pointer of rks_rob reaches no request. The head never moves past an
+entry that has not issued, so the registered match cannot go stale. Branches, JAL and JALR of a
 thread are not selected in its restore cycle (``restore_mask_i``, see
 `Recovery and squash`_).
 
@@ -608,6 +612,9 @@ and the LSU can deliver its fill in the matching result cycle. The input arrives
 queue applies it to the load port's grant after the age-matrix select and
 never to the requests. The other queues do not read it, and it has no path to
 the wakeups or to the ready bits and load-dependency vectors of any queue.
+Besides the grant, it reaches only the multiplexer in front of the loan flag
+``keep_q`` and the last increment of the memory queue's release count, which
+adds the load port's leaving entry after every other term.
 
 Load-hit speculation and replay
 -------------------------------
@@ -1046,6 +1053,9 @@ these registers:
    * - ``victim_q``
      - Round-robin pointer over ALU0 and ALU1, whose busy ports may be lent,
        reset to ALU1
+   * - ``keep_q``
+     - A load that fit its loan was refused by ``fill_pending_i`` and no load
+       has been selected since, so the load port ranks first
 
 A part of a borrowing port requests in *n* as before, and it is selected only
 if its integer needs are no more than the ports in ``loan_int_q`` of its port
@@ -1059,10 +1069,10 @@ part reads the k-th lowest integer port of its loan, and FP sources likewise. A 
 loan to a port that selects nothing, stays idle for that cycle.
 
 The decision in *n* − 1 uses two estimates of what the queues will request in
-*n*. Both are taken from the entries that are ready in *n* − 1 and not killed
-by its squash. The read-port gate, the ALU2 and FP1 write-slot gates, the
-divider gates and ``fill_pending_i`` are ignored, so a part that these gates
-hold back in *n* − 1 still counts. A load that waits for an older store
+*n*. Both are taken from the entries that are ready in *n* − 1, including
+those that the squash of *n* − 1 kills. The read-port gate, the ALU2 and FP1
+write-slot gates, the divider gates and ``fill_pending_i`` are ignored, so a
+part that these gates hold back in *n* − 1 still counts. A load that waits for an older store
 address does not count. Both count a source as needing a port in *n* unless the
 ALU, multiply, divide or load wakeup that set its ready bit was sent in
 *n* − 2, so that it is on bypass level 2 in *n*:
@@ -1090,7 +1100,9 @@ Every borrowing port's loan is formed at once, not one port after another:
    ranks first, and the others follow in port order after it, wrapping
    around. ``first_q`` moves to the port after the first one, unless the
    first port gets none of its integer demand (step 3), in which case it
-   ranks first again in the next decision.
+   ranks first again in the next decision. While ``keep_q`` is set and the
+   load port has a non-zero demand, the load port ranks first instead and
+   ``first_q`` stays where it is (see `Loads refused by fill-pending`_).
 #. The free integer ports are numbered idle ones first, then the others, each
    group in the order 3, 5, 1, 2, 4, 0. A port
    whose integer demand is *d* and whose higher-ranked ports have a total
@@ -1158,11 +1170,56 @@ own ports, so a cancel that returns it to waiting changes no loan. It
 requests again as a new requester and is counted from the next decision
 on. A squash in *n* kills the parts of its thread at the edge. A loan made for *n* from a part that is killed in *n* is still used by its
 port's oldest fitting part, possibly the killed one, which the issue register
-drops, and the decision in *n* leaves killed parts out.
+drops. The decision in *n* still counts the parts that the squash of *n*
+kills, so their loans for *n* + 1 go to ports whose entries have left and
+stay idle unless another part of the port fits them. The squash therefore
+stays out of the loan decision, which reads only the ready bits and part
+states of the entries. The rotation of ``first_q`` and the bounds below do not
+depend on which parts the demand came from.
+
+Loads refused by fill-pending
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The memory queue applies ``fill_pending_i`` to the load grant after the
+age-matrix select (see `Scheduler`_), so a load can hold a loan that fits it
+and still not be selected. Without a further rule, an LSU that raised the
+input in exactly the cycles in which the load port held its loan could keep a
+ready load waiting for ever. This happens, for example, when every integer
+read port is busy and the store, FP0 and FP1 ports always have demand, so the
+load port holds a loan only in the decisions that rank it first.
+
+``keep_q`` prevents this. At the end of every cycle in which the load port's
+age-matrix select found a load, ``keep_q`` is set to ``fill_pending_i``, so it
+is set when the load was refused and clear when it was selected (even if it
+was killed or dropped there). In any other cycle ``keep_q`` stays set only
+while the load port has a non-zero demand. While it is set and the load port
+has demand, the load port ranks first in the decision, gets its whole demand
+as any first port does, and ``first_q`` does not move. The input reaches only
+the multiplexer in front of ``keep_q``, never the decision itself.
+
+The flag takes effect one decision late. A load refused in *n* sets ``keep_q``
+at the end of *n*, the decision of *n* + 1 ranks the load port first, and the
+load port holds a fitting loan in every cycle from *n* + 2 until a load is
+selected, apart from decisions that leave the first port short (at most two in
+a row). In *n* + 1 the load port holds whatever the decision of *n* gave it.
+The load is therefore selected in the first cycle from *n* + 2 on in which
+``fill_pending_i`` is low, or in *n* + 1 if it fits then and the input is low.
+
+The store, FP0 and FP1 ports rank behind the load port in every decision made
+with ``keep_q`` set, and get only the free ports that its demand leaves.
+Such decisions last while the LSU keeps ``fill_pending_i`` high with a load
+waiting, plus at most two, and the block cannot bound how long that is. Their
+wait bounds below do not count the cycles whose loans were decided in this
+way, and ``a_ready_wait_bounded`` and ``a_read_port_wait_bounded`` pause in
+those cycles.
 
 An entry whose part is selected leaves the queue if that was its last part
 and it is not held in a load shadow. The queues count the entries that leave
-per thread, and rks_iq registers the counts as ``iq_release_o``.
+per thread, and rks_iq registers the counts as ``iq_release_o``. Entries that
+leave without a select (killed, or out of a load shadow) are counted from
+their part states alone, because an entry whose parts are all done or held
+cannot request. Selected entries are counted from the age-matrix select, and
+the load port's entry is added last, gated by ``fill_pending_i``.
 
 Shared ports and wait bounds
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1287,10 +1344,10 @@ checks the bounds of the table.
    * - ALU2 divide
      - ``DIV_LATENCY`` − 1 = 65
      - 65
-   * - Load, counting only cycles with ``fill_pending_i`` low (a cycle with
-       it high starts the count again, see Design review, R8-10)
-     - ``RR_REFUSE_MAX`` = 4
-     - 2
+   * - Load, not counting cycles in which it fits its loan and
+       ``fill_pending_i`` refuses it
+     - ``RR_REFUSE_MAX`` + 1 = 5
+     - 3
    * - FP0 part
      - ``RR_REFUSE_MAX`` = 4
      - none
@@ -1334,11 +1391,15 @@ rule above:
   decisions in a row. The first port gets its whole demand, so a part ready
   from *c* holds a loan that fits in one of *c* + 1 to *c* + ``RR_REFUSE_MAX``.
   A gate that stops it in that cycle costs another ``RR_REFUSE_MAX`` cycles:
-  the claim of an FP divide does so once, the FP divider is free at the latest
-  ``FPDIV_LATENCY`` − 1 cycles after *c* and then stays free for the oldest
-  ready FP divide, and a load counts only cycles with
-  ``fill_pending_i`` low. The block cannot bound how long the LSU keeps
-  ``fill_pending_i`` high, and no load is selected while it is.
+  the claim of an FP divide does so once, and the FP divider is free at the
+  latest ``FPDIV_LATENCY`` − 1 cycles after *c* and then stays free for the
+  oldest ready FP divide.
+- A load refused by ``fill_pending_i`` in the cycle of its fitting loan does
+  not count that cycle. ``keep_q`` then gives it a fitting loan in every cycle
+  from two cycles later, so it counts at most the one cycle in between, and
+  ``RR_REFUSE_MAX`` + 1 in all. The cycles in which it fits and the input
+  refuses it are not counted, so the bound says nothing about how long the LSU
+  keeps ``fill_pending_i`` high. No load is selected while it is.
 
 The first port gets its whole demand unless it needs busy ports while ALU0
 and ALU1 are both held. It then keeps its rank (step 1). A hold lasts for the
@@ -1347,7 +1408,9 @@ ports is lent, so both are clear two decisions later at the latest and the
 first port gets its demand then. Such decisions therefore come at most two in
 a row. The bounds of the borrowing parts do not count the cycles whose loans
 were decided with the first port short in this way (the count pauses), and
-``a_ready_wait_bounded`` does the same.
+``a_ready_wait_bounded`` does the same. The bounds of store and FP parts do
+not count the cycles whose loans ranked the load port first through
+``keep_q`` either.
 
 The wait of a borrowing part for read ports alone is bounded too. Call a part
 passed over in a cycle in which it is its port's oldest requesting part apart
@@ -1357,7 +1420,8 @@ decision while the part is waiting, and ``first_q`` ranks each borrowing port
 with a demand first at least once in every (borrowing ports) decisions. A part
 is therefore passed over at most ``RR_REFUSE_MAX`` = (borrowing ports) cycles
 in a row, 4 in the full build and 2 in the management build, apart from
-decisions that leave the first port short. The count ends in any cycle in
+decisions that leave the first port short. A store or FP part does not count
+the cycles whose loans ranked the load port first through ``keep_q``. The count ends in any cycle in
 which the part is not passed over: it does not request (fill pending, write
 slot taken, squash), or an older part of its port requests. rks_iq_queue
 counts this for every part and checks it with the assertion

@@ -965,12 +965,23 @@ are the faults shown.
        and the bound of the load, which starts its count again in every
        cycle with the input high, never fires.
      - medium
-     - None in this change. A fix would keep the load port ranked first
-       after a fitting load was refused by fill-pending, or oblige the LSU to
-       keep the input low for ``RR_REFUSE_MAX`` cycles after it falls. The
-       first makes the other borrowing ports wait for as long as the LSU
-       holds fills, and the second changes the LSU interface.
-     - None (listed in the README's known issues)
+     - Fixed. The flag ``keep_q`` is set after a cycle in which the load
+       port's select found a fitting load and fill-pending refused it, and
+       cleared when a load is selected or the port has no demand. While it
+       is set the load port ranks first and ``first_q`` stays, so the load
+       holds a fitting loan in every cycle from two cycles after the refusal
+       and is selected in the first of them with the input low. The load's
+       bound becomes ``RR_REFUSE_MAX`` + 1 and no longer starts again with
+       the input high; it skips only the cycles in which the load fits and
+       is refused. The store and FP ports wait behind the kept load port for
+       as long as the LSU holds the input with a load waiting, which the
+       Interface page now states, and their bounds skip those decisions.
+     - rks_iq unit test, directed case of fill-pending raised in every cycle
+       in which the load port holds a loan beside busy ports and constant
+       store and FP demand. On the RTL before the fix, with the new count,
+       ``a_ready_wait_bounded`` fires (see below). After the fix every load
+       is selected, model and assertions within the bound. Top-level
+       ``fill_pending_stream``
    * - R10-4
      - Wording that allowed two readings or was stale: the victim pointer's
        move, the bypass level of a source woken in *n* − 2, whether a part
@@ -1131,3 +1142,66 @@ before layout. The rows below are those paths.
        records. The management build's unit synthesis is unchanged on its
        CSR pass-through (-663.1 ps against the port budgets, -659.0 ps on
        main).
+
+Squash, fill-pending and ROB head kept out of deep cones
+--------------------------------------------------------
+
+The linked timing of ``make synth`` met setup in the full build by 91.3 ps,
+short of the 250 ps kept for wire delay beyond the SDC's setup uncertainty.
+Every path under 250 ps ended in rks_iq. The rows below are those paths and
+the change that followed them. The figures come from a link of the rks_iq
+netlist of each revision with the same netlists of the other units, taken
+from one ``make synth`` of main.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R12-1
+     - The squash register of rks_rob reached the read-port loan flops of
+       rks_iq with 91.3 to 160.7 ps to spare. The squash entered every
+       entry's kill compare in front of the demand and busy estimates, and
+       from there the whole loan decision.
+     - medium
+     - The estimates count the parts that the squash of their cycle kills.
+       Those entries leave at the edge, so a loan made for them stays idle
+       for one cycle unless another part of the port fits it. The hold flops
+       still leave killed uops out, through a shallow cone.
+     - rks_iq unit test (loans, holds and ``first_q`` compared with the loan
+       model, which counts killed parts, in every cycle). Linked, the loan
+       flops meet by 448.9 ps (96.4 ps with the rks_iq netlist of main)
+   * - R12-2
+     - ``ld_fill_pending_i`` reached the release counts of rks_iq with
+       99.3 ps to spare, through the load grant, the part states, each
+       entry's leave flag and the count of leaving entries per thread.
+     - medium
+     - Entries that leave without a select are counted from their part
+       states alone, because an entry whose parts are done or held never
+       requests. Selected entries are counted from the age-matrix select,
+       and the load port's entry is added last behind a gate by the input.
+       The input also feeds the flag of R10-3 through one multiplexer. The
+       rule of the load port (empty by *c* + 3) is unchanged.
+     - rks_iq unit test (``iq_release_o`` compared with the model in every
+       cycle). Linked, the worst path from the input meets by 670.9 ps (into
+       the issue register) and the release counts by 501.3 ps (from the
+       squash register)
+   * - R12-3
+     - With R12-1 and R12-2 the linked full build met by 214.2 ps. Every
+       path under 250 ps ran from the head register of rks_rob through each
+       entry's compare with the ROB head, which only serializing uops need,
+       into the requests, the age-matrix select and ``wakeup_o``, and on to
+       the ready bits and load-dependency vectors of the queues and of
+       rks_prf.
+     - medium
+     - Each queue compares its entries with the heads one cycle ahead and
+       registers the match (``at_head_q``). A serializing uop requests from
+       the cycle after it reaches the head, one cycle later than before. The
+       head never passes an entry that has not issued, so the match cannot
+       go stale.
+     - rks_iq unit test, whose model uses the heads of the cycle before.
+       Linked timing: see the README's measured results

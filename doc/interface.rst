@@ -284,6 +284,18 @@ issues, but none is selected while it is high, so with the input high in cycle
 *c*, ``ld_valid_o`` is low in *c* + 3 at the latest, and the fill can go out four
 cycles after that idle cycle.
 
+The interface sets no limit on how long ``ld_fill_pending_i`` stays high, but
+progress depends on it. A load that the input holds back keeps the load port
+first for the register-file read ports until a load issues. While the input
+stays high with such a load waiting, ``ld_valid_o`` stays low, and when every
+integer read port is in use ``st_valid_o`` and ``fp_valid_o`` can stay low as
+well. The LSU must therefore lower the input once its fills are placed, and
+must never wait for a store or FP issue before it does. Once the input is low,
+the held load issues within the bound given in the microarchitecture document
+(Shared ports and wait bounds), which counts neither the cycles with the input
+high in which the load could have been selected nor, for stores and FP uops,
+the cycles in which the load port is kept first.
+
 The LSU returns one result a cycle. A hit and a fill never meet on the port,
 and which of two pending fills goes first is the LSU's choice.
 

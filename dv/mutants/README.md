@@ -211,6 +211,13 @@ rks_iq_pipe, rks_iq_need and rks_iq_age. M42 and M43 (control) and M44 (data)
 were drawn from all rks_iq files with `prune` and `draw rks_iq --control 2
 --data 1 --seed 20261220` and committed before they were run.
 
+M42 left the table because its line is gone from rks_iq_queue. The count of
+selected entries that leave now reads each part's request instead of its
+grant, so that fill-pending stays out of the release count. M43 and M44 are
+unchanged (M44 has moved within rks_iq_read and is found by its text). No row
+has been drawn to replace M42 yet, so the table holds 29 rows and rks_iq one
+control row, and the results above still list the run in which M42 was killed.
+
 ## Waivers
 
 | Row | Line | Reason |
