@@ -978,10 +978,11 @@ are the faults shown.
        Interface page now states, and their bounds skip those decisions.
      - rks_iq unit test, directed case of fill-pending raised in every cycle
        in which the load port holds a loan beside busy ports and constant
-       store and FP demand. On the RTL before the fix, with the new count,
-       ``a_ready_wait_bounded`` fires (see below). After the fix every load
-       is selected, model and assertions within the bound. Top-level
-       ``fill_pending_stream``
+       store and FP demand. Run on a copy of the RTL before the fix with the
+       new count added, it stops when ``a_ready_wait_bounded`` fires for a
+       load in the memory queue. After the fix its four loads reach RR at
+       most 7 cycles after DS, with the model's load wait at most 3 cycles
+       in the whole bench (bound 5). Top-level ``fill_pending_stream``
    * - R10-4
      - Wording that allowed two readings or was stale: the victim pointer's
        move, the bypass level of a source woken in *n* − 2, whether a part

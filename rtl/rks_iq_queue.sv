@@ -100,6 +100,8 @@ module rks_iq_queue
   issue_t                                 uop_d          [     IQ_SIZE];
   logic   [     IQ_SIZE-1:0]              serialize_q;
   logic   [     IQ_SIZE-1:0]              serialize_d;
+  logic   [     IQ_SIZE-1:0]              at_head_q;
+  logic   [     IQ_SIZE-1:0]              at_head_d;
   part_e                                  part_a_q       [     IQ_SIZE];
   part_e                                  part_a_d       [     IQ_SIZE];
   part_e                                  part_b_q       [     IQ_SIZE];
@@ -248,6 +250,21 @@ module rks_iq_queue
     end
   end
 
+  // Compare every entry with its thread's ROB head one cycle ahead, so that
+  // the head pointer of rks_rob stays out of the requests. A serializing uop
+  // then requests from the cycle after it reaches the head. The head cannot
+  // move past an entry that has not issued, so a registered match stays true.
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      at_head_d[i] = uop_q[i].robid == rob_head_i[uop_q[i].tid];
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        if (wr_onehot[k][i]) begin
+          at_head_d[i] = wr_uop_i[k].robid == rob_head_i[wr_uop_i[k].tid];
+        end
+      end
+    end
+  end
+
   // Stores whose address part is not yet taken, for load ordering
   always_comb begin
     for (int j = 0; j < IQ_SIZE; j++) begin
@@ -277,7 +294,7 @@ module rks_iq_queue
       logic gate;
       logic srcs_a;
       spec_ok = (uop_q[i].uclass == UC_ALU) || (uop_q[i].uclass == UC_MUL);
-      head_ok = !serialize_q[i] || (uop_q[i].robid == rob_head_i[uop_q[i].tid]);
+      head_ok = !serialize_q[i] || at_head_q[i];
       srcs_a  = is_store[i] ? rdy_q[i][0] : (&rdy_q[i]);
 
       // Decode the write-slot gates only in the queue that holds their port
@@ -639,6 +656,7 @@ module rks_iq_queue
       byp1_q      <= '0;
       byp2_q      <= '0;
       serialize_q <= '0;
+      at_head_q   <= '0;
       resolve_q   <= '0;
     end else begin
       valid_q     <= valid_d;
@@ -649,6 +667,7 @@ module rks_iq_queue
       byp1_q      <= byp1_d;
       byp2_q      <= byp2_d;
       serialize_q <= serialize_d;
+      at_head_q   <= at_head_d;
       resolve_q   <= resolve_next_i;
     end
   end

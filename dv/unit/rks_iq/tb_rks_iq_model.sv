@@ -145,6 +145,8 @@ package tb_rks_iq_model;
     bit       alu_wait            [      NUM_ALU];
     // The load port's select would take a load if fill-pending were low
     bit       load_found;
+    // ROB heads of the cycle before, -1 after reset
+    int       last_head           [NUM_THREADS];
 
     // Wait counts run across resets
     function new();
@@ -166,6 +168,7 @@ package tb_rks_iq_model;
       div_free_at   = 0;
       fpdiv_free_at = 0;
       short_wait    = 1'b0;
+      foreach (last_head[t]) last_head[t] = -1;
       foreach (iss_reg[p]) iss_reg[p] = '0;
       foreach (release_reg[q, t]) release_reg[q][t] = 0;
       resolving = '0;
@@ -377,7 +380,8 @@ package tb_rks_iq_model;
       spec = part == 0 && (e.uop.uclass == UC_ALU || e.uop.uclass == UC_MUL);
       if (!spec && v != '0) return 1'b0;
       if (part == 1) return 1'b1;
-      if (e.uop.serialize && e.uop.robid != in.rob_head[e.uop.tid]) return 1'b0;
+      // The ROB-head match is registered, so it uses the head of the cycle before
+      if (e.uop.serialize && int'(e.uop.robid) != last_head[e.uop.tid]) return 1'b0;
       if (no_gates) begin
         if (e.uop.port == PORT_LOAD) foreach (entries[j]) if (store_blocks(e, entries[j])) return 1'b0;
         return 1'b1;
@@ -802,6 +806,8 @@ package tb_rks_iq_model;
       if (squash_hit(in.squash, alloc_hist[1].tid, alloc_hist[1].robid)) alloc_hist[1].valid = 1'b0;
       alloc_hist[0] = alloc_now;
       if (squash_hit(in.squash, alloc_now.tid, alloc_now.robid)) alloc_hist[0].valid = 1'b0;
+
+      foreach (last_head[t]) last_head[t] = int'(in.rob_head[t]);
 
       // Forget claims in the past
       foreach (alu2_claim[c]) if (c <= cycle) alu2_claim.delete(c);
