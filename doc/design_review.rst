@@ -1175,7 +1175,7 @@ from one ``make synth`` of main.
        still leave killed uops out, through a shallow cone.
      - rks_iq unit test (loans, holds and ``first_q`` compared with the loan
        model, which counts killed parts, in every cycle). Linked, the loan
-       flops meet by 448.9 ps (96.4 ps with the rks_iq netlist of main)
+       flops meet by 618.6 ps (96.4 ps with the rks_iq netlist of main)
    * - R12-2
      - ``ld_fill_pending_i`` reached the release counts of rks_iq with
        99.3 ps to spare, through the load grant, the part states, each
@@ -1188,9 +1188,10 @@ from one ``make synth`` of main.
        The input also feeds the flag of R10-3 through one multiplexer. The
        rule of the load port (empty by *c* + 3) is unchanged.
      - rks_iq unit test (``iq_release_o`` compared with the model in every
-       cycle). Linked, the worst path from the input meets by 670.9 ps (into
-       the issue register) and the release counts by 501.3 ps (from the
-       squash register)
+       cycle). Linked, the worst path from the input meets by 686.9 ps (into
+       the issue register) and the release counts by 508.1 ps (from the
+       squash register). With the rks_iq netlist of main the input met by
+       99.3 ps, into the release counts
    * - R12-3
      - With R12-1 and R12-2 the linked full build met by 214.2 ps. Every
        path under 250 ps ran from the head register of rks_rob through each
@@ -1204,5 +1205,9 @@ from one ``make synth`` of main.
        the cycle after it reaches the head, one cycle later than before. The
        head never passes an entry that has not issued, so the match cannot
        go stale.
-     - rks_iq unit test, whose model uses the heads of the cycle before.
-       Linked timing: see the README's measured results
+     - rks_iq unit test, whose model uses the heads of the cycle before,
+       top-level ``walk_mispredicts`` and the tests of R10-3. Linked, the
+       full build meets setup by 276.9 ps, in rks_rob (R11-3), and the worst
+       path into rks_iq by 328.3 ps, flop to flop. The management build,
+       linked with its rks_iq netlist of this change, meets by 345.9 ps, in
+       rks_iq
