@@ -2095,14 +2095,60 @@ properties (see `Invariants`_) require exactly one mark per register, at the
 tracked owner, and four lemmas that each name one way a register could be
 held twice.
 
-The owner reuse task defines ``RKS_OWNER_REUSE`` instead. The harness then
+The owner reuse tasks define ``RKS_OWNER_REUSE`` instead. The harness then
 marks each register that is allocated at RN1, freed after that by a commit, a
-walk or a restore, and allocated again, and keeps the mark. The task has one
-cover point per register on that mark, so it shows the depth at which every
-one of the 48 registers has gone round the free list once. The registers of
-the committed maps at reset must first be freed by a commit, so they need
-the longest traces. Because the marks stay set, the task skips the first
-steps and checks every point from its skip depth on.
+walk or a restore, and allocated again, and keeps the mark. A register of a
+committed map at reset therefore needs two allocations after its first free,
+not one. Each reuse task has one cover point per register of its mask
+(``RKS_REUSE_POINTS``), and the five tasks together hold all 48 registers.
+Because the marks stay set, a task skips to its last step and checks every
+point there.
+
+An unguided search for these points does not finish in useful time, so each
+reuse task is guided. A guide is a SymbiYosys constraints file
+(``formal/reuse_N.smtc``, loaded with the ``smtc`` option) that fixes every
+harness input of every step except the architectural registers
+(``areg_i``), so the solver only chooses which register each uop writes.
+Every guide is the input sequence of a witness trace. An owner witness task
+defines ``RKS_REUSE_WITNESS`` with a mask of registers, asserts that none of
+them is reused, and runs ABC's ``bmc3`` from step 15, so the failure it is
+expected to give is a trace that reuses one of them. ``formal/reuse_guide.py``
+turns the constraints file written beside that trace into a guide, and with
+``--swap-threads`` it exchanges thread 0 and thread 1 (the pick thread and the
+thread and partition bit of the completion and branch inputs). A guide only
+narrows the inputs, so a point that a guided task reaches is reached by a
+trace of the full harness. A point that a guide does not reach says nothing,
+and a task with an unreached point fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Guide
+     - Registers
+   * - reuse_1
+     - witness_1 (register 0)
+     - 0, 1, 4, 5, 8, 9, 12, 13, 16, 17, 38, 39, 41, 43, 45
+   * - reuse_2
+     - witness_2 (register 19)
+     - 19 to 37, 44, 46, 47
+   * - reuse_3
+     - witness_2 with the threads exchanged
+     - 2, 3, 6, 7, 10, 11, 14, 15, 18
+   * - reuse_4
+     - witness_3 (any of the registers left, which gave register 40)
+     - 40
+   * - reuse_5
+     - witness_4 (register 42)
+     - 42
+
+The witness tasks run by hand only (``sby -f owner.sby witness_1`` in
+``formal/``). Check that the assertion that failed is ``a_not_reused``,
+because a failure of an ownership assertion at step 15 would also end the
+task. A witness run again can give another trace, and a guide made from it
+can reach other registers, so the masks of the reuse tasks must then be
+found again. The guides are checked in, so ``make formal-deep`` needs no
+witness run.
 
 Issue queue job
 ~~~~~~~~~~~~~~~

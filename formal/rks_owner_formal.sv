@@ -653,15 +653,33 @@ module rks_owner_formal
     end
   end
 
+`ifdef RKS_REUSE_WITNESS
+  // Ask for a trace that reuses one of the registers of a mask as a failure
+  // of this assertion, because the ABC engines take no cover points
+  always_comb begin
+    if (started_q) begin
+      a_not_reused : assert ((reused_q & NUM_PREG_INT'(`RKS_REUSE_WITNESS)) == '0);
+    end
+  end
+`else
+`ifndef RKS_REUSE_POINTS
+`define RKS_REUSE_POINTS '1
+`endif
+  localparam logic [NUM_PREG_INT-1:0] REUSE_POINTS = NUM_PREG_INT'(`RKS_REUSE_POINTS);
+
   // Keep each point reached once it is, so that the task can skip the first
-  // steps and still find every register at its last step
+  // steps and still find every register at its last step. A task can take
+  // a mask of registers, so that each solver call stays small.
   for (genvar r = 0; r < NUM_PREG_INT; r++) begin : g_reuse
-    always_comb begin
-      if (started_q) begin
-        c_reuse : cover (reused_q[r]);
+    if (REUSE_POINTS[r]) begin : g_point
+      always_comb begin
+        if (started_q) begin
+          c_reuse : cover (reused_q[r]);
+        end
       end
     end
   end
+`endif
 `endif
 
 endmodule

@@ -22,7 +22,7 @@ if [ "${FORMAL_SET:-ci}" = deep ]; then
   limit=${FORMAL_TIMEOUT:-30000}
   jobs=(
     "owner deep"
-    "owner reuse"
+    "owner reuse_2" "owner reuse_1" "owner reuse_3" "owner reuse_4" "owner reuse_5"
     "progress bmc"
     "iq lend" "iq short" "iq mul" "iq wait"
   )
