@@ -2324,14 +2324,10 @@ Jobs and results
 ~~~~~~~~~~~~~~~~
 
 ``make formal`` runs every task below that is not marked as outside CI.
-``make formal-deep`` runs owner deep, owner reuse and progress bmc. CI checks
-the same properties in progress short and owner bmc, at a shorter window and
-a smaller depth, without the per-register checker.
-
-``make formal-deep`` runs progress bmc, owner deep and the iq lend, short,
-mul and wait tasks. CI checks the same
-properties in progress short and owner bmc, at a shorter window and a smaller
-depth.
+``make formal-deep`` runs owner deep, the five owner reuse tasks, progress
+bmc and the iq lend, short, mul and wait tasks. CI checks the ownership and
+progress properties in owner bmc and progress short, at a smaller depth and
+a shorter window, without the per-register checker.
 
 .. list-table::
    :header-rows: 1
@@ -2396,13 +2392,13 @@ depth.
      - smtbmc bitwuzla
      - depth 17
      - not run to the end (see `Properties that are not proved`_)
-   * - owner reuse (outside CI)
+   * - owner reuse_1 to reuse_5 (outside CI)
      - rks_rob, rks_free, rks_ckpt
-     - a cover point per register: allocated, freed and allocated again
-     - smtbmc bitwuzla
-     - all 48 points at step 16
-     - not run to the end (10 of 48 reached, see `Properties that are not
-       proved`_)
+     - a cover point per register: allocated, freed and allocated again,
+       each task under its guide
+     - smtbmc yices
+     - all 48 points reached at step 15 (15, 22, 9, 1 and 1 points)
+     - 383, 533, 247, 51 and 58 s (1,272 s in all)
    * - progress short
      - rks_disp, rks_alloc
      - a_progress_bound, a_progress_admissible, a_susp_length, a_admit_int,
@@ -2566,29 +2562,30 @@ commits with a destination at step 6. At depth 7 the free list checks every
 one of these frees against its free registers, and the ownership assertions
 check the state after the restore.
 
-Owner deep checks to depth 17, so that its last state follows the second
-allocation of every register. A register of the pool is allocated at step 2
-at the earliest, freed by a restore at step 5, back in the queue at step 7
-and allocated again at step 8. A run of the cover that checked every step,
-with each point taken in the cycle of the second allocation, reached
-registers 38 to 43 at step 8 and 44 to 46 at step 9 before it was stopped.
-A register of a committed map at reset is first freed by a commit at step 6,
-reaches the queue at step 8 and can be allocated at step 9, so its second
-allocation is at step 15 and its reuse mark is set at step 16. Owner reuse
-therefore skips 16 steps and must reach all 48 points at step 16.
+Owner deep checks to depth 16, so that its last state (step 15) follows
+the second allocation of every register. The depth comes from the reuse
+tasks, which reach all 48 points at step 15 (see `Ownership job`_). A
+register of the pool can be reused earlier: an unguided run that checked
+every step reached registers 38 to 43 at step 8 and 44 to 46 at step 9. A
+register of a committed map at reset is first freed by the commit of a
+younger write to its architectural register, allocated again, freed by a
+restore or a commit and allocated a second time, and the guided traces do
+this by step 14, so its mark is set at step 15. Whether a committed map's
+register can be reused before step 15 was not checked, so 15 is the depth
+at which every register is shown reused, not a proven minimum.
 
-Neither task has run to its end, so depth 17 rests on the timing above and is
-not yet shown by the cover. Under a load average of about 26, owner reuse
-reached the points of the ten pool registers (38 to 47) at step 16 within 17
-minutes, then found none of the 38 registers of the committed maps in the
-next 13 minutes. Two more runs with only those 38 points found none in 20
-minutes each, so a reuse of a committed map's register at step 16 is not yet
-shown. An owner deep run at depth 16 passed steps 0 to 6 in 4 minutes and
-was still on step 7 after 17 more minutes when it was stopped. The time
-limits of the two tasks are eight hours each, so ``make formal-deep`` can take
-that long. If owner reuse leaves a point of a committed map unreached at step
-16, it goes on to step 24, and owner deep must then be deepened to one step
-beyond the step it reports.
+An unguided search does not reach these points. The single reuse task of
+24 steps reached the ten pool registers at step 16 within 17 minutes and
+none of the 38 registers of the committed maps in the next 13 minutes, and
+two runs with only those 38 points found none in 20 minutes each (all with
+Bitwuzla). With Yices, one point (register 1) at step 15 was still open
+after 13 minutes. ABC's bmc3 started at step 15 found a reuse of register 0
+in 194 s and of register 19 in 1,102 s (ABC's own times; the witness tasks
+took 6 and 21 minutes with the trace written back), and the searches for
+registers 40 and 42 took 25 and 35 s. With the guides from these traces,
+Yices reaches each point in about a minute.
+
+OWNER_DEEP_RESULT
 
 An unbounded proof of ownership was tried with the per-register checker.
 ``formal/conserve.sby`` has one k-induction task (depth 3, Bitwuzla) for each
