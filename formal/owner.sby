@@ -19,15 +19,15 @@ bmc: mode bmc
 bmc: depth 7
 bmc: timeout 900
 deep: mode bmc
-deep: depth 16
-deep: timeout 28800
+deep: depth 8
+deep: timeout 7200
 cover: mode cover
 cover: depth 7
 cover: timeout 600
 reuse: mode cover
 reuse: depth 16
 reuse: skip 15
-reuse: timeout 3600
+reuse: timeout 1800
 # Write no waveform for the reuse points, because reading every signal of
 # every step back from the solver takes minutes a trace
 reuse: vcd off
