@@ -2389,10 +2389,10 @@ a shorter window, without the per-register checker.
      - rks_rob, rks_free, rks_ckpt
      - as owner bmc, with a_free_once, a_free_unmapped, a_rob_once,
        a_ckpt_in_flight, a_owner_one and a_owner_tracked for every register
-     - abc bmc3
+     - smtbmc bitwuzla
      - depth 8 (the reuse depth of 16 is not reached, see `Properties that
        are not proved`_)
-     - 2,503 s of ABC time by hand
+     - 541 s by hand
    * - owner reuse_1 to reuse_5 (outside CI)
      - rks_rob, rks_free, rks_ckpt
      - a cover point per register: allocated, freed and allocated again,
@@ -2587,18 +2587,18 @@ registers 40 and 42 took 25 and 35 s. With the guides from these traces,
 Yices reaches each point in about a minute.
 
 Owner deep does not reach that depth. Run to depth 7 (steps 0 to 6) on
-this revision, the task took 89 s of solver time with Bitwuzla, 390 s with
-ABC's bmc3 and 675 s with Yices, most of it in step 6 in each case. Step 7
-is far harder. bmc3 finished it after 2,503 s (2,113 s for that step alone)
-and then ran STEP8_TEXT on step 8 without an answer, and an earlier
-Bitwuzla run, on the RTL before the last ROB change, was still on step 7
-after 17 minutes. ``make formal-deep`` therefore runs owner deep with bmc3
-to depth 8, which checks the per-register owner and its lemmas through the
-first cycle in which a committed register freed by a commit is back in the
-free list, and allows it two hours. Owner bmc in CI stays at depth 7. The
-ownership of a register over its full cycle of allocation, free and second
-allocation (depth 16) is shown reachable by the reuse tasks but is checked
-by neither bounded task.
+this revision, the task took 121 s with Bitwuzla, 707 s with Yices and
+about 7 minutes with ABC's bmc3 (390 s of ABC time), most of it in step 6
+in each case. Step 7 is far harder. Bitwuzla passed depth 8 in 541 s, of
+which step 7 took 425 s. bmc3 needed 2,113 s of its own time for step 7
+and then ran 60 minutes on step 8 without an answer before it was stopped.
+``make formal-deep`` therefore runs owner deep with Bitwuzla to depth 8,
+which checks the per-register owner and its lemmas through the first cycle
+in which a committed register freed by a commit is back in the free list,
+and allows it one hour. Depth 9 with Bitwuzla was not tried. Owner bmc in
+CI stays at depth 7. The ownership of a register over its full cycle of
+allocation, free and second allocation (depth 16) is shown reachable by the
+reuse tasks but is checked by neither bounded task.
 
 An unbounded proof of ownership was tried with the per-register checker.
 ``formal/conserve.sby`` has one k-induction task (depth 3, Bitwuzla) for each
@@ -2662,8 +2662,9 @@ reuse cover running beside them under a load average of about 25.
 
 The task ``pdr`` of ``formal/conserve.sby`` runs ABC's PDR, which finds its
 own invariants, on the harness of owner bmc: the three ownership assertions
-and the 15 cross-unit checks, without the per-register checker. In PDR_TIME
-it proved eight of the cross-unit checks (``a_no_walk_on_restore``,
+and the 15 cross-unit checks, without the per-register checker. It stops at
+its limit of 30 minutes (813 s of ABC time on the shared machine, frame 7).
+In that time it proved eight of the cross-unit checks (``a_no_walk_on_restore``,
 ``a_restore_squash``, ``a_take_available``, ``a_take_free_id``,
 ``a_walk_one_thread``, ``a_alloc_count``, ``a_alloc_order`` and
 ``a_pop_promised``) and left the ownership assertions and the other seven

@@ -20,7 +20,7 @@ bmc: depth 7
 bmc: timeout 900
 deep: mode bmc
 deep: depth 8
-deep: timeout 7200
+deep: timeout 3600
 cover: mode cover
 cover: depth 7
 cover: timeout 600
@@ -45,7 +45,7 @@ witness: timeout 3600
 
 [engines]
 bmc: smtbmc bitwuzla
-deep: abc bmc3
+deep: smtbmc bitwuzla
 cover: smtbmc yices
 reuse: smtbmc yices
 # Start at the last step, because the reuse marks stay set

@@ -18,7 +18,7 @@ export TMPDIR=/tmp
 # is a bounded check. FORMAL_SET=deep runs the deeper bounded checks that stay
 # outside CI.
 if [ "${FORMAL_SET:-ci}" = deep ]; then
-  # Leave every task its own limit, the longest being owner deep's two hours
+  # Leave every task its own limit, the longest being owner deep's hour
   limit=${FORMAL_TIMEOUT:-30000}
   jobs=(
     "owner deep"
