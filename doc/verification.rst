@@ -2563,9 +2563,9 @@ commits with a destination at step 6. At depth 7 the free list checks every
 one of these frees against its free registers, and the ownership assertions
 check the state after the restore.
 
-Owner deep checks to depth 16, so that its last state (step 15) follows
-the second allocation of every register. The depth comes from the reuse
-tasks, which reach all 48 points at step 15 (see `Ownership job`_). A
+A bounded check must reach depth 16 before its last state (step 15)
+follows the second allocation of every register. The depth comes from the
+reuse tasks, which reach all 48 points at step 15 (see `Ownership job`_). A
 register of the pool can be reused earlier: an unguided run that checked
 every step reached registers 38 to 43 at step 8 and 44 to 46 at step 9. A
 register of a committed map at reset is first freed by the commit of a
@@ -2586,7 +2586,7 @@ took 6 and 21 minutes with the trace written back), and the searches for
 registers 40 and 42 took 25 and 35 s. With the guides from these traces,
 Yices reaches each point in about a minute.
 
-Owner deep does not reach that depth. Run to depth 7 (steps 0 to 6) on
+Owner deep does not reach depth 16. Run to depth 7 (steps 0 to 6) on
 this revision, the task took 121 s with Bitwuzla, 707 s with Yices and
 about 7 minutes with ABC's bmc3 (390 s of ABC time), most of it in step 6
 in each case. Step 7 is far harder. Bitwuzla passed depth 8 in 541 s, of
