@@ -2176,14 +2176,60 @@ properties (see `Invariants`_) require exactly one mark per register, at the
 tracked owner, and four lemmas that each name one way a register could be
 held twice.
 
-The owner reuse task defines ``RKS_OWNER_REUSE`` instead. The harness then
+The owner reuse tasks define ``RKS_OWNER_REUSE`` instead. The harness then
 marks each register that is allocated at RN1, freed after that by a commit, a
-walk or a restore, and allocated again, and keeps the mark. The task has one
-cover point per register on that mark, so it shows the depth at which every
-one of the 48 registers has gone round the free list once. The registers of
-the committed maps at reset must first be freed by a commit, so they need
-the longest traces. Because the marks stay set, the task skips the first
-steps and checks every point from its skip depth on.
+walk or a restore, and allocated again, and keeps the mark. A register of a
+committed map at reset therefore needs two allocations after its first free,
+not one. Each reuse task has one cover point per register of its mask
+(``RKS_REUSE_POINTS``), and the five tasks together hold all 48 registers.
+Because the marks stay set, a task skips to its last step and checks every
+point there.
+
+An unguided search for these points does not finish in useful time, so each
+reuse task is guided. A guide is a SymbiYosys constraints file
+(``formal/reuse_N.smtc``, loaded with the ``smtc`` option) that fixes every
+harness input of every step except the architectural registers
+(``areg_i``), so the solver only chooses which register each uop writes.
+Every guide is the input sequence of a witness trace. An owner witness task
+defines ``RKS_REUSE_WITNESS`` with a mask of registers, asserts that none of
+them is reused, and runs ABC's ``bmc3`` from step 15, so the failure it is
+expected to give is a trace that reuses one of them. ``formal/reuse_guide.py``
+turns the constraints file written beside that trace into a guide, and with
+``--swap-threads`` it exchanges thread 0 and thread 1 (the pick thread and the
+thread and partition bit of the completion and branch inputs). A guide only
+narrows the inputs, so a point that a guided task reaches is reached by a
+trace of the full harness. A point that a guide does not reach says nothing,
+and a task with an unreached point fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Guide
+     - Registers
+   * - reuse_1
+     - witness_1 (register 0)
+     - 0, 1, 4, 5, 8, 9, 12, 13, 16, 17, 38, 39, 41, 43, 45
+   * - reuse_2
+     - witness_2 (register 19)
+     - 19 to 37, 44, 46, 47
+   * - reuse_3
+     - witness_2 with the threads exchanged
+     - 2, 3, 6, 7, 10, 11, 14, 15, 18
+   * - reuse_4
+     - witness_3 (any of the registers left, which gave register 40)
+     - 40
+   * - reuse_5
+     - witness_4 (register 42)
+     - 42
+
+The witness tasks run by hand only (``sby -f owner.sby witness_1`` in
+``formal/``). Check that the assertion that failed is ``a_not_reused``,
+because a failure of an ownership assertion at step 15 would also end the
+task. A witness run again can give another trace, and a guide made from it
+can reach other registers, so the masks of the reuse tasks must then be
+found again. The guides are checked in, so ``make formal-deep`` needs no
+witness run.
 
 Issue queue job
 ~~~~~~~~~~~~~~~
@@ -2415,14 +2461,10 @@ Jobs and results
 ~~~~~~~~~~~~~~~~
 
 ``make formal`` runs every task below that is not marked as outside CI.
-``make formal-deep`` runs owner deep, owner reuse and progress bmc. CI checks
-the same properties in progress short and owner bmc, at a shorter window and
-a smaller depth, without the per-register checker.
-
-``make formal-deep`` runs progress bmc, owner deep and the iq lend, short,
-mul and wait tasks. CI checks the same
-properties in progress short and owner bmc, at a shorter window and a smaller
-depth.
+``make formal-deep`` runs owner deep, the five owner reuse tasks, progress
+bmc and the iq lend, short, mul and wait tasks. CI checks the ownership and
+progress properties in owner bmc and progress short, at a smaller depth and
+a shorter window, without the per-register checker.
 
 .. list-table::
    :header-rows: 1
@@ -2485,15 +2527,16 @@ depth.
      - as owner bmc, with a_free_once, a_free_unmapped, a_rob_once,
        a_ckpt_in_flight, a_owner_one and a_owner_tracked for every register
      - smtbmc bitwuzla
-     - depth 17
-     - not run to the end (see `Properties that are not proved`_)
-   * - owner reuse (outside CI)
+     - depth 8 (the reuse depth of 16 is not reached, see `Properties that
+       are not proved`_)
+     - 541 s by hand
+   * - owner reuse_1 to reuse_5 (outside CI)
      - rks_rob, rks_free, rks_ckpt
-     - a cover point per register: allocated, freed and allocated again
-     - smtbmc bitwuzla
-     - all 48 points at step 16
-     - not run to the end (10 of 48 reached, see `Properties that are not
-       proved`_)
+     - a cover point per register: allocated, freed and allocated again,
+       each task under its guide
+     - smtbmc yices
+     - all 48 points reached at step 15 (15, 22, 9, 1 and 1 points)
+     - 383, 533, 247, 51 and 58 s (1,272 s in all)
    * - progress short
      - rks_disp, rks_alloc
      - a_progress_bound, a_progress_admissible, a_susp_length, a_admit_int,
@@ -2678,29 +2721,42 @@ commits with a destination at step 6. At depth 7 the free list checks every
 one of these frees against its free registers, and the ownership assertions
 check the state after the restore.
 
-Owner deep checks to depth 17, so that its last state follows the second
-allocation of every register. A register of the pool is allocated at step 2
-at the earliest, freed by a restore at step 5, back in the queue at step 7
-and allocated again at step 8. A run of the cover that checked every step,
-with each point taken in the cycle of the second allocation, reached
-registers 38 to 43 at step 8 and 44 to 46 at step 9 before it was stopped.
-A register of a committed map at reset is first freed by a commit at step 6,
-reaches the queue at step 8 and can be allocated at step 9, so its second
-allocation is at step 15 and its reuse mark is set at step 16. Owner reuse
-therefore skips 16 steps and must reach all 48 points at step 16.
+A bounded check must reach depth 16 before its last state (step 15)
+follows the second allocation of every register. The depth comes from the
+reuse tasks, which reach all 48 points at step 15 (see `Ownership job`_). A
+register of the pool can be reused earlier: an unguided run that checked
+every step reached registers 38 to 43 at step 8 and 44 to 46 at step 9. A
+register of a committed map at reset is first freed by the commit of a
+younger write to its architectural register, allocated again, freed by a
+restore or a commit and allocated a second time, and the guided traces do
+this by step 14, so its mark is set at step 15. Whether a committed map's
+register can be reused before step 15 was not checked, so 15 is the depth
+at which every register is shown reused, not a proven minimum.
 
-Neither task has run to its end, so depth 17 rests on the timing above and is
-not yet shown by the cover. Under a load average of about 26, owner reuse
-reached the points of the ten pool registers (38 to 47) at step 16 within 17
-minutes, then found none of the 38 registers of the committed maps in the
-next 13 minutes. Two more runs with only those 38 points found none in 20
-minutes each, so a reuse of a committed map's register at step 16 is not yet
-shown. An owner deep run at depth 16 passed steps 0 to 6 in 4 minutes and
-was still on step 7 after 17 more minutes when it was stopped. The time
-limits of the two tasks are eight hours each, so ``make formal-deep`` can take
-that long. If owner reuse leaves a point of a committed map unreached at step
-16, it goes on to step 24, and owner deep must then be deepened to one step
-beyond the step it reports.
+An unguided search does not reach these points. The single reuse task of
+24 steps reached the ten pool registers at step 16 within 17 minutes and
+none of the 38 registers of the committed maps in the next 13 minutes, and
+two runs with only those 38 points found none in 20 minutes each (all with
+Bitwuzla). With Yices, one point (register 1) at step 15 was still open
+after 13 minutes. ABC's bmc3 started at step 15 found a reuse of register 0
+in 194 s and of register 19 in 1,102 s (ABC's own times; the witness tasks
+took 6 and 21 minutes with the trace written back), and the searches for
+registers 40 and 42 took 25 and 35 s. With the guides from these traces,
+Yices reaches each point in about a minute.
+
+Owner deep does not reach depth 16. Run to depth 7 (steps 0 to 6) on
+this revision, the task took 121 s with Bitwuzla, 707 s with Yices and
+about 7 minutes with ABC's bmc3 (390 s of ABC time), most of it in step 6
+in each case. Step 7 is far harder. Bitwuzla passed depth 8 in 541 s, of
+which step 7 took 425 s. bmc3 needed 2,113 s of its own time for step 7
+and then ran 60 minutes on step 8 without an answer before it was stopped.
+``make formal-deep`` therefore runs owner deep with Bitwuzla to depth 8,
+which checks the per-register owner and its lemmas through the first cycle
+in which a committed register freed by a commit is back in the free list,
+and allows it one hour. Depth 9 with Bitwuzla was not tried. Owner bmc in
+CI stays at depth 7. The ownership of a register over its full cycle of
+allocation, free and second allocation (depth 16) is shown reachable by the
+reuse tasks but is checked by neither bounded task.
 
 An unbounded proof of ownership was tried with the per-register checker.
 ``formal/conserve.sby`` has one k-induction task (depth 3, Bitwuzla) for each
@@ -2761,6 +2817,16 @@ the heads, counts and commit register of rks_rob to the shadow, and order
 invariants that place each checkpoint's branch and each rename chain among
 the ROB entries. These were not written. The run times were taken with the
 reuse cover running beside them under a load average of about 25.
+
+The task ``pdr`` of ``formal/conserve.sby`` runs ABC's PDR, which finds its
+own invariants, on the harness of owner bmc: the three ownership assertions
+and the 15 cross-unit checks, without the per-register checker. It stops at
+its limit of 30 minutes (813 s of ABC time on the shared machine, frame 7).
+In that time it proved eight of the cross-unit checks (``a_no_walk_on_restore``,
+``a_restore_squash``, ``a_take_available``, ``a_take_free_id``,
+``a_walk_one_thread``, ``a_alloc_count``, ``a_alloc_order`` and
+``a_pop_promised``) and left the ownership assertions and the other seven
+checks undecided, so the task ends undecided and fails.
 
 Faults applied to a copy of the RTL, never to the design, show the depth
 that each task needs:

@@ -18,11 +18,11 @@ export TMPDIR=/tmp
 # is a bounded check. FORMAL_SET=deep runs the deeper bounded checks that stay
 # outside CI.
 if [ "${FORMAL_SET:-ci}" = deep ]; then
-  # Leave every task its own limit, the longest being owner deep's eight hours
+  # Leave every task its own limit, the longest being owner deep's hour
   limit=${FORMAL_TIMEOUT:-30000}
   jobs=(
     "owner deep"
-    "owner reuse"
+    "owner reuse_2" "owner reuse_1" "owner reuse_3" "owner reuse_4" "owner reuse_5"
     "progress bmc"
     "iq lend" "iq short" "iq mul" "iq wait"
     "replay dataflow" "replay wide"
