@@ -118,7 +118,8 @@ if "DONE (TIMEOUT" in text:
     status = "TIMEOUT"
 bad = 0
 
-if task != "cover":
+# A task is a cover when its generated configuration says so, whatever its name
+if not re.search(r"^mode cover$", open(wdir + "/config.sby").read(), re.M):
     asserts = []
     try:
         asserts = [a[0].lstrip("\\") for a in
