@@ -1054,8 +1054,9 @@ these registers:
      - Round-robin pointer over ALU0 and ALU1, whose busy ports may be lent,
        reset to ALU1
    * - ``keep_q``
-     - A load that fit its loan was refused by ``fill_pending_i`` and no load
-       has been selected since, so the load port ranks first
+     - A load that fit its loan was refused by ``fill_pending_i`` and has not
+       been released since (see `Loads refused by fill-pending`_), so the
+       load port ranks first for the integer ports. Reset clear
 
 A part of a borrowing port requests in *n* as before, and it is selected only
 if its integer needs are no more than the ports in ``loan_int_q`` of its port
@@ -1069,11 +1070,14 @@ part reads the k-th lowest integer port of its loan, and FP sources likewise. A 
 loan to a port that selects nothing, stays idle for that cycle.
 
 The decision in *n* − 1 uses two estimates of what the queues will request in
-*n*. Both are taken from the entries that are ready in *n* − 1, including
-those that the squash of *n* − 1 kills. The read-port gate, the ALU2 and FP1
-write-slot gates, the divider gates and ``fill_pending_i`` are ignored, so a
-part that these gates hold back in *n* − 1 still counts. A load that waits for an older store
-address does not count. Both count a source as needing a port in *n* unless the
+*n*. Both are taken from the entries whose parts are ready in *n* − 1 as the
+wait bounds define ready (see `Shared ports and wait bounds`_), including
+those that the squash of *n* − 1 kills. The ROB-head and store-address rules
+therefore apply, so an AMO, LR or SC that waits for its ROB head and a load
+that waits for an older store address add no demand. The read-port gate, the
+ALU2 and FP1 write-slot gates, the divider gates and ``fill_pending_i`` are
+ignored, so a part that these gates hold back in *n* − 1 still counts. Both
+count a source as needing a port in *n* unless the
 ALU, multiply, divide or load wakeup that set its ready bit was sent in
 *n* − 2, so that it is on bypass level 2 in *n*:
 
@@ -1098,11 +1102,12 @@ Every borrowing port's loan is formed at once, not one port after another:
 
 #. The first borrowing port with a non-zero demand at or after ``first_q``
    ranks first, and the others follow in port order after it, wrapping
-   around. ``first_q`` moves to the port after the first one, unless the
-   first port gets none of its integer demand (step 3), in which case it
-   ranks first again in the next decision. While ``keep_q`` is set and the
-   load port has a non-zero demand, the load port ranks first instead and
-   ``first_q`` stays where it is (see `Loads refused by fill-pending`_).
+   around. The port order is load, store, FP0, FP1 (load, store in the
+   management build). ``first_q`` moves to the port after the first one,
+   unless the first port gets none of its integer demand (step 3), in which
+   case it ranks first again in the next decision. While ``keep_q`` is set
+   and the load port has a non-zero demand, the load port moves to the front
+   of the integer order only (see `Loads refused by fill-pending`_).
 #. The free integer ports are numbered idle ones first, then the others, each
    group in the order 3, 5, 1, 2, 4, 0. A port
    whose integer demand is *d* and whose higher-ranked ports have a total
@@ -1186,32 +1191,68 @@ and still not be selected. Without a further rule, an LSU that raised the
 input in exactly the cycles in which the load port held its loan could keep a
 ready load waiting for ever. This happens, for example, when every integer
 read port is busy and the store, FP0 and FP1 ports always have demand, so the
-load port holds a loan only in the decisions that rank it first.
+load port holds a loan only in the decisions that rank it first. In this
+section a load includes AMO, LR and SC, which issue on the load port and are
+refused by the input in the same way.
 
-``keep_q`` prevents this. At the end of every cycle in which the load port's
-age-matrix select found a load, ``keep_q`` is set to ``fill_pending_i``, so it
-is set when the load was refused and clear when it was selected (even if it
-was killed or dropped there). In any other cycle ``keep_q`` stays set only
-while the load port has a non-zero demand. While it is set and the load port
-has demand, the load port ranks first in the decision, gets its whole demand
-as any first port does, and ``first_q`` does not move. The input reaches only
-the multiplexer in front of ``keep_q``, never the decision itself.
+``keep_q`` prevents this. It is written at the end of every cycle as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Cycle
+     - ``keep_q`` at its end
+   * - The load port's age-matrix select found a load that fits its loan
+     - ``fill_pending_i`` of the cycle, so set when the load was refused and
+       clear when it was selected (even if it was killed or dropped there)
+   * - Otherwise, and the load port has no demand in the decision of the
+       cycle
+     - Clear
+   * - Otherwise, and the loans of the cycle were decided with ``keep_q`` set
+       and gave the load port its demand
+     - Clear, because no load used the kept loan
+   * - Any other cycle
+     - Unchanged
+
+The input reaches only the multiplexer in front of ``keep_q``, never the
+decision itself.
+
+While ``keep_q`` is set and the load port has a non-zero demand, the decision
+is kept. The load port then ranks first for the integer ports and gets its
+whole integer demand as any first port does (step 3). The other borrowing
+ports keep the order that ``first_q`` gives them, behind the load port for
+integer ports. The FP ports are ranked as in a normal decision, and the load
+port takes none because a load reads no FP register. The first port of that
+order is found as in step 1, and ``first_q`` moves past it unless it needed
+integer ports and got none of them. A port behind the kept load port that
+the free ports cannot serve therefore ranks first in the next decision
+without ``keep_q``.
 
 The flag takes effect one decision late. A load refused in *n* sets ``keep_q``
-at the end of *n*, the decision of *n* + 1 ranks the load port first, and the
-load port holds a fitting loan in every cycle from *n* + 2 until a load is
-selected, apart from decisions that leave the first port short (at most two in
-a row). In *n* + 1 the load port holds whatever the decision of *n* gave it.
-The load is therefore selected in the first cycle from *n* + 2 on in which
-``fill_pending_i`` is low, or in *n* + 1 if it fits then and the input is low.
+at the end of *n*, the decision of *n* + 1 is kept, and the load port holds a
+fitting loan in every cycle from *n* + 2 until a load is selected, apart from
+decisions that leave the first port short (at most two in a row). In *n* + 1
+the load port holds whatever the decision of *n* gave it. The load is
+therefore selected in the first cycle from *n* + 2 on in which
+``fill_pending_i`` is low, or in *n* + 1 if it fits then and the input is
+low. A cycle with the input low whose loans were kept and gave the load port
+its demand always clears ``keep_q``, so two low cycles in a row clear it
+unless a kept decision was left short. ``keep_q`` is never set in a cycle
+unless the input was high in one of the four cycles before it. The
+assertions ``a_keep_ends_on_low`` and ``a_keep_follows_fill`` check these
+two rules.
 
-The store, FP0 and FP1 ports rank behind the load port in every decision made
-with ``keep_q`` set, and get only the free ports that its demand leaves.
-Such decisions last while the LSU keeps ``fill_pending_i`` high with a load
-waiting, plus at most two, and the block cannot bound how long that is. Their
-wait bounds below do not count the cycles whose loans were decided in this
-way, and ``a_ready_wait_bounded`` and ``a_read_port_wait_bounded`` pause in
-those cycles.
+A killed, dropped or cancelled load, and any other change that leaves no load
+to use a kept loan, costs one or two kept decisions. The kept loan that finds
+no load clears ``keep_q``, and the decision made in that cycle is still kept.
+
+The store, FP0 and FP1 ports lose integer ports to a kept load port only
+while the LSU keeps its fills. The interface bounds how long it holds the
+input (see :doc:`interface`, Load issue and result), and the wait bounds of
+store and FP parts skip the cycles that may have been decided this way (see
+`Shared ports and wait bounds`_).
 
 An entry whose part is selected leaves the queue if that was its last part
 and it is not held in a load shadow. The queues count the entries that leave
@@ -1400,6 +1441,14 @@ rule above:
   ``RR_REFUSE_MAX`` + 1 in all. The cycles in which it fits and the input
   refuses it are not counted, so the bound says nothing about how long the LSU
   keeps ``fill_pending_i`` high. No load is selected while it is.
+- A store or FP part does not count a cycle *c* in which ``fill_pending_i``
+  was high in any of *c* − 5 to *c* − 2, because the loans of *c* may then
+  have been decided with ``keep_q`` set. Such decisions rank the other ports
+  in turn behind the load port, and a port that they cannot serve keeps its
+  rank, so the part is served within ``RR_REFUSE_MAX`` of the decisions made
+  without ``keep_q``. The stall that the LSU's fills cause is therefore
+  bounded by the runs of the input that the interface allows, not by this
+  table.
 
 The first port gets its whole demand unless it needs busy ports while ALU0
 and ALU1 are both held. It then keeps its rank (step 1). A hold lasts for the
@@ -1408,9 +1457,8 @@ ports is lent, so both are clear two decisions later at the latest and the
 first port gets its demand then. Such decisions therefore come at most two in
 a row. The bounds of the borrowing parts do not count the cycles whose loans
 were decided with the first port short in this way (the count pauses), and
-``a_ready_wait_bounded`` does the same. The bounds of store and FP parts do
-not count the cycles whose loans ranked the load port first through
-``keep_q`` either.
+``a_ready_wait_bounded`` does the same. Store and FP parts also skip the
+cycles that follow a high ``fill_pending_i`` as given above.
 
 The wait of a borrowing part for read ports alone is bounded too. Call a part
 passed over in a cycle in which it is its port's oldest requesting part apart
@@ -1421,7 +1469,8 @@ with a demand first at least once in every (borrowing ports) decisions. A part
 is therefore passed over at most ``RR_REFUSE_MAX`` = (borrowing ports) cycles
 in a row, 4 in the full build and 2 in the management build, apart from
 decisions that leave the first port short. A store or FP part does not count
-the cycles whose loans ranked the load port first through ``keep_q``. The count ends in any cycle in
+the cycles with ``fill_pending_i`` high two to five cycles before. The count
+ends in any cycle in
 which the part is not passed over: it does not request (fill pending, write
 slot taken, squash), or an older part of its port requests. rks_iq_queue
 counts this for every part and checks it with the assertion

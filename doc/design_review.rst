@@ -976,6 +976,8 @@ are the faults shown.
        is refused. The store and FP ports wait behind the kept load port for
        as long as the LSU holds the input with a load waiting, which the
        Interface page now states, and their bounds skip those decisions.
+       The rank, the end of the flag and the bounds of the other ports were
+       changed again by R13-1 to R13-3.
      - rks_iq unit test, directed case of fill-pending raised in every cycle
        in which the load port holds a loan beside busy ports and constant
        store and FP demand. Run on a copy of the RTL before the fix with the
@@ -1206,3 +1208,101 @@ from one ``make synth`` of main.
        go stale.
      - rks_iq unit test, whose model uses the heads of the cycle before.
        Linked timing: see the README's measured results
+
+Review of the fill-pending keep rule
+------------------------------------
+
+The rule of R10-3 was reviewed by a reviewer given only the requirements and
+the microarchitecture document, who worked the R10-3 pattern, multiply chains
+and divides beside a kept load port, kept loads killed, dropped or parked,
+and the fairness of every port through it. The load met its bound and the
+ALU2 rules held. The rows below are the faults shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R13-1
+     - The LSU holds ``ld_fill_pending_i`` for a run of fills (about 23
+       cycles) with every integer read port idle. A load refused in the
+       first cycle keeps the load port first, fused multiply-adds of two
+       threads give FP0 an FP demand of three in every decision, and an
+       fmin.d with two FP sources waits on FP1. ``keep_q`` froze the rank
+       at load, store, FP0, FP1, so FP0 took FP ports 0 to 2 and the fmin.d
+       waited for the whole run against its bound of 8, with no integer port
+       contended. The paused counts hid it.
+     - medium
+     - Fixed. A kept load port moves to the front of the integer order
+       only. The FP order and the order of the other ports follow
+       ``first_q`` as in a normal decision, and ``first_q`` moves past the
+       first port of that order unless it needed integer ports and got none
+       of them.
+     - rks_iq unit test, directed case with fill-pending held 22 cycles:
+       FILL_HOLD_FP_RESULT
+   * - R13-2
+     - Every integer read port is busy, a store stream and an fcvt.d.l wait
+       on other threads, and the LSU raises the input in every cycle in
+       which the load port holds a fitting loan. From two cycles after the
+       first refusal the load fits in every cycle, so the input never falls,
+       every decision ranks the load port first and the store and FP1 ports
+       get nothing for ever. Both wait assertions paused on ``keep_q``
+       itself, so neither the hang nor a flag that never clears failed a
+       check. An LSU that follows the old interface text could also hold the
+       input for 7 + held fills cycles, up to every LQ entry of every thread.
+     - high
+     - Fixed in part. The interface now bounds the input: the LSU raises it
+       only while it holds a fill and lowers it once those fills are placed,
+       so a run with *k* fills held lasts at most 7 + *k* cycles plus the
+       fills that arrive during it. The bounds of store and FP parts skip
+       the cycles with the input high two to five cycles before, not the
+       cycles decided with ``keep_q``. ``a_keep_follows_fill`` checks that
+       ``keep_q`` is set only within four cycles after a high input,
+       ``a_keep_ends_on_low`` that a kept loan in a cycle with the input low
+       clears it, and ``a_kept_after_fill`` in each queue that no loan is
+       kept without a recent high input. A store or FP part that reads an
+       integer register can still wait for a whole run of the input while
+       every integer port is busy, which the bound leaves to the LSU.
+     - rks_iq unit test (the three assertions through the directed cases
+       and the random phases with fill-pending high in 15% of cycles).
+       TOP_RESULT
+   * - R13-3
+     - Read literally, an amoadd waiting for its ROB head behind a 300-cycle
+       miss counted toward the load port's demand. A kept load killed by its
+       thread's squash then left ``keep_q`` set with the input low, and every
+       decision lent a victim's ports to the load port for nothing for about
+       300 cycles.
+     - medium
+     - Fixed. The document defines the demand with the ready of the wait
+       bounds, including the ROB-head and store-address rules, which the
+       RTL already used, so such an AMO adds no demand. In addition a kept
+       loan that gave the load port its demand and found no load clears
+       ``keep_q``.
+     - rks_iq unit test, directed case of a kept load killed while an AMO
+       waits for its head: KEPT_KILLED_RESULT
+   * - R13-4
+     - The interface said that a held-back load keeps the load port first
+       until a load issues, and counted the cycles with the input high in
+       which the load could have been selected. The microarchitecture
+       document set the flag only for a load that fit its loan, ended it at
+       a select even of a load dropped there, and counted the cycles in
+       which the load fits and is refused. A model written from the
+       interface mispredicts a load's issue cycle by one.
+     - low
+     - The interface's Load issue and result now states the rule of the
+       microarchitecture document, with one wording for the uncounted cycles.
+     - None (documents)
+   * - R13-5
+     - The order of the borrowing ports in the loan decision was not given,
+       "plus at most two" contradicted the section's own cycle numbers,
+       whether AMO, LR and SC count as loads for the flag was not said, and
+       ``keep_q`` had no reset value in the register table.
+     - low
+     - The port order (load, store, FP0, FP1) and the reset value are given,
+       the flag's rule is a table of cycles, and AMO, LR and SC are loads
+       for it.
+     - None (documents)

@@ -284,17 +284,29 @@ issues, but none is selected while it is high, so with the input high in cycle
 *c*, ``ld_valid_o`` is low in *c* + 3 at the latest, and the fill can go out four
 cycles after that idle cycle.
 
-The interface sets no limit on how long ``ld_fill_pending_i`` stays high, but
-progress depends on it. A load that the input holds back keeps the load port
-first for the register-file read ports until a load issues. While the input
-stays high with such a load waiting, ``ld_valid_o`` stays low, and when every
-integer read port is in use ``st_valid_o`` and ``fp_valid_o`` can stay low as
-well. The LSU must therefore lower the input once its fills are placed, and
-must never wait for a store or FP issue before it does. Once the input is low,
-the held load issues within the bound given in the microarchitecture document
-(Shared ports and wait bounds), which counts neither the cycles with the input
-high in which the load could have been selected nor, for stores and FP uops,
-the cycles in which the load port is kept first.
+The LSU must raise ``ld_fill_pending_i`` only while it holds a fill, and must
+lower it once the fills it holds are placed, without waiting for any store or
+FP issue. With the input high from *c*, the first fill can go out in *c* + 7
+and one more in each following cycle, so a run of the input with *k* fills
+held lasts at most 7 + *k* cycles, plus one cycle for each fill that arrives
+during the run. Progress of every issue port depends on this rule.
+
+In the rest of this section a load includes AMO, LR and SC. When the input
+refuses a load whose read ports are lent to it in that cycle, the load port
+ranks first for the integer read ports from the second cycle after the
+refusal. This ends when a load is selected, when the load port has no ready
+load, or after a cycle in which the load port held its integer read ports
+that way and no load used them. The held load is selected in the first cycle
+with the input low from the second cycle after the refusal on, unless ALU
+uops hold the read ports it needs (at most two cycles in a row). Its wait bound
+in the microarchitecture document (Shared ports and wait bounds) does not
+count the cycles in which the input refuses it with its read ports lent.
+While the load port ranks first, store and FP uops that read integer
+registers get only the integer read ports that the load leaves, and FP read
+ports are shared as usual. Their bounds do not count a cycle *c* in which the
+input was high in any of *c* − 5 to *c* − 2, so the wait of a store or FP
+issue while the LSU places fills is bounded by the runs of the input given
+above.
 
 The LSU returns one result a cycle. A hit and a fill never meet on the port,
 and which of two pending fills goes first is the LSU's choice.

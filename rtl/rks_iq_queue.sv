@@ -723,15 +723,31 @@ module rks_iq_queue
     end
   end
 
-  // A store or FP part does not count the cycles whose loans kept the load
-  // port first
+  // A store or FP part does not count a cycle whose loans may have ranked the
+  // load port first for a refused load, that is, one with fill-pending high
+  // in any of the four cycles before the decision. The pause follows the
+  // input, not keep_q, so a load port kept without a refusal is caught.
   logic [IQ_SIZE-1:0] kept_paused;
+  logic [        4:0] fill_hist_q;
+  logic               fill_recent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_hist_q <= '0;
+    end else begin
+      fill_hist_q <= {fill_hist_q[3:0], fill_pending_i};
+    end
+  end
+
+  assign fill_recent = fill_hist_q[4:1] != '0;
 
   always_comb begin
     for (int i = 0; i < IQ_SIZE; i++) begin
-      kept_paused[i] = loan_kept_i && !is_alu_port[i] && (uop_q[i].port != PORT_LOAD);
+      kept_paused[i] = fill_recent && !is_alu_port[i] && (uop_q[i].port != PORT_LOAD);
     end
   end
+
+  `RKS_ASSERT_INV(a_kept_after_fill, !loan_kept_i || fill_recent)
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

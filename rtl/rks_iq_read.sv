@@ -97,8 +97,11 @@ module rks_iq_read
   logic [       NumReq-1:0]                    hungry;
   logic                                        found;
   logic [         ReqW-1:0]                    first;
+  logic [         ReqW-1:0]                    first_int;
+  logic                                        first_served;
   sum_t [       NumReq-1:0][       NumReq-1:0] int_ahead;
   sum_t [       NumReq-1:0][       NumReq-1:0] fp_ahead;
+  sum_t [       NumReq-1:0][       NumReq-1:0] kept_ahead;
   sum_t [       NumReq-1:0]                    int_before;
   sum_t [       NumReq-1:0]                    fp_before;
   logic [NUM_IQ_INT_RD-1:0]                    int_free;
@@ -118,7 +121,8 @@ module rks_iq_read
   logic                                        fp0_full;
 
   // Find the first port with a demand from the round-robin pointer. A load
-  // port kept for a refused load ranks first while it has a demand.
+  // port kept for a refused load ranks first for the integer ports only,
+  // because a load reads no FP port.
   always_comb begin
     logic [ReqW:0] idx;
     found = 1'b0;
@@ -138,30 +142,34 @@ module rks_iq_read
         first = idx[ReqW-1:0];
       end
     end
-    if (keep_load) begin
-      found = 1'b1;
-      first = ReqW'(ReqLoad);
-    end
+    found     = found || keep_load;
+    first_int = keep_load ? ReqW'(ReqLoad) : first;
   end
 
   // Sum the demand ranked ahead of each port for every port that may rank
   // first, then pick the sums of the actual first port. This keeps the
-  // priority search off the adders.
+  // priority search off the adders. A kept load port moves to the front of
+  // the integer order, so the ports it passes add its demand.
   always_comb begin
     for (int f = 0; f < NumReq; f++) begin
       sum_t int_run;
       sum_t fp_run;
-      int_run = '0;
-      fp_run  = '0;
+      logic past_load;
+      int_run   = '0;
+      fp_run    = '0;
+      past_load = 1'b0;
       for (int k = 0; k < NumReq; k++) begin
-        int_ahead[f][(f+k)%NumReq] = int_run;
-        fp_ahead[f][(f+k)%NumReq]  = fp_run;
-        int_run                    = int_run + sum_t'(dem_int_i[(f+k)%NumReq]);
-        fp_run                     = fp_run + sum_t'(dem_fp_i[(f+k)%NumReq]);
+        int_ahead[f][(f+k)%NumReq]  = int_run;
+        fp_ahead[f][(f+k)%NumReq]   = fp_run;
+        kept_ahead[f][(f+k)%NumReq] = ((f + k) % NumReq == ReqLoad) ? '0 :
+            past_load ? int_run : (int_run + sum_t'(dem_int_i[ReqLoad]));
+        past_load = past_load || ((f + k) % NumReq == ReqLoad);
+        int_run   = int_run + sum_t'(dem_int_i[(f+k)%NumReq]);
+        fp_run    = fp_run + sum_t'(dem_fp_i[(f+k)%NumReq]);
       end
     end
     for (int q = 0; q < NumReq; q++) begin
-      int_before[q] = int_ahead[first][q];
+      int_before[q] = keep_load ? kept_ahead[first][q] : int_ahead[first][q];
       fp_before[q]  = fp_ahead[first][q];
     end
   end
@@ -221,8 +229,8 @@ module rks_iq_read
     sum_t       missing;
     logic       lent_low;
     logic       lent_high;
-    first_short = found && (sum_t'(dem_int_i[first]) > free_count);
-    missing     = sum_t'(dem_int_i[first]) - free_count;
+    first_short = found && (sum_t'(dem_int_i[first_int]) > free_count);
+    missing     = sum_t'(dem_int_i[first_int]) - free_count;
     pair_busy   = '0;
     for (int a = 0; a < NUM_ALU; a++) begin
       if (victim == 2'(a)) begin
@@ -270,7 +278,7 @@ module rks_iq_read
     for (int q = 0; q < NumReq; q++) begin
       int_fits[q] = (int_before[q] + sum_t'(dem_int_i[q])) <= free_count;
       fp_fits[q]  = HAS_FP && ((fp_before[q] + sum_t'(dem_fp_i[q])) <= sum_t'(NUM_IQ_FP_RD));
-      if (first_short && (first == ReqW'(q))) begin
+      if (first_short && (first_int == ReqW'(q))) begin
         if (victim_ok) begin
           loan_int_d[q] = int_free | victim_loan;
           int_cnt_d[q]  = victim_cnt;
@@ -329,17 +337,20 @@ module rks_iq_read
 
   // Move the pointers past the port served first and the ALU port lent. A
   // first port left short because ALU0 and ALU1 are held keeps its rank, and
-  // both holds end within two decisions. A kept load port leaves the pointer
-  // where it was. Hold an ALU port for the decision after a cycle in which
-  // one of its requesting uops needed a lent port.
+  // both holds end within two decisions. Behind a kept load port the first
+  // port of the normal order keeps its rank unless it got its whole integer
+  // demand. Hold an ALU port for the decision after a cycle in which one of
+  // its requesting uops needed a lent port.
   always_comb begin
     lent_d = '0;
     for (int q = 0; q < NumReq; q++) begin
       lent_d = lent_d | loan_int_d[q];
     end
-    unserved = first_short && !victim_ok;
-    first_d  = first_q;
-    if (found && !unserved && !keep_load) begin
+    unserved     = first_short && !victim_ok;
+    first_served = !keep_load || (first == ReqW'(ReqLoad)) || (dem_int_i[first] == '0) ||
+                   int_fits[first];
+    first_d      = first_q;
+    if (found && !unserved && first_served) begin
       first_d = (first == ReqW'(NumReq - 1)) ? '0 : first + 1'b1;
     end
     victim_d = victim_q;
@@ -350,9 +361,10 @@ module rks_iq_read
   end
 
   // Keep the load port first after a fitting load was refused by fill-pending,
-  // until a load is selected or the port has no demand. The late input meets
-  // only this mux in front of the flop.
-  assign keep_d = load_found_i ? fill_pending_i : keep_load;
+  // until a load is selected, the port has no demand or a kept loan that was
+  // served finds no load. The late input meets only this mux in front of the
+  // flop.
+  assign keep_d = load_found_i ? fill_pending_i : (keep_load && !(loan_kept_q && !loan_short_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -514,6 +526,23 @@ module rks_iq_read
   end
   `RKS_ASSERT_INV(a_loan_fits, &loan_fits)
   `RKS_ASSERT_INV(a_alu_off_lent, &alu_off_lent)
+
+  // Record fill-pending over the last four cycles. A refusal sets keep_q, the
+  // next decision ranks the load port first, and a kept loan that is served
+  // ends it unless the input refuses a load again. Two kept decisions left
+  // short by held ALU ports add two cycles.
+  logic [3:0] fill_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_hist_q <= '0;
+    end else begin
+      fill_hist_q <= {fill_hist_q[2:0], fill_pending_i};
+    end
+  end
+
+  `RKS_ASSERT_INV(a_keep_follows_fill, !keep_q || (fill_hist_q != '0))
+  `RKS_ASSERT_INV(a_keep_ends_on_low, !(loan_kept_q && !loan_short_q && !fill_pending_i) || !keep_d)
 `endif
 
   `RKS_COVER(c_busy_port_lent, busy_lent)

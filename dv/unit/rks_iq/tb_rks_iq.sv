@@ -113,6 +113,8 @@ module tb_rks_iq;
   // integer loan, unless it was high in the cycle before
   bit           fill_on_loan;
   bit           fill_last;
+  // The LSU holds fill-pending high in every cycle
+  bit           fill_hold;
   bit           hold_fp_csr;
 
   // Directed plans: uops dispatched in the next cycle, forced outcomes
@@ -122,6 +124,7 @@ module tb_rks_iq;
   bit           force_hit;
   bit           hold_ds;
   tb_uop_c      plan_restore;
+  squash_t      plan_squash;
   robid_t       plan_first;
 
   // Coverage counters
@@ -308,6 +311,13 @@ module tb_rks_iq;
       end
     end
 
+    // Squash of a directed case
+    if (plan_squash.valid) begin
+      in.squash   = plan_squash;
+      plan_squash = '0;
+      n_squash++;
+    end
+
     // Restore of a directed case, in the first cycle in which its branch requests
     in.restore_mask = '0;
     if (plan_restore != null) begin
@@ -431,7 +441,9 @@ module tb_rks_iq;
       end
     end
     in.shadow_free  = offer;
-    if (fill_on_loan) begin
+    if (fill_hold) begin
+      in.fill_pending = 1'b1;
+    end else if (fill_on_loan) begin
       in.fill_pending = (model.arb.int_count(int'(PORT_LOAD) - NUM_ALU) > 0) && !fill_last;
     end else begin
       in.fill_pending = $urandom_range(0, 99) < p_fill_pending;
@@ -1327,6 +1339,154 @@ module tb_rks_iq;
     drain();
   endtask
 
+  // The LSU holds fill-pending high for a run of fills while every integer
+  // read port is idle. A refused load keeps the load port first, FP0 has a
+  // demand of three FP ports in every decision from two threads' fused
+  // multiply-adds, and an FP1 uop with two FP sources becomes ready. The load
+  // reads no FP port, so the FP1 uop must reach RR within its own bound
+  // while the input is still high, and the load must issue once it is low.
+  task automatic case_fill_hold_fp();
+    localparam int HoldCycles = 22;
+    localparam int FpAt = 4;
+    localparam int FmaWaiting = 3;
+    // DS, the wait bound of an FP1 2-cycle operation, the select and RR
+    localparam int FpWaitMax = 2 * RR_REFUSE_MAX + 2;
+    pr_t     f;
+    pr_t     l;
+    pr_t     d;
+    tb_uop_c ul;
+    tb_uop_c up;
+    longint  hold_end;
+    longint  waited;
+    int      kept;
+    if (!HAS_FP) return;
+    $display("INFO: directed: fill-pending held %0d cycles, FP0 saturated, FP1 uop waiting",
+             HoldCycles);
+    hold_fp_csr = 1'b1;
+    foreach (in.fp_csr[t]) in.fp_csr[t] = '0;
+    f = '{valid: 1'b1, rclass: RC_FP, preg: '0};
+    l = alloc_reg(RC_INT);
+    d = alloc_reg(RC_INT);
+    ul = null;
+    up = null;
+    kept = 0;
+    fill_hold = 1'b1;
+    hold_end = cycle + HoldCycles;
+    for (int c = 0; c < HoldCycles + 20; c++) begin
+      int   waiting;
+      tid_t t;
+      if (c == HoldCycles) fill_hold = 1'b0;
+
+      // Keep fused multiply-adds waiting on FP0, from threads 1 and 2 in turn
+      waiting = 0;
+      foreach (model.entries[i]) begin
+        if (model.entries[i].uop.port == PORT_FP0 && model.entries[i].a == PART_WAIT) waiting++;
+      end
+      t = tid_t'(1 + c % 2);
+      if (c < HoldCycles + 4) begin
+        for (int k = waiting; k < FmaWaiting; k++) begin
+          plan_uops.push_back(plain(UC_FP_FMA, PORT_FP0, f, f, '0));
+          plan_uops[plan_uops.size()-1].psrc3 = f;
+        end
+      end
+      if (c == 0) begin
+        t = '0;
+        plan_uops.delete();
+        plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, l));
+      end else if (c == FpAt) begin
+        t = tid_t'(3 % NUM_THREADS);
+        plan_uops.delete();
+        plan_uops.push_back(plain(UC_FP_MISC, port_e'(NUM_PORTS - 1), f, f, d));
+      end
+      dispatch(t);
+      if (c == 0) ul = find(0, l);
+      if (c == FpAt) up = find(tid_t'(3 % NUM_THREADS), d);
+      if (dut.u_read.keep_q) kept++;
+    end
+    fill_hold   = 1'b0;
+    hold_fp_csr = 1'b0;
+
+    if (ul == null || up == null) begin
+      fail("fill-hold case: uops missing");
+    end else begin
+      waited = up.first_issue - up.ds_cycle;
+      $display("INFO: FP1 uop reached RR %0d cycles after DS (bound %0d), load %0d cycles after the input fell, load port kept %0d cycles",
+               waited, FpWaitMax, ul.first_issue - hold_end, kept);
+      if (kept == 0) fail("fill-hold case: the refused load did not keep the load port first");
+      if (up.issues == 0 || waited > FpWaitMax) begin
+        fail("fill-hold case: the FP1 uop waited past its bound beside a kept load port");
+      end
+      if (ul.issues == 0 || ul.first_issue < hold_end) begin
+        fail("fill-hold case: the load did not issue after fill-pending fell");
+      end
+    end
+    drain();
+  endtask
+
+  // A load refused by fill-pending keeps the load port first and is then
+  // killed by its thread's squash, while an AMO of another thread waits for
+  // its ROB head behind a uop whose source never becomes ready. No load can
+  // use the kept loans, so keep_q must clear within two cycles of the squash
+  // once the input is low, and stay clear.
+  task automatic case_kept_load_killed();
+    localparam int ClearMax = 2;
+    localparam int Watch = 20;
+    pr_t     never;
+    pr_t     h;
+    pr_t     a;
+    pr_t     l;
+    rn_uop_t amo;
+    tb_uop_c ul;
+    tb_uop_c ua;
+    int      cleared;
+    $display("INFO: directed: kept load killed while an AMO waits for its ROB head");
+    never = alloc_reg(RC_INT);
+    h = alloc_reg(RC_INT);
+    a = alloc_reg(RC_INT);
+    l = alloc_reg(RC_INT);
+
+    // Hold thread 0's head on a source that nothing writes; the AMO behind
+    // it has both sources in the register file
+    sb_rdy[RC_INT][never.preg] = 1'b0;
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU0, never, '0, h));
+    amo = plain(UC_AMO, PORT_LOAD, ready_reg(), ready_reg(), a);
+    amo.serialize = 1'b1;
+    plan_uops.push_back(amo);
+    dispatch(0);
+    ua = find(0, a);
+
+    // Refuse thread 1's load until it keeps the load port first
+    fill_hold = 1'b1;
+    plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, l));
+    dispatch(1);
+    ul = find(1, l);
+    for (int i = 0; i < 6 && !dut.u_read.keep_q; i++) step();
+    if (!dut.u_read.keep_q) fail("kept-load case: the refused load did not set keep_q");
+
+    // Squash all of thread 1 and lower the input
+    plan_squash = squash_make(SQ_TRAP, tid_t'(1), 1'b1, ul.uop.robid, head_of(1));
+    fill_hold = 1'b0;
+    step();
+    cleared = -1;
+    for (int i = 0; i < Watch; i++) begin
+      if (!dut.u_read.keep_q && cleared < 0) cleared = i;
+      if (dut.u_read.keep_q && cleared >= 0) begin
+        fail("kept-load case: keep_q set again with no load refused");
+      end
+      step();
+    end
+    $display("INFO: keep_q cleared %0d cycles after the squash (bound %0d)", cleared, ClearMax);
+    if (cleared < 0 || cleared > ClearMax) fail("kept-load case: keep_q did not clear");
+    if (ul == null || ul.issues != 0) fail("kept-load case: the killed load issued");
+    if (ua == null || ua.issues != 0) fail("kept-load case: the AMO issued before its head");
+
+    // Squash thread 0 too, so that the queues drain
+    plan_squash = squash_make(SQ_TRAP, tid_t'(0), 1'b1, head_of(0), head_of(0));
+    step();
+    sb_rdy[RC_INT][never.preg] = 1'b1;
+    drain();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1348,8 +1508,10 @@ module tb_rks_iq;
     force_hit      = 1'b0;
     hold_ds        = 1'b0;
     plan_restore   = null;
+    plan_squash    = '0;
     fill_on_loan   = 1'b0;
     fill_last      = 1'b0;
+    fill_hold      = 1'b0;
     hold_fp_csr    = 1'b0;
     foreach (in.fp_csr[t]) in.fp_csr[t] = '0;
 
@@ -1372,6 +1534,8 @@ module tb_rks_iq;
     case_nonspec_in_resolve_cycle(1'b0);
     case_nonspec_in_resolve_cycle(1'b1);
     case_fill_on_loan();
+    case_fill_hold_fp();
+    case_kept_load_killed();
     hold_ds = 1'b0;
 
     $display("INFO: random dispatch and wakeup traffic");

@@ -568,12 +568,13 @@ package tb_rks_iq_model;
       end
 
       // Parts passed over for their read ports. A store or FP part does not
-      // count the cycles whose loans kept the load port first.
+      // count the cycles that follow fill-pending closely enough for their
+      // loans to have kept the load port first.
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
         if (oldest[p] == e && sel[p] != e) begin
-          if (arb.kept && !is_alu_port(e.uop.port) && e.uop.port != PORT_LOAD) continue;
+          if (arb.fill_recent() && !is_alu_port(e.uop.port) && e.uop.port != PORT_LOAD) continue;
           e.passed++;
           e.passed_total++;
           if (is_alu_port(e.uop.port)) begin
@@ -610,7 +611,7 @@ package tb_rks_iq_model;
             // store or FP part skips those that kept the load port first, and
             // a load those in which it fits and fill-pending refuses it
             bit paused = arb.unserved ||
-                (arb.kept && e.uop.port != PORT_LOAD) ||
+                (arb.fill_recent() && e.uop.port != PORT_LOAD) ||
                 (e.uop.port == PORT_LOAD && in.fill_pending && fits(e, 0));
             if (is_alu_port(e.uop.port) || !paused) e.ready_wait++;
             if (e.ready_wait > max_wait[k]) max_wait[k] = e.ready_wait;
@@ -623,8 +624,12 @@ package tb_rks_iq_model;
             e.ready_wait = 0;
           end
         end
-        arb.decide(dem_int, dem_fp, busy, short_wait);
-        arb.update_keep(load_found, in.fill_pending);
+        begin
+          bit kept_now = arb.kept;
+          bit unserved_now = arb.unserved;
+          arb.decide(dem_int, dem_fp, busy, short_wait);
+          arb.update_keep(load_found, in.fill_pending, kept_now, unserved_now);
+        end
         short_wait = short_ready && !short_sel;
       end
       arb.update_hold(alu_wait);

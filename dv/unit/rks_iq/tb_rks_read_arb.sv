@@ -29,6 +29,8 @@ package tb_rks_read_arb;
     bit keep;
     // The current loans ranked the load port first for that reason
     bit kept;
+    // fill-pending of the last five cycles, most recent first
+    bit fill_hist[5];
 
     function new();
       first       = 0;
@@ -41,6 +43,13 @@ package tb_rks_read_arb;
       unserved = 1'b0;
       keep     = 1'b0;
       kept     = 1'b0;
+      foreach (fill_hist[k]) fill_hist[k] = 1'b0;
+    endfunction
+
+    // A store or FP part does not count a cycle with fill-pending high in any
+    // of the two to five cycles before it
+    function automatic bit fill_recent();
+      return fill_hist[1] || fill_hist[2] || fill_hist[3] || fill_hist[4];
     endfunction
 
     // Order of the borrowing ports for idle ports lent by default: load,
@@ -110,13 +119,16 @@ package tb_rks_read_arb;
     function automatic void decide(int dem_int[NUM_REQ], int dem_fp[NUM_REQ],
                                    bit busy[NUM_IQ_INT_RD], bit alu2_hold = 1'b0);
       int f;
+      int f_int;
       int rank      [NUM_REQ];
+      int int_rank  [NUM_REQ];
       int free_rank [NUM_IQ_INT_RD];
       bit free      [NUM_IQ_INT_RD];
       int n_free;
       int v;
       int fp_total;
       int fp_granted[NUM_REQ];
+      bit f_served;
       foreach (loan_int[q, j]) loan_int[q][j] = 1'b0;
       foreach (loan_fp[q, j]) loan_fp[q][j] = 1'b0;
 
@@ -125,9 +137,15 @@ package tb_rks_read_arb;
         int q = (first + k) % NUM_REQ;
         if ((f < 0) && ((dem_int[q] > 0) || (dem_fp[q] > 0))) f = q;
       end
+      // A kept load port moves to the front of the integer order only; the
+      // FP order and the other ports follow the pointer
       kept = keep && ((dem_int[LOAD_REQ] > 0) || (dem_fp[LOAD_REQ] > 0));
-      if (kept) f = LOAD_REQ;
       foreach (rank[q]) rank[q] = (q + NUM_REQ - ((f < 0) ? first : f)) % NUM_REQ;
+      foreach (int_rank[q]) begin
+        int_rank[q] = rank[q];
+        if (kept) int_rank[q] = (q == LOAD_REQ) ? -1 : rank[q];
+      end
+      f_int = kept ? LOAD_REQ : f;
 
       // Free ports are numbered idle ones first, each group in the free order
       n_free = 0;
@@ -146,19 +164,18 @@ package tb_rks_read_arb;
         if (v < 0 && !hold[a]) v = a;
       end
 
-      unserved = f >= 0 && dem_int[f] > n_free && v < 0;
+      unserved = f_int >= 0 && dem_int[f_int] > n_free && v < 0;
       fp_total = 0;
+      f_served = !kept || f == LOAD_REQ || (f >= 0 && dem_int[f] == 0);
       foreach (fp_granted[q]) fp_granted[q] = 0;
       for (int q = 0; q < NUM_REQ; q++) begin
         int int_before = 0;
         int fp_before = 0;
         for (int r = 0; r < NUM_REQ; r++) begin
-          if (rank[r] < rank[q]) begin
-            int_before += dem_int[r];
-            fp_before  += dem_fp[r];
-          end
+          if (int_rank[r] < int_rank[q]) int_before += dem_int[r];
+          if (rank[r] < rank[q]) fp_before += dem_fp[r];
         end
-        if (f >= 0 && rank[q] == 0 && dem_int[q] > n_free) begin
+        if (f_int >= 0 && q == f_int && dem_int[q] > n_free) begin
           if (v >= 0) begin
             int short_by = dem_int[q] - n_free;
             foreach (free[j]) if (free[j]) loan_int[q][j] = 1'b1;
@@ -168,6 +185,7 @@ package tb_rks_read_arb;
             n_busy_lent++;
           end
         end else if (int_before + dem_int[q] <= n_free) begin
+          if (kept && q == f) f_served = 1'b1;
           foreach (free[j])
           if (free[j] && free_rank[j] >= int_before && free_rank[j] < int_before + dem_int[q])
             loan_int[q][j] = 1'b1;
@@ -203,14 +221,20 @@ package tb_rks_read_arb;
         end
       end
       // A first port left short because ALU0 and ALU1 are held keeps its
-      // rank, and a kept load port leaves the pointer where it was
-      if (f >= 0 && !unserved && !kept) first = (f + 1) % NUM_REQ;
+      // rank. Behind a kept load port, the first port of the pointer's order
+      // keeps its rank unless it got its whole integer demand.
+      if (f >= 0 && !unserved && f_served) first = (f + 1) % NUM_REQ;
     endfunction
 
     // After decide(): a load that fit its loan in this cycle, selected or
-    // refused by fill-pending, sets the keep flag to the refusal
-    function automatic void update_keep(bit load_found, bit fill_pending);
-      keep = load_found ? fill_pending : kept;
+    // refused by fill-pending, sets the keep flag to the refusal. A served
+    // kept loan that finds no load ends it. kept_now and unserved_now
+    // describe the loans of this cycle, before decide().
+    function automatic void update_keep(bit load_found, bit fill_pending, bit kept_now,
+                                        bit unserved_now);
+      keep = load_found ? fill_pending : (kept && !(kept_now && !unserved_now));
+      for (int k = 4; k > 0; k--) fill_hist[k] = fill_hist[k-1];
+      fill_hist[0] = fill_pending;
     endfunction
   endclass
 
