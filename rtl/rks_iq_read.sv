@@ -159,13 +159,13 @@ module rks_iq_read
       fp_run    = '0;
       past_load = 1'b0;
       for (int k = 0; k < NumReq; k++) begin
-        int_ahead[f][(f+k)%NumReq]  = int_run;
-        fp_ahead[f][(f+k)%NumReq]   = fp_run;
+        int_ahead[f][(f+k)%NumReq] = int_run;
+        fp_ahead[f][(f+k)%NumReq] = fp_run;
         kept_ahead[f][(f+k)%NumReq] = ((f + k) % NumReq == ReqLoad) ? '0 :
             past_load ? int_run : (int_run + sum_t'(dem_int_i[ReqLoad]));
         past_load = past_load || ((f + k) % NumReq == ReqLoad);
-        int_run   = int_run + sum_t'(dem_int_i[(f+k)%NumReq]);
-        fp_run    = fp_run + sum_t'(dem_fp_i[(f+k)%NumReq]);
+        int_run = int_run + sum_t'(dem_int_i[(f+k)%NumReq]);
+        fp_run = fp_run + sum_t'(dem_fp_i[(f+k)%NumReq]);
       end
     end
     for (int q = 0; q < NumReq; q++) begin
@@ -346,10 +346,10 @@ module rks_iq_read
     for (int q = 0; q < NumReq; q++) begin
       lent_d = lent_d | loan_int_d[q];
     end
-    unserved     = first_short && !victim_ok;
+    unserved = first_short && !victim_ok;
     first_served = !keep_load || (first == ReqW'(ReqLoad)) || (dem_int_i[first] == '0) ||
                    int_fits[first];
-    first_d      = first_q;
+    first_d = first_q;
     if (found && !unserved && first_served) begin
       first_d = (first == ReqW'(NumReq - 1)) ? '0 : first + 1'b1;
     end
