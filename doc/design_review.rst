@@ -1247,8 +1247,11 @@ ALU2 rules held. The rows below are the faults shown.
        ``first_q`` as in a normal decision, and ``first_q`` moves past the
        first port of that order unless it needed integer ports and got none
        of them.
-     - rks_iq unit test, directed case with fill-pending held 22 cycles:
-       FILL_HOLD_FP_RESULT
+     - rks_iq unit test, directed case with fill-pending held 22 cycles and
+       the load port kept for 21 of them: the fmin.d reaches RR 3 cycles
+       after DS (bound 2 x ``RR_REFUSE_MAX`` + 2 = 10) and the load 1 cycle
+       after the input falls. The case was not run on the RTL before the
+       fix
    * - R13-2
      - Every integer read port is busy, a store stream and an fcvt.d.l wait
        on other threads, and the LSU raises the input in every cycle in
@@ -1274,7 +1277,9 @@ ALU2 rules held. The rows below are the faults shown.
        every integer port is busy, which the bound leaves to the LSU.
      - rks_iq unit test (the three assertions through the directed cases
        and the random phases with fill-pending high in 15% of cycles).
-       TOP_RESULT
+       Top-level ``fill_pending_stream``, ``fair_alu``, ``mix_four``,
+       ``fp_mispredict``, ``review_mul_chains``, ``replay_pairs`` and
+       ``cov_ports_lent`` with the assertions on
    * - R13-3
      - Read literally, an amoadd waiting for its ROB head behind a 300-cycle
        miss counted toward the load port's demand. A kept load killed by its
@@ -1288,7 +1293,8 @@ ALU2 rules held. The rows below are the faults shown.
        loan that gave the load port its demand and found no load clears
        ``keep_q``.
      - rks_iq unit test, directed case of a kept load killed while an AMO
-       waits for its head: KEPT_KILLED_RESULT
+       waits for its head: ``keep_q`` is clear in the cycle after the squash
+       (bound 2) and stays clear for 20 cycles
    * - R13-4
      - The interface said that a held-back load keeps the load port first
        until a load issues, and counted the cycles with the input high in
