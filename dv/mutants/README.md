@@ -181,7 +181,6 @@ killed each row is listed.
 | M38 | rks_exu | data | killed | Multiplier result differs from the model |
 | M39 | rks_free | data | killed | Allocation limit differs from the model |
 | M41 | rks_prf | data | killed | FP write-back trace differs from the model |
-| M42 | rks_iq | control | killed | Released entry count differs from the model |
 | M43 | rks_iq | control | killed | Issue slot differs from the model |
 | M44 | rks_iq | data | killed | Issue slot differs from the model |
 
@@ -214,9 +213,9 @@ were drawn from all rks_iq files with `prune` and `draw rks_iq --control 2
 M42 left the table because its line is gone from rks_iq_queue. The count of
 selected entries that leave now reads each part's request instead of its
 grant, so that fill-pending stays out of the release count. M43 and M44 are
-unchanged (M44 has moved within rks_iq_read and is found by its text). No row
-has been drawn to replace M42 yet, so the table holds 29 rows and rks_iq one
-control row, and the results above still list the run in which M42 was killed.
+unchanged (M44 has moved within rks_iq_read and is found by its text). M45,
+a control row of rks_iq, was drawn in its place with `draw rks_iq --control 1
+--data 0 --seed 20261221` and committed before it was run.
 
 ## Waivers
 
