@@ -7,16 +7,21 @@ set -euo pipefail
 # alone, RKS_PNR_JOBS units at a time (1 unless set) on NUM_CORES cores each
 # (2 unless set), smallest first. A unit that fits one run (RKS_PNR_MAX_CELLS
 # in the config) is laid out flat with its parts. A larger unit has its parts
-# laid out and hardened one after another, and is then laid out around them
-# as macros. A run above that size is refused. RKS_PNR_SYN names a synthesis
-# folder to read the unit netlists from instead of build/syn, and then nothing
-# is synthesized. RKS_PNR_DIR moves the output from build/pnr. A second run
-# resumes every unit and part after its last completed step.
+# laid out and hardened one after another, smallest first, and is then laid
+# out around them as macros. A run above that size is refused. RKS_PNR_SYN
+# names a synthesis folder to read the unit netlists from instead of
+# build/syn, and then nothing is synthesized. RKS_PNR_DIR moves the output
+# from build/pnr. A second run resumes every unit and part after its last
+# completed step. RKS_PNR_PARTS_ONLY=1 hardens the parts of the hierarchical
+# units and leaves out the units themselves, for a unit whose own run must
+# wait for memory. Calls with other units may share an output folder, and
+# each prints the figures of every unit planned there so far to figures.txt.
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 out=${RKS_PNR_DIR:-$root/build/pnr}
 syn=${RKS_PNR_SYN:-$root/build/syn}
 cores=${NUM_CORES:-2}
 jobs=${RKS_PNR_JOBS:-1}
+parts_only=${RKS_PNR_PARTS_ONLY:-0}
 start=$(date +%s)
 
 fail() {
@@ -99,34 +104,46 @@ if [ ! -s "$budgets/done.txt" ] || [ "$syn/layout/summary.txt" -nt "$budgets/don
 fi
 
 # Plan every unit: flat when the unit with its parts fits one run, otherwise
-# with its parts hardened first, each of them and the rest of the unit within
-# the limit. A unit with a run above the limit is not laid out.
+# with its parts hardened first, smallest first, each of them and the rest of
+# the unit within the limit. A unit with a run above the limit is not laid out.
 plan=$out/plan.txt
-mkdir -p "$out"
-: >"$plan"
+planned_now=()
 refused=()
+mkdir -p "$out"
 for unit in $units; do
   dir=$syn/layout_rks_$unit
   [ -s "$budgets/rks_$unit.sdc" ] || fail "no port budgets for rks_$unit in $budgets"
   total=$(awk '$1 == "total_cells" { print $2 }' "$dir/results.txt")
   if (( total <= max_cells )); then
-    echo "rks_$unit flat" >>"$plan"
+    planned_now+=("rks_$unit flat")
     continue
   fi
   [ -s "$dir/designs.txt" ] || fail "no design sizes of rks_$unit in $dir/designs.txt"
-  mapfile -t parts < <(awk -v unit="rks_$unit" '$1 != unit { print $1 }' "$dir/designs.txt")
+  mapfile -t parts < <(awk -v unit="rks_$unit" '$1 != unit { print $2, $1 }' "$dir/designs.txt" |
+    sort -n | awk '{ print $2 }')
   over=$(awk -v max="$max_cells" '$2 > max { printf " %s (%d cells)", $1, $2 }' "$dir/designs.txt")
   if (( ${#parts[@]} == 0 )) || [ -n "$over" ]; then
     echo "pnr: FAIL rks_$unit ($total cells) is not laid out: above $max_cells cells in one run:${over:- rks_$unit, which has no parts}"
     refused+=("$unit")
+    planned_now+=("rks_$unit refused")
     continue
   fi
   for part in "${parts[@]}"; do
     [ -s "$budgets/$part.sdc" ] || fail "no port budgets for $part in $budgets"
   done
-  echo "rks_$unit blocks ${parts[*]}" >>"$plan"
+  planned_now+=("rks_$unit blocks ${parts[*]}")
 done
-sed 's/^/pnr: plan /' "$plan"
+printf 'pnr: plan %s\n' "${planned_now[@]}"
+
+# Record the plan of the named units beside those of earlier calls on the
+# same folder, because several calls with other units may share it
+(
+  flock 9
+  touch "$plan"
+  { grep -v -E "^rks_($(tr ' ' '|' <<<"$units")) " "$plan" || true
+    printf '%s\n' "${planned_now[@]}"; } >"$plan.new"
+  mv "$plan.new" "$plan"
+) 9>"$out/plan.lock"
 
 # Run the flow on one design of a unit's folder
 flow() {
@@ -168,6 +185,12 @@ layout() {
     ln -sf "${part}_$corner.lib" "$work/results/asap7/layout_rks_${unit}_$part/base/${part}_typ.lib"
   done
 
+  # Stop after the parts when only they are asked for
+  if [ "$mode" = blocks ] && [ "$parts_only" = 1 ]; then
+    echo "pnr: hardened the parts of rks_$unit in $(( ($(date +%s) - began + 59) / 60 )) min, the unit is left out"
+    return 0
+  fi
+
   # Lay out the unit, flat with its parts or around their macros
   if [ "$mode" = flat ]; then
     netlist=$(paste -s -d ' ' "$dir/netlists.txt")
@@ -184,19 +207,22 @@ layout() {
   fi
 }
 export -f flow layout
-export root out syn cores budgets corner FLOW_HOME
+export root out syn cores budgets corner parts_only FLOW_HOME
 
 # Run the planned units, smallest first
 failed=0
 (( ${#refused[@]} == 0 )) || failed=1
-planned=$(for unit in $order; do grep "^rks_$unit " "$plan"; done || true)
+planned=$(for unit in $order; do printf '%s\n' "${planned_now[@]}" | grep "^rks_$unit " | grep -v ' refused$'; done || true)
 echo "pnr: $(grep -c . <<<"$planned") units, $jobs at a time on $cores cores each"
 echo "$planned" | xargs -r -P "$jobs" -L 1 bash -c 'layout "$@"' layout || failed=1
 echo "pnr: wall time $(( ($(date +%s) - start + 59) / 60 )) min"
 
-# Read the figures of every unit and part, refused units included, and judge them
+# Read the figures of every unit and part planned in the folder, by this call
+# or an earlier one, refused units included, and judge them
 rows=()
-for unit in $order; do
+for unit in $(sed -n 's/^rks_\([a-z0-9]*\) .*/\1/p' "$plan" | while read -r unit; do
+  echo "$(awk '$1 == "total_cells" { print $2 }' "$syn/layout_rks_$unit/results.txt") $unit"
+done | sort -n | awk '{ print $2 }'); do
   rows+=("$unit")
   for part in $(sed -n "s/^rks_$unit blocks //p" "$plan"); do
     rows+=("$unit/$part")
