@@ -7,20 +7,22 @@ set -euo pipefail
 # alone, RKS_PNR_JOBS units at a time (1 unless set) on NUM_CORES cores each
 # (2 unless set), smallest first. A unit that fits one run (RKS_PNR_MAX_CELLS
 # in the config) is laid out flat with its parts. A larger unit has its parts
-# laid out and hardened one after another, smallest first, and is then laid
-# out around them as macros. A run above that size is refused. RKS_PNR_SYN
-# names a synthesis folder to read the unit netlists from instead of
-# build/syn, and then nothing is synthesized. RKS_PNR_DIR moves the output
-# from build/pnr. A second run resumes every unit and part after its last
-# completed step. RKS_PNR_PARTS_ONLY=1 hardens the parts of the hierarchical
-# units and leaves out the units themselves, for a unit whose own run must
-# wait for memory. Calls with other units may share an output folder, and
-# each prints the figures of every unit planned there so far to figures.txt.
+# laid out and hardened RKS_PNR_PART_JOBS at a time (1 unless set), largest
+# first, and is then laid out around them as macros. A run above that size is
+# refused. RKS_PNR_SYN names a synthesis folder to read the unit netlists from
+# instead of build/syn, and then nothing is synthesized. RKS_PNR_DIR moves the
+# output from build/pnr. A second run resumes every unit and part after its
+# last completed step. RKS_PNR_PARTS_ONLY=1 hardens the parts of the
+# hierarchical units and leaves out the units themselves, for a unit whose own
+# run must wait for memory. Calls with other units may share an output
+# folder, and each prints the figures of every unit planned there so far to
+# figures.txt.
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 out=${RKS_PNR_DIR:-$root/build/pnr}
 syn=${RKS_PNR_SYN:-$root/build/syn}
 cores=${NUM_CORES:-2}
 jobs=${RKS_PNR_JOBS:-1}
+part_jobs=${RKS_PNR_PART_JOBS:-1}
 parts_only=${RKS_PNR_PARTS_ONLY:-0}
 start=$(date +%s)
 
@@ -36,6 +38,7 @@ for tool in make yosys openroad sta klayout python3; do
 done
 [[ $cores =~ ^[1-9][0-9]*$ ]] || fail "NUM_CORES must be a positive number"
 [[ $jobs =~ ^[1-9][0-9]*$ ]] || fail "RKS_PNR_JOBS must be a positive number"
+[[ $part_jobs =~ ^[1-9][0-9]*$ ]] || fail "RKS_PNR_PART_JOBS must be a positive number"
 
 # Avoid the ABC hang seen with a long TMPDIR and a dumb terminal
 export TMPDIR=/tmp
@@ -104,7 +107,7 @@ if [ ! -s "$budgets/done.txt" ] || [ "$syn/layout/summary.txt" -nt "$budgets/don
 fi
 
 # Plan every unit: flat when the unit with its parts fits one run, otherwise
-# with its parts hardened first, smallest first, each of them and the rest of
+# with its parts hardened first, largest first, each of them and the rest of
 # the unit within the limit. A unit with a run above the limit is not laid out.
 plan=$out/plan.txt
 planned_now=()
@@ -120,7 +123,7 @@ for unit in $units; do
   fi
   [ -s "$dir/designs.txt" ] || fail "no design sizes of rks_$unit in $dir/designs.txt"
   mapfile -t parts < <(awk -v unit="rks_$unit" '$1 != unit { print $2, $1 }' "$dir/designs.txt" |
-    sort -n | awk '{ print $2 }')
+    sort -rn | awk '{ print $2 }')
   over=$(awk -v max="$max_cells" '$2 > max { printf " %s (%d cells)", $1, $2 }' "$dir/designs.txt")
   if (( ${#parts[@]} == 0 )) || [ -n "$over" ]; then
     echo "pnr: FAIL rks_$unit ($total cells) is not laid out: above $max_cells cells in one run:${over:- rks_$unit, which has no parts}"
@@ -151,10 +154,37 @@ flow() {
     RKS_BUILD=layout RKS_ROOT="$2" NUM_CORES="$cores" "${@:3}"
 }
 
+# Harden one part of a unit into a macro, with its abstract and a timing model
+# per corner
+harden() {
+  local unit=$1 part=$2 dir=$syn/layout_rks_$1 work=$out/rks_$1 began netlist log
+  began=$(date +%s)
+  netlist=$(grep "/layout_$part/base/1_2_yosys.v\$" "$dir/netlists.txt") || {
+    echo "pnr: FAIL rks_$unit, no netlist of $part in $dir/netlists.txt"
+    return 1
+  }
+  log=$work/flow_$part.log
+  echo "pnr: start $part of rks_$unit, log in $log"
+  flow "$work" "$dir/src" RKS_TOP="rks_$unit" RKS_PART="$part" RKS_MACRO=1 \
+    DESIGN_NAME="$part" DESIGN_NICKNAME="layout_rks_${unit}_$part" \
+    RKS_BUDGET_SDC="$budgets/$part.sdc" SYNTH_NETLIST_FILES="$netlist" \
+    generate_abstract >>"$log" 2>&1 || {
+    echo "pnr: FAIL $part of rks_$unit after $(( ($(date +%s) - began + 59) / 60 )) min, see $log"
+    tail -5 "$log"
+    return 1
+  }
+
+  # The flow's BLOCKS option reads a block's model as <block>_typ.lib,
+  # while its abstract step writes one model per corner when CORNERS is
+  # set. Link the model of the mapping corner under that name.
+  ln -sf "${part}_$corner.lib" "$work/results/asap7/layout_rks_${unit}_$part/base/${part}_typ.lib"
+  echo "pnr: hardened $part of rks_$unit in $(( ($(date +%s) - began + 59) / 60 )) min"
+}
+
 # Lay out one unit from its netlists and its own copy of the sources, flat or
 # around its hardened parts, as planned: rks_UNIT flat, or rks_UNIT blocks PART ...
 layout() {
-  local unit=${1#rks_} mode=$2 parts="${*:3}" dir work began part netlist log
+  local unit=${1#rks_} mode=$2 parts="${*:3}" dir work began netlist
   dir=$syn/layout_rks_$unit
   work=$out/rks_$unit
   began=$(date +%s)
@@ -162,28 +192,13 @@ layout() {
   mkdir -p "$work"
   echo "pnr: start rks_$unit ($mode), log in $work/flow.log"
 
-  # Harden every part into a macro, with its abstract and a timing model per corner
-  for part in $parts; do
-    netlist=$(grep "/layout_$part/base/1_2_yosys.v\$" "$dir/netlists.txt") || {
-      echo "pnr: FAIL rks_$unit, no netlist of $part in $dir/netlists.txt"
+  # Harden the parts, RKS_PNR_PART_JOBS at a time
+  if [ -n "$parts" ]; then
+    printf '%s\n' $parts | xargs -P "$part_jobs" -I {} bash -c 'harden "$@"' harden "$unit" {} || {
+      echo "pnr: FAIL rks_$unit, a part was not hardened"
       return 1
     }
-    log=$work/flow_$part.log
-    echo "pnr: start $part of rks_$unit, log in $log"
-    flow "$work" "$dir/src" RKS_TOP="rks_$unit" RKS_PART="$part" RKS_MACRO=1 \
-      DESIGN_NAME="$part" DESIGN_NICKNAME="layout_rks_${unit}_$part" \
-      RKS_BUDGET_SDC="$budgets/$part.sdc" SYNTH_NETLIST_FILES="$netlist" \
-      generate_abstract >>"$log" 2>&1 || {
-      echo "pnr: FAIL $part of rks_$unit after $(( ($(date +%s) - began + 59) / 60 )) min, see $log"
-      tail -5 "$log"
-      return 1
-    }
-
-    # The flow's BLOCKS option reads a block's model as <block>_typ.lib,
-    # while its abstract step writes one model per corner when CORNERS is
-    # set. Link the model of the mapping corner under that name.
-    ln -sf "${part}_$corner.lib" "$work/results/asap7/layout_rks_${unit}_$part/base/${part}_typ.lib"
-  done
+  fi
 
   # Stop after the parts when only they are asked for
   if [ "$mode" = blocks ] && [ "$parts_only" = 1 ]; then
@@ -206,8 +221,8 @@ layout() {
     return 1
   fi
 }
-export -f flow layout
-export root out syn cores budgets corner parts_only FLOW_HOME
+export -f flow harden layout
+export root out syn cores budgets corner parts_only part_jobs FLOW_HOME
 
 # Run the planned units, smallest first
 failed=0
