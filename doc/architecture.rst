@@ -1721,22 +1721,20 @@ unit of ``RKS_UNITS`` is placed and routed alone, from the same
 between the units and is not laid out. The README gives the counts.
 
 One flow run must stay within about 18 GB and three hours on two cores, which
-is about 50,000 cells on ASAP7 (``RKS_PNR_MAX_CELLS``). A unit within that
-size, counted with its parts, is laid out flat. A larger unit is laid out
-hierarchically with the flow's ``BLOCKS`` option. Each of its parts (the
-instances of ``RKS_PARTS`` that ``make synth`` already splits off) is placed
-and routed alone up to M5, and the flow's abstract step writes its LEF
-abstract and one timing model per corner from the routed part. The unit is
-then laid out with its parts as macros, timed with those models, and its M6
-power straps reach the M5 grid of each part. A run that would still be above
-the limit is refused, and the unit fails. rks_prf is such a unit. Its
-register files are parts of 90,799 cells (integer) and 55,621 cells (FP), and
-the rest of the unit, mostly the operand select and bypass muxes, has
-101,269 cells. It can be laid out only once ``rks_prf_regfile`` is split in
-the RTL into 16-bit slices of the data word, each slice with every entry and
-every port (about 23,000 and 14,000 cells), and the RR operand select and EX
-bypass mux of ``rks_prf`` are moved into a module of their own, sliced the
-same way and listed in ``RKS_PARTS``.
+is about 50,000 cells on ASAP7 (``RKS_PNR_MAX_CELLS``). Detailed route takes
+most of both. It peaked at 5.7 GB on one thread for rks_ckpt (19,000 cells),
+and on a loaded machine one iteration of it took about 15 minutes for a part
+of 4,800 cells. A unit within that size, counted with its parts, is laid out
+flat. A larger unit is laid out hierarchically with the flow's ``BLOCKS``
+option. Each of its parts (the instances of ``RKS_PARTS`` that ``make synth``
+already splits off) is placed and routed alone up to M5, and the flow's
+abstract step writes its LEF abstract and one timing model per corner from the
+routed part. The unit is then laid out with its parts as macros, timed with
+those models, and its M6 power straps reach the M5 grid of each part. A run
+that would still be above the limit is refused, and the unit fails. rks_prf
+fits only because its register files, operand select and bypass mux are built
+of 16-bit slices and its scoreboards are modules of their own, all listed in
+``RKS_PARTS``. Its largest part has about 25,000 cells.
 
 A unit run takes its port delays from the linked timing of the whole layout
 build. ``syn/budget.tcl`` links the synthesized netlists of the top, the units
@@ -1779,9 +1777,10 @@ Running the layout
    synthesis (``build/pnr/plan.txt``), and a unit with a run above
    ``RKS_PNR_MAX_CELLS`` is refused.
 #. For a hierarchical unit, the stock flow takes every part from its netlist
-   through route and the abstract step (``generate_abstract``), one part
-   after another, with ``DESIGN_NAME`` set to the part and the part's budget
-   file as ``RKS_BUDGET_SDC``.
+   through route and the abstract step (``generate_abstract``), largest
+   first and ``RKS_PNR_PART_JOBS`` parts at a time (1 unless you set it),
+   with ``DESIGN_NAME`` set to the part and the part's budget file as
+   ``RKS_BUDGET_SDC``.
 #. The stock flow takes each unit from its netlists (the unit and its parts
    as listed in its ``netlists.txt`` when flat, the unit alone with
    ``BLOCKS`` set to its parts when hierarchical), given as
@@ -1798,9 +1797,13 @@ Running the layout
    not finish or was refused fails the run.
 
 You can name units on the command line (``syn/pnr.sh replay regs``) to lay
-out only those. ``RKS_PNR_SYN`` points the script at the unit netlists of
-another synthesis folder, laid out as ``build/syn``, and then nothing is
-synthesized. ``RKS_PNR_DIR`` moves the output from ``build/pnr``.
+out only those. Several such calls can share the output folder, and each
+prints the figures of every unit planned there so far. ``RKS_PNR_SYN`` points
+the script at the unit netlists of another synthesis folder, laid out as
+``build/syn``, and then nothing is synthesized. ``RKS_PNR_DIR`` moves the
+output from ``build/pnr``. ``RKS_PNR_PARTS_ONLY=1`` hardens the parts of the
+hierarchical units and stops there, so that you can run a unit itself later,
+when the machine has room for it.
 
 The layout build sets these flow variables in ``syn/config.mk``:
 
