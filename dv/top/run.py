@@ -356,14 +356,6 @@ KNOWN_FAILING = {
                                           " were raised (the admission probe shows no other"
                                           " thread admissible in either)",
 }
-# Fill pending in the load port's loan cycles holds a ready load past its bound until the
-# loan rule of Design review R10-3 changes. The management runs do not reach that state.
-KNOWN_FAILING.update({
-    f"fill_hold_loan_phase{phase}_full": "a load waits past its bound when the LSU raises"
-                                         " ld_fill_pending_i in the load port's loan cycles"
-                                         " (Design review, R10-3)"
-    for phase in range(FILL_HOLD_PERIOD["full"])
-})
 
 
 PRINT_LOCK = threading.Lock()
