@@ -1208,19 +1208,17 @@ from one ``make synth`` of main.
        head never passes an entry that has not issued, so the match cannot
        go stale.
      - rks_iq unit test, whose model uses the heads of the cycle before,
-       top-level ``walk_mispredicts`` and the tests of R10-3. Linked, the
-       full build meets setup by 276.9 ps, in rks_rob (R11-3), and the worst
-       path into rks_iq by 328.3 ps, flop to flop. The management build,
-       linked with its rks_iq netlist of this change, meets by 345.9 ps, in
-       rks_iq
+       top-level ``walk_mispredicts`` and the tests of R10-3. Linked with
+       the rks_iq of the R13 rows, the full build meets setup by 276.9 ps,
+       in rks_rob (R11-3), and the management build by 440.4 ps, in rks_iq
 
 Review of the fill-pending keep rule
 ------------------------------------
 
-The rule of R10-3 was reviewed by a reviewer given only the requirements and
-the microarchitecture document, who worked the R10-3 pattern, multiply chains
-and divides beside a kept load port, kept loads killed, dropped or parked,
-and the fairness of every port through it. The load met its bound and the
+The rule of R10-3 was reviewed with only the requirements and the
+microarchitecture document as input. The review worked the R10-3 pattern,
+multiply chains and divides beside a kept load port, kept loads killed,
+dropped or parked, and the fairness of every port through it. The load met its bound and the
 ALU2 rules held. The rows below are the faults shown.
 
 .. list-table::
