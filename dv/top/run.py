@@ -350,11 +350,6 @@ KNOWN_FAILING = {
     "susp_gain_mixed_full": "this mix is not register-bound, and suspension gains little in it",
     "susp_bound_one_full": "beside one chase the three other threads already keep the three"
                            " ALUs busy, so suspending the chase gains nothing",
-    "review_starved_recovery_often_full": "two rename cycles of its recoveries (R + 1 and"
-                                          " R + 2) stay undecided, because the ports do not"
-                                          " show whether the other threads' queue reserves"
-                                          " were raised (the admission probe shows no other"
-                                          " thread admissible in either)",
 }
 
 
