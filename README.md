@@ -77,7 +77,10 @@ These are built and covered by the tests below.
   and rks_iq writes the read port of every source into the issue register, so
   rks_prf only reads. A waiting load, store or FP part is passed over at most
   four cycles in a row (twice in the management build), and an ALU uop that
-  needs a lent port at most twice.
+  needs a lent port at most twice. A load that fits its loan but is refused
+  by the LSU's fill-pending input keeps the load port first for the integer
+  read ports until a load is selected, so a fill cannot hold a ready load
+  back for ever.
 - Three ALUs, branch resolution in ALU0, a three-stage multiplier and a
   66-cycle divider.
 - Four-wide commit across threads, precise exceptions and interrupts, mret,
@@ -192,14 +195,15 @@ unit run maps the unit and its parts `NUM_CORES` at a time (2 unless you set
 it). On a shared machine you can set `RKS_SYN_LAUNCH` to a
 command that is put in front of every run, such as a lock wrapper.
 
-Yosys peaks between 150 and 300 MB for most designs, near 1 GB for `rks_rob`
-and past 6 GB for `rks_prf` without its register files. Nearly all of the time
-is ABC. On a shared eight-core machine (load average 20 to 30), the longest
-full-size unit runs took 136 minutes for rks_prf, 98 for rks_rename, 82 for
-rks_rob and 77 for rks_iq, with `NUM_CORES=1`. OpenSTA needed 6.2 GB and 7
-minutes for the linked full build (1.53 million cells) and 2.7 GB and 3
-minutes for the management build, so the builds are linked one after the
-other.
+Yosys peaks between 150 and 450 MB for most designs and near 1 GB for
+`rks_rob`. rks_prf is built of 16-bit register-file and operand-mux slices and
+two scoreboards, all split off as parts, so its unit run no longer holds the
+whole datapath. Nearly all of the time is ABC. On an eight-core machine
+shared with layout runs and simulations (load average 12 to 20), with
+`NUM_CORES=2`, the longest full-size unit runs took 32 minutes for rks_iq,
+28 for rks_rob, 21 for rks_prf and 11 for rks_ckpt, and every other unit
+took under 10 minutes. OpenSTA needed 6.2 GB and 3 minutes for the linked full
+build (1.56 million cells), so the builds are linked one after the other.
 
 Each build gets `build/syn/BUILD/summary.txt` with the worst setup and hold
 slack of the linked design, cells and area per unit and in total, the share of
@@ -213,39 +217,41 @@ missed slack or area limit is marked in the summary and does not fail it.
 The figures below are from `make synth` on the RTL of this revision: every
 unit and part synthesized alone at full size with `syn/synth.sh`, `rks_top`
 with the units as black boxes, and `syn/link.sh` timing each build as one
-design. The units were run by hand on a shared machine, as `syn/build.sh`
-does: rks_iq, rks_replay, rks_ckpt, rks_rob, rks_disp, rks_rename and
-`rks_top` after their last changes, and rks_prf, rks_exu, rks_free, rks_alloc
-and rks_regs, whose RTL this revision does not change, in a whole
-`syn/build.sh full mgmt` run at its start (130 minutes on six cores). The
-requirement is 400 MHz with the SDC's 100 ps setup uncertainty, and the
-allowance for wire delay asks for 250 ps of slack on top of it.
+design. The units were run as `syn/build.sh` runs them, three at a time with
+`NUM_CORES=2`: every unit whose RTL this revision does not change at its
+start, and rks_prf and rks_iq after their last changes (rks_replay gained
+assertions only, which synthesis leaves out). The requirement is 400 MHz with
+the SDC's 100 ps setup uncertainty, and the allowance for wire delay asks for
+250 ps of slack on top of it.
 
 | Figure | Full build | Management build |
 | --- | --- | --- |
-| Worst setup slack, slow corner | +91.3 ps (met; allowance of 250 ps missed) | +305.4 ps (met, allowance met) |
+| Worst setup slack, slow corner | +276.9 ps (met, allowance met) | +440.4 ps (met, allowance met) |
 | Setup TNS, violating endpoints | 0 ps, none | 0 ps, none |
-| Worst setup path | squash register of rks_rob into the FP read-port loans of rks_iq | ROB head of rks_rob into the INT1 ready bits of rks_iq |
-| Worst hold slack, fast corner | -14.7 ps, 255 endpoints, TNS -3,592 ps (inputs into flops) | -14.7 ps, 110 endpoints, TNS -1,542 ps (inputs into flops) |
-| Total cells, area | 1,535,033 cells, 180,763 um2 | 648,993 cells, 78,034 um2 |
+| Worst setup path | ROB head register of rks_rob into its commit records | INT1 payload of rks_iq into the MEM ready bits |
+| Worst hold slack, fast corner | -14.7 ps, 256 endpoints, TNS -3,592 ps (inputs into flops) | -14.7 ps, 110 endpoints, TNS -1,546 ps (inputs into flops) |
+| Total cells, area | 1,562,973 cells, 182,738.5 um2 | 638,502 cells, 77,452.2 um2 |
 | rks_alloc share of area | 0.36% (limit 3%) | 0.54% (the limit applies to the full build) |
 
-The same link at the start of this revision gave +87.4 ps (full) and
-+190.5 ps (management), with 1,120 endpoints under +250 ps in the full
-build: 1,001 from the load-miss flop of rks_replay into rks_iq, 89 from the
-squash register of rks_rob through the RN0 pick into rks_rename, and 29
-inside rks_rob. A link of this revision before the FP divide rule of R10-5
-gave +157.4 ps. The per-unit figures below are from each unit alone, with
-every port given half the cycle, so a path that passes through a unit with
-no flop shows as a miss there and is timed end to end in the linked run.
-Flop to flop, rks_iq meets by +339.5 ps (management build +393.5 ps) and
-rks_rob by +276.9 ps (+718.2 ps).
+At the start of this revision the same link gave +96.4 ps (full build, with
+rks_prf already in slices). Its paths under +250 ps all ended in rks_iq: from
+the squash register of rks_rob into the read-port loan flops, and from
+`ld_fill_pending_i` into the release counts. rks_iq now keeps the squash out
+of the loan demand and adds the load port's leaving entry to the release
+count last, and it registers each entry's match with its thread's ROB head,
+so a serializing uop requests in the cycle after it reaches the head. The
+ten worst paths of the full link now all run inside rks_rob, and the worst
+path into rks_iq has more than +276.9 ps. The per-unit figures below
+are from each unit alone, with every port given half the cycle, so a path
+that passes through a unit with no flop shows as a miss there and is timed
+end to end in the linked run. Flop to flop, rks_rob meets by +276.9 ps and
+rks_prf by +1,191 ps.
 
 | Unit | Full cells | Full area (um2) | Full WNS / TNS (ps) | Full hold (ps) | Management cells | Management area (um2) | Management WNS / TNS (ps) | Management hold (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| rks_prf | 523,932 | 59,580.4 | -906.7 / -273,314 | -14.1 | 167,571 | 18,634.6 | -816.5 / -246,013 | -14.1 |
+| rks_prf | 546,829 | 61,266.6 | -864.8 / -226,967 | -14.1 | 157,346 | 18,119.4 | -719.1 / -217,192 | -14.1 |
 | rks_rob | 375,710 | 43,021.4 | -714.5 / -43,220 | -14.7 | 125,920 | 15,591.6 | -663.1 / -42,450 | -14.7 |
-| rks_iq | 223,866 | 29,175.1 | -1,373.2 / -4,140,147 | +6.5 | 163,581 | 20,802.1 | -1,311.1 / -2,249,275 | +7.1 |
+| rks_iq | 228,909 | 29,464.0 | -1,049.7 / -2,635,957 | +4.4 | 163,315 | 20,735.4 | -1,004.9 / -1,838,253 | +6.8 |
 | rks_rename | 219,693 | 24,560.9 | -587.0 / -246,944 | +7.5 | 89,735 | 10,120.7 | -561.2 / -123,894 | +4.9 |
 | rks_ckpt | 111,095 | 14,534.5 | -226.8 / -818 | +4.1 | 40,873 | 5,329.7 | -201.1 / -760 | +2.8 |
 | rks_exu | 44,184 | 5,444.3 | -1,248.0 / -119,988 | -14.7 | 44,640 | 5,481.5 | -1,184.6 / -115,572 | -14.7 |
@@ -316,42 +322,49 @@ jobs. On a shared eight-core machine with `JOBS=2` the three steps take about
 
 ### Layout results
 
-The last layout runs gave the figures below (`build/pnr/figures.txt`), from
-the layout build synthesized from the RTL before this revision's rks_iq and
-rks_replay changes. Slack is in picoseconds. The synthesis column gives the
-worst setup slack at WC of the synthesized netlist under the same port
-budgets, before the floorplan step, and the lost column gives that slack less
-the slack after route, which is what wires and the clock tree cost. Every
-unit that was laid out was flat, with its parts in the same run.
+The layout runs of this revision gave the figures below
+(`build/pnr/figures.txt`). The layout build was synthesized from the RTL at
+the start of this revision, with rks_prf already in its slices, and every
+unit and part takes its port budgets from that link (+560.2 ps setup at WC,
+-14.7 ps hold at BC before layout). rks_ckpt was laid out flat, and its two
+checkpoint-vector parts were also hardened alone as a check of the `BLOCKS`
+flow, as was one map part of rks_rob. Slack is in picoseconds. The synthesis
+column gives the worst setup slack at WC of the synthesized netlist under the
+same budgets, before the floorplan step, and the lost column gives that
+slack less the slack after route, which is what wires and the clock tree
+cost. The runs shared an eight-core machine with simulations and synthesis
+(load average 13 to 20), each on one core.
 
-| Unit | Cells | Area (um2) | Util. (%) | WC setup | WC setup TNS | BC hold | WC hold | BC setup | DRC | Unrouted | Synthesis setup | Lost | Result |
+| Unit or part | Cells | Area (um2) | Util. (%) | WC setup | WC setup TNS | BC hold | WC hold | BC setup | DRC | Unrouted | Synthesis setup | Lost | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| rks_replay | 794 | 90.9 | 49.1 | +804.6 | 0.0 | +13.8 | +28.3 | +998.6 | 0 | 0 | +926.4 | 121.8 | pass |
-| rks_replay, first run | 792 | 90.8 | 49.0 | +802.9 | 0.0 | +1.6 | +7.2 | +997.8 | 0 | 0 | +926.4 | 123.5 | pass |
-| rks_disp | 4,956 | 550.4 | 48.0 | +328.3 | 0.0 | +2.7 | +7.0 | +612.7 | 0 | 0 | +436.7 | 108.4 | pass |
-| rks_free | 6,664 | 736.5 | 47.8 | +70.2 | 0.0 | +1.6 | +6.5 | +649.6 | 0 | 0 | +179.8 | 109.6 | pass |
-| rks_alloc | 3,603 | 430.8 | 49.6 | +834.5 | 0.0 | +9.3 | +20.8 | +1,038.6 | 0 | 0 | +907.3 | 72.8 | pass |
-| rks_alloc, first run | 3,590 | 429.8 | 49.5 | +833.3 | 0.0 | +0.1 | -1.0 | +1,037.3 | 0 | 0 | +907.3 | 74.0 | hold missed at WC |
-| rks_regs | 3,512 | 403.9 | 51.0 | +544.6 | 0.0 | +8.6 | +21.1 | +890.9 | 0 | 0 | +665.1 | 120.5 | pass |
-| rks_regs, first run | 3,511 | 403.9 | 51.0 | +548.5 | 0.0 | -2.5 | -0.6 | +891.8 | 0 | 0 | +665.1 | 116.6 | hold missed |
+| rks_ckpt, flat | 20,765 | 2,780.9 | 47.8 | +375.4 | 0.0 | +14.4 | +33.0 | +1,006.2 | 0 | 0 | +189.7 | -185.7 | pass |
+| rks_replay, flat | 805 | 95.8 | 49.7 | +1,005.4 | 0.0 | +13.4 | +27.8 | +1,089.0 | 0 | 0 | +1,051.1 | 45.7 | pass |
+| rks_ckpt part `rks_ckpt_vec_u_int_vec` | 4,848 | 570.8 | 46.8 | +430.1 | 0.0 | +12.1 | +25.2 | +955.1 | 0 | 0 | +554.4 | 124.3 | pass |
+| rks_ckpt part `rks_ckpt_vec_g_fp_u_fp_vec` | 4,849 | 571.1 | 46.9 | +433.2 | 0.0 | +7.9 | +19.0 | +955.6 | 0 | 0 | +554.4 | 121.2 | pass |
+| rks_rob part `rks_rob_cmap_u_fp_cmap` | 5,994 | 658.2 | 45.9 | +470.6 | 0.0 | +16.9 | +30.1 | +828.3 | 0 | 0 | +525.8 | 55.2 | pass |
 
-The first runs of rks_alloc and rks_regs missed hold on the removal check of
-`rst_ni` at asynchronous resets, by 1.0 ps at WC and by 2.5 ps at BC. In
-rks_regs that check was +4.5 ps after clock tree synthesis, +1.9 ps after
-global route and -2.5 ps after detailed route. Hold has since been repaired
-with a 10 ps margin (`HOLD_SLACK_MARGIN`), and rks_alloc, rks_regs and
-rks_replay were run again from clock tree synthesis with it. rks_disp and
-rks_free ran without the margin. The placement of a run does not depend on
-the margin. rks_ckpt was stopped in detailed route for lack of time.
+The flat rks_ckpt gained slack in layout because repair after placement
+fixed the worst path of the synthesized netlist, so its lost figure is not a
+wire cost. Elsewhere wires and the clock tree cost 45.7 to 124.3 ps, inside
+the 250 ps that the linked synthesis keeps for them. Detailed route took most
+of the memory, 5.7 GB on one thread for rks_ckpt, and most of the time: about
+15 minutes an iteration for a part of 4,800 cells on the loaded machine.
+
+The last layout runs before this revision passed every criterion on rks_disp
+(4,956 cells, +328.3 ps WC setup, +2.7 ps BC hold), rks_free (6,664 cells,
++70.2 ps, +1.6 ps), rks_alloc (3,603 cells, +834.5 ps, +9.3 ps) and rks_regs
+(3,512 cells, +544.6 ps, +8.6 ps), on a layout build synthesized from the
+RTL before the rks_iq and rks_replay changes of that revision. Their RTL has
+not changed since, and they were not laid out again.
 
 | Unit | Cells after synthesis | Plan | Not laid out because |
 | --- | --- | --- | --- |
-| rks_ckpt | 19,111 | flat | stopped in detailed route |
-| rks_exu | 44,307 | flat | needs more memory than the machine left to layout |
-| rks_iq | 56,783 | hierarchical, four queue parts of 11,072 to 13,415 cells | RTL changing in this revision |
-| rks_rob | 63,555 | hierarchical, entry part of 37,679 cells and two map parts | entry part needs more memory than the machine left to layout |
-| rks_rename | 85,968 | hierarchical, rest of the unit 46,129 cells, four map and buffer parts | rest of the unit needs more memory than the machine left to layout |
-| rks_prf | 247,689 | refused | rks_prf alone 101,269 cells, register files 90,799 and 55,621 (known issue) |
+| rks_ckpt, hierarchical | 20,765 | two checkpoint-vector parts, both hardened | unit around its macros through global route with no overflow, stopped in detailed route |
+| rks_rob | 63,555 | hierarchical, entry part of 33,150 cells and two map parts | entry part placed and globally routed, stopped in detailed route (about three hours and 10 GB on one core); integer map part stopped in route |
+| rks_exu | 44,307 | flat | not started, about 13 GB and more than four hours on one core |
+| rks_rename | 85,968 | hierarchical, four map and buffer parts of 8,700 to 11,300 cells, rest of the unit 46,129 cells | not started |
+| rks_iq | 56,783 | hierarchical, four queue parts of 11,072 to 13,415 cells | RTL final only at the end of this revision |
+| rks_prf | 232,421 | hierarchical, 14 parts: four integer register-file slices of 22,205 to 22,506 cells, four FP slices of 15,351, four operand slices of 4,832, scoreboards of 24,596 and 24,824, rest of the unit 13,148 | not started |
 
 ## Results
 
@@ -368,27 +381,28 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | One thread alone, ALU-only work, for reference | none | 2.72 (management build 2.91) | `make top` (`alu_alone`) |
 | Mispredict with a free checkpoint, resolution to first correct-path rename | 4 cycles | 4 cycles in every recovery, ICOUNT on and off; `recovery_older_jump` 4 cycles in all 276 recoveries (management build: 272), none with an older jump resolving in *R* + 3 | `make top` (`mispredict_latency`, `recovery_older_jump`) |
 | Loads issued while the LSU holds a fill | load port empty by cycle *c* + 3 after `ld_fill_pending_i` is high in *c* | 101 rises while loads issue, the port empty in *c* + 3 after all 733 pending cycles, no violation | `make top` (`fill_pending_stream`) |
-| Rename cycles lost by other threads in a recovery, wrong path held | none | 0 lost in 799 judged recoveries (management build: 0 in 835) | `make top` (`recovery_rename_loss`) |
-| The same, wrong path presented | none | 0 lost in 828 judged recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
-| The same, free list at the reserve limit | none | 0 lost in 778 judged recoveries, free list at the reserve limit in 98.2% of samples | `make top` (`recovery_rename_loss_regs`) |
-| The same, two mispredicts of one thread pending | none | 0 lost in 2,709 recoveries, 310 of them with the older redirect four or more cycles after the younger one (management build: 0 lost in 3,965, 876 such, and two recoveries past four cycles set aside with no free register in *R* + 3) | `make top` (`recovery_rename_loss_two_pending`) |
-| The same, a starved thread resolving in the pick cycle | none | 0 lost in 836 judged recoveries, the state reached 4 times (`review_starved_recovery`); the variant that requires it 20 times reaches it 14 times, with 2 undecided cycles (known issue) | `make top` (`review_starved_recovery`) |
+| A ready load while the LSU raises fill pending in the load port's loan cycles | the load's bound of `RR_REFUSE_MAX` + 1 cycles | at most 4 cycles with fill pending low in every phase (limit 7), 1,067 to 1,572 cycles with fill pending high while a load waited; management build at most 2 cycles, the state not reached | `make top` (`fill_hold_loan_phase*`) |
+| Rename cycles lost by other threads in a recovery, wrong path held | none | 0 lost and 0 undecided in 759 judged recoveries (management build: 0 in 790) | `make top` (`recovery_rename_loss`) |
+| The same, wrong path presented | none | 0 lost and 0 undecided in 829 judged recoveries | `make top` (`recovery_rename_loss_wrong_path`) |
+| The same, free list at the reserve limit | none | 0 lost and 0 undecided in 780 judged recoveries, free list at the reserve limit in 96.1% of samples | `make top` (`recovery_rename_loss_regs`) |
+| The same, two mispredicts of one thread pending | none | 0 lost in 2,603 recoveries, 286 of them with the older redirect four or more cycles after the younger one (management build: 0 lost in 3,712, 1,067 such, and four recoveries past four cycles set aside with no free register in *R* + 3) | `make top` (`recovery_rename_loss_two_pending`) |
+| The same, a starved thread resolving in the pick cycle | none | 0 lost and 0 undecided in 865 judged recoveries, the state reached once against a minimum of one (`review_starved_recovery`); 0 lost and 0 undecided of 8,480 rename cycles in 2,120 judged recoveries, the state reached 30 times against a minimum of 20 (`review_starved_recovery_often`) | `make top` (`review_starved_recovery*`) |
 | Dependent FP uops alone on one port, select to select | the specification's *L* + 5 | 9 cycles on FP0 (10 into a fused multiply-add), 7 on FP1 (8), 25 between divides, in every pair | `make top` (`fp_dependent_latency`) |
 | ALU stream beside three missing chases, against the same stream alone | at least half | 68.8% beside `ptrchase`, 54.6% beside `chase_deps`, the same with suspension on | `make top` (`fair_alu_*`) |
 | Suspension on against off, register-bound mixes, window 1,024, TH_IH 103 | summed IPC at least +10%, harmonic no lower | seed 1: `susp_bound_two` +42.9% summed and +0.8% harmonic, `susp_bound_mixed` +39.6% and +0.9%; `susp_bound_one` fails (known issue). Seeds 1 to 3, before this revision: +43.1% and +0.8%, +40.2% and +0.9% at the smallest | `make top` (`susp_bound_*`), `make sweep` |
 | The same at the reset thresholds, for reference | none | +0.0% on every mix and seed 1 to 3 (no thread suspended), measured before this revision | `make sweep` |
 | Suspension on against off, earlier mixes at TH_IH 0 | summed IPC at least +10%, harmonic no lower | +1.3%, +1.3%, +2.5% summed, with harmonic IPC lower (known issue) | `make top` (`susp_gain_*`) |
 | Mutants killed or proved equivalent (deliberate test bugs, each on a copy) | 30 of 30, at most two waived | 29 killed, M34 waived (not proved equivalent by eqy) | `make mutants` |
-| Formal checks at two threads and 48 registers | proofs | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit. Bounded: free conservation depth 6, free count depth 4, checkpoint counts depth 4 (6 over eight registers), ownership depth 7 (17 in `make formal-deep` with a per-register owner check, sized for every register to be allocated, freed and allocated again, not yet run to its end), ROB commit rules depth 8, walk frees depth 7, progress depth 88 (136 in `make formal-deep`) | `make formal` |
+| Formal checks at two threads and 48 registers | proofs | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit. Bounded: free conservation depth 6, free count depth 4, checkpoint counts depth 4 (6 over eight registers), ownership depth 7 (8 in `make formal-deep`, where guided covers reach the reuse of every register at step 15), ROB commit rules depth 8, walk frees depth 7, replay rule depth 14 with a second cancel of one part reached at step 12 (dataflow properties to step 8 in `make formal-deep`), progress depth 88 (136 in `make formal-deep`) | `make formal` |
 | Line and branch coverage of the RTL, both builds | 90% each | 100% of lines (723 of 723) and 99.2% of branches (1,159 of 1,168), exclusions each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
 | Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); every RTL cover property hit, `c_replay_again` (201 times, `replay_pairs`) and `c_all_ports_lent` (5,496 cycles, most in `cov_ports_lent`) among them | `make coverage` |
-| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_iq +339.5 ps, rks_rob +276.9 ps (management build +393.5 ps and +718.2 ps). Overall, with the unit port budgets: rks_replay +733.3 ps, rks_regs +571.5 ps, rks_alloc +75.2 ps, rks_ckpt -226.8 ps, rks_free -381.1 ps, rks_rename -587.0 ps, rks_rob -714.5 ps, rks_prf -906.7 ps, rks_disp -1,159.2 ps, rks_exu -1,248.0 ps, rks_iq -1,373.2 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget (Linked figures) | `make synth` (`syn/synth.sh full rks_<unit>`) |
-| Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met, 250 ps of setup slack for wires | setup met: +91.3 ps full (allowance missed, known issue), +305.4 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
-| rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 180,763 um2), linked | `make synth` |
-| Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) or fast (BC) corner, in every unit and part | not met (known issue): rks_replay, rks_regs, rks_alloc, rks_disp and rks_free pass, rks_prf is refused by the run-size limit, and the other units were not laid out or did not finish. Figures per unit under Layout results | `make pnr` |
-| Layout build synthesized and linked, before layout, RTL before this revision's rks_iq and rks_replay changes | none of its own | 533,868 cells, 62,305.9 um2; setup +446.6 ps at the slow corner, hold -14.7 ps at the fast corner (inputs into flops, 247 endpoints) | `make pnr` (synthesis step) |
-| Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of the RTL before this revision's rks_iq and rks_rob changes (535,401 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it; 80 payload bits still unknown in reset | `make gate` |
-| Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | passed on the same netlist: 20,712 commits compared in 39,730 cycles, the same counts as on the RTL; the netlist flattened to the Liberty functions of its cells, which match the flow's cell models for all 75 cell types (1,808 checks) | `make gate` |
+| Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_rob +276.9 ps, rks_prf +1,191 ps. Overall, with the unit port budgets: rks_replay +733.3 ps, rks_regs +571.5 ps, rks_alloc +75.2 ps, rks_ckpt -226.8 ps, rks_free -381.1 ps, rks_rename -587.0 ps, rks_rob -714.5 ps, rks_prf -864.8 ps, rks_iq -1,049.7 ps, rks_disp -1,159.2 ps, rks_exu -1,248.0 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget (Linked figures) | `make synth` (`syn/synth.sh full rks_<unit>`) |
+| Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met, 250 ps of setup slack for wires | setup met with the allowance: +276.9 ps full, +440.4 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
+| rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,738.5 um2), linked | `make synth` |
+| Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) or fast (BC) corner, in every unit and part | not met (known issue): rks_ckpt and rks_replay pass flat, and three hardened parts (both rks_ckpt checkpoint vectors and the FP committed map of rks_rob) pass; rks_disp, rks_free, rks_alloc and rks_regs passed before this revision; rks_rob, rks_exu, rks_rename, rks_iq and rks_prf were not laid out to the end. Figures per unit and part under Layout results | `make pnr` |
+| Layout build synthesized and linked, before layout, RTL of this revision | none of its own | 516,310 cells, 61,450.5 um2; setup +560.2 ps at the slow corner, hold -14.7 ps at the fast corner (inputs into flops, 248 endpoints) | `make pnr` (synthesis step) |
+| Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of this revision's RTL (516,310 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it | `make gate` (`--check reset`) |
+| Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | not finished on this revision's netlist (known issue); passed on the netlist of the revision before with 20,712 commits compared in 39,730 cycles. The Liberty functions of all 74 cell types of this revision's netlist match the flow's cell models (1,806 checks) | `make gate` (`--check top`, `--check cells`) |
 
 The suspension mixes, thresholds and the register-bound share are described
 in `doc/verification.rst`.
@@ -400,29 +414,32 @@ in `doc/verification.rst`.
   (`irq_i` into rks_rob among them). The SDC's minimum input delay is already
   below the library's fastest clock-to-output, so these are left to hold
   repair in layout.
-- The linked full build meets setup by only 91.3 ps, short of the 250 ps
-  allowance for wire delay on top of the setup uncertainty, after one
-  attempt (the management build meets it with 305.4 ps). The worst paths run
-  from the squash register of rks_rob into the read-port loan flops of
-  rks_iq (91.3 to 160.7 ps), and from `ld_fill_pending_i` into the release counts of rks_iq
-  (99.3 ps and more). Before the FP divide rule of R10-5 the same link gave
-  +157.4 ps, with the loans at the top of the list as well. The load-miss
-  paths from rks_replay (R11-1) and the RN0 pick and the ROB commit path
-  (R11-2, R11-3) are no longer among the paths under 250 ps.
+- The linked setup allowance of 250 ps for wire delay is met in both builds
+  (Linked figures), but it is not checked against layout of the whole block.
+  The unit and part layouts of this revision lost 45.7 to 124.3 ps of setup
+  slack from synthesis to route, which the allowance covers, and none of the
+  large units (rks_prf, rks_rob, rks_iq, rks_rename, rks_exu) has been routed.
 - In the unit runs of `make synth`, which give every port half of the cycle,
   every unit with a path through it that has no flop misses (rks_iq
-  -1,373 ps, rks_rob -715 ps from `csr_req_i` to `csr_rsp_o`, and others in
-  Linked figures). These paths are timed end
+  -1,050 ps from `restore_mask_i` to `wakeup_o`, rks_rob -715 ps from
+  `csr_req_i` to `csr_rsp_o`, and others in Linked figures). These paths are timed end
   to end in the linked run, where they meet, and the unit layout runs take
   their port budgets from it. In the last unit run before R8-9 was fixed,
   the worst flop-to-flop path of rks_iq alone started at the FP divider
   count, because every queue decoded the write-slot gate of every port.
-- Review finding R10-3 is open: if the LSU raises `ld_fill_pending_i`
-  exactly in the cycles in which the load port holds its loan, while every
-  integer read port is busy and the other borrowing ports always have
-  demand, a ready load is never selected. The load's wait bound starts its
-  count again in every cycle with the input high, so its assertion does not
-  catch this. No test drives that pattern.
+- Review finding R10-3 is fixed: a load that fits its loan and is refused by
+  `ld_fill_pending_i` keeps the load port first for the integer read ports
+  (Design review, R10-3 and R13-1 to R13-5). The `fill_hold_loan_phase*`
+  tests drive the pattern. On the RTL before the fix the full-build runs
+  waited 12 to 16 cycles with fill pending low against a limit of 7, and the
+  rks_iq bench's fill-on-loan case fired `a_ready_wait_bounded`; with the fix
+  they wait at most 4 cycles. The management runs do not reach the state,
+  because one store thread cannot keep its ALU read ports busy there, so they
+  check only the bound. Store and FP parts that read integer registers can
+  now wait for a whole run of `ld_fill_pending_i` while every integer read
+  port is busy, up to 7 cycles plus the fills that the LSU holds. That wait
+  is bounded only by the interface's limit on the input (Interface, Load
+  issue and result), not by a fixed count (R13-2, fixed in part).
 - Review findings R8-2 and R8-3 are fixed only in part. Idle read ports are
   lent first and, when left over, by default, but a part selected in the
   cycle before still adds its demand to the loans, and a load or integer part
@@ -434,11 +451,11 @@ in `doc/verification.rst`.
   ALU0 and ALU1 were both held (`a_ready_wait_bounded` pauses there), and
   `a_read_port_wait_bounded` has no such exemption. It never fired.
 
-- The replay models of `make model` do not cover review finding R11-1. They
-  still keep the load masks in the select, so a select dropped in its load's
-  resolution cycle and the wakeup it does not send are checked only by the
-  rks_iq unit test and the top-level tests. `make model` was not run after
-  the change.
+- The replay models of `make model` follow the select rule of R11-1 (the
+  select reads flops only, a dropped part sends no wakeup) and pass with all
+  11 planted faults caught. `replay_pipe` had only allowed a fill from the
+  cycle after its miss resolved, which made a second cancel unreachable; it
+  now allows the fill in the resolution cycle.
 - Review finding R6-2 is open (steering that admits less than the rooms
   allow). R6-5 is reduced: a raised queue reserve outlives a squash, walk or
   serializing block by at most 16 cycles. R6-6 is checked by the rks_disp
@@ -453,23 +470,24 @@ in `doc/verification.rst`.
   thread is exercised only by the rks_disp unit bench.
 - The four-cycle recovery bound applies only when a register is free for the
   first correct-path uop in *R* + 3 (Interface page, section Redirect). In the
-  management build `recovery_rename_loss_two_pending` sets aside two
-  recoveries of seed 1, renamed in *R* + 5 and *R* + 6, because the 34 shared
+  management build `recovery_rename_loss_two_pending` sets aside four
+  recoveries of seed 1 that renamed after *R* + 4, because the 34 shared
   registers were all held, promised to the other thread or freed too late for
   *R* + 3.
-- `review_starved_recovery_often` fails. It is `review_starved_recovery` with
-  64 uops on the mispredicted path of its resolving thread, so that the
-  thread keeps uops to rename and reaches its starvation limit, and it
-  requires the state (a starved thread resolving a mispredict in the pick
-  cycle) 20 times. On the RTL before this revision's rks_iq, rks_ckpt and
-  rks_rob changes it reached it 21 times with no rename cycle lost or
-  undecided. On this revision it reaches it 14 times, and 2 of 4,348 rename
-  cycles of its recoveries (in *R* + 1 and *R* + 2) are undecided, which the
-  test counts as failures. Whether those two cycles were lost was not found.
-  `review_starved_recovery` itself passes, with the state reached 4 times
-  against its minimum of one. Front-end variants did not raise the count: a
-  wrong path presented 20 to 50 cycles late gave three to seven, and the
-  other threads held to one or two decode slots a cycle gave at most nine.
+- The rename-loss check cannot see whether a thread's issue-queue reserve was
+  raised, so a rename cycle can stay undecided at the ports, and it is then
+  counted as a failure. On this revision's RTL every `recovery_rename_loss*`
+  and `review_starved_recovery*` run decides every cycle of its recoveries,
+  and `review_starved_recovery_often` passes (state reached 30 times). On the
+  RTL at the start of this revision it left two cycles undecided (RN0 cycles
+  5,001 and 25,414 of seed 1). The testbench's admission probe of rks_disp,
+  kept as a debugging aid, showed that no thread was admissible in either:
+  the resolving thread's peer was refused an INT0 entry by the other
+  threads' raised reserves, and the others by the register limit or their
+  squash cycle, so neither cycle was lost. A reserve raised at no cost stays
+  in force after its thread's own entries leave, which is the rule of the
+  admission section and what idled both cycles. `review_starved_recovery`
+  reaches its state only once on seed 1, at its minimum.
 - In a thread's squash cycle the rename-loss check still counts four
   registers and queue entries for the dropped group, which the specification
   no longer requires. It can only miss a loss, never report a false one.
@@ -515,11 +533,16 @@ in `doc/verification.rst`.
   three times, R10-1); after the hold after every pass-over, `iq lend` passed
   to depth 10 and `iq wait` was stopped undecided after step 11. `iq short`
   passed to depth 16 and `iq mul` to depth 24. No task reaches a second
-  divide, so the divide bounds hold there only trivially. The replay job's
-  bounded check that no entry is cancelled twice (`replay bmc`) is in no
-  make target: it held to depth 12 before the load masks left the select
-  (R11-1), and since then a second cancel is reachable (`replay_pairs` hits
-  `c_replay_again`), so its property no longer states the rule.
+  divide, so the divide bounds hold there only trivially. They were not run
+  on the kept load port of R10-3 either. The replay job's CI task
+  (`replay bmc`) checks the per-entry replay rule to depth 14 with one thread
+  and two uops a group: a cancel only after a miss of the slot's own load, a
+  drop or return to waiting only for a cancelled bit, a cancelled source woken
+  again before its select, and no wakeup lost. The two properties that need
+  the dataflow (a load bit names a load the source was computed from, and a
+  cancelled part waits for that load's fill) run only in `make formal-deep`
+  (`replay dataflow`), which held to step 8 and was stopped undecided on
+  step 9. `replay cover` reaches a second cancel of one part at step 12.
 - The FS and frm check at DS is exact only because CSR uops stay
   serializing, and the management build finds FP instructions by register
   class, so the front end must send an invalid register with class
@@ -544,7 +567,7 @@ in `doc/verification.rst`.
   every pick, push and restore were tried, and the lemmas for the pushes and
   the full induction ran past their limits), checkpoint counts to depth 4
   over all 48 registers and 6 over eight of them, register ownership across
-  rks_rob, rks_free and rks_ckpt to depth 7 in CI and 17 in
+  rks_rob, rks_free and rks_ckpt to depth 7 in CI and 8 in
   `make formal-deep`, the ROB commit rules to depth 8 and walk frees to
   depth 7. An unbounded ownership proof with a per-register owner and four
   per-register lemmas (`formal/conserve.sby`, run by hand) proved only the
@@ -552,13 +575,15 @@ in `doc/verification.rst`.
   steps fail from ROB, checkpoint and rename states that no run from reset
   reaches, because no invariant ties the ROB's entry rows and commit
   register to the checker's shadow or places checkpoints and rename chains
-  in ROB order. Depth 17 is where every register can have been allocated,
-  freed and allocated again by the pipeline timing, but neither owner deep
-  nor the owner reuse cover that must show it has run to its end: the cover
-  reached the ten pool registers at step 16 and none of the 38 registers of
-  the committed maps in 30 minutes (nor in two runs of 20 minutes on those
-  38 points alone), and a run of owner deep was stopped on
-  step 7 after 21 minutes. Each has a limit of eight hours. Progress is
+  in ROB order. Five guided cover tasks of `make formal-deep` reach every one
+  of the 48 registers allocated, freed and allocated again at step 15, so a
+  bounded check would need depth 16 to cover a full reuse. `owner deep`
+  passed depth 8 with Bitwuzla in 541 s; ABC's bmc3 did not finish step 8 in
+  60 minutes, and PDR on the ownership harness proved eight cross-unit checks
+  and left ownership undecided at its 30-minute limit. Depth 15 is reached,
+  not shown to be the least depth. Each guide fixes one schedule, so an RTL
+  change can make a point unreachable, and the task then fails.
+  Progress is
   checked from reset to depth 88 in CI (one window of up to 16 cycles plus
   the stated bound) and to depth 136 in
   `make formal-deep` (a window of 64 cycles plus the bound). The ROB job
@@ -571,7 +596,9 @@ in `doc/verification.rst`.
   a larger ROB partition than the formal build's eight entries.
 - Three mutant rows (M15, M16 and M40) left the table when their lines in
   rks_iq were gone after the read-port loans, and M42 to M44 were drawn in
-  their place and committed before any run. Earlier, ten rows left it after
+  their place and committed before any run. M42 left it when the release
+  count of rks_iq stopped reading the grant, and M45 was drawn in its place
+  and committed before it ran. Earlier, ten rows left it after
   the squash change and M20 after the arbitration moved to rks_iq. M34
   (the divider) survives and is waived: eqy compares `result_o` in every
   cycle, which shows the changed quotient and remainder registers while
@@ -592,39 +619,31 @@ in `doc/verification.rst`.
   120-minute limit); a two-core run of this revision was not made, and no
   whole run of this revision finished, because its formal stage failed on
   two harnesses that were fixed afterwards.
-- `make pnr` does not pass. The layout build was synthesized from the RTL
-  before this revision's rks_iq and rks_replay changes and laid out on a
-  shared eight-core machine, from `RKS_PNR_SYN`, by `syn/pnr.sh` calls with
-  named units, two calls at a time, each laying out one unit at a time on
-  one core (Layout results gives the figures). rks_replay, rks_disp,
-  rks_free, rks_alloc and rks_regs pass every criterion, with hold met at the
-  fast corner (+1.6 to +9.3 ps) where the fixed 120 ps port clock of the
-  earlier runs missed it by 6 to 16 ps. The first runs of rks_alloc and
-  rks_regs missed hold on the removal check of `rst_ni` after detailed route
-  (-1.0 ps at WC, -2.5 ps at BC), which the hold repair after clock tree
-  synthesis had left a few picoseconds positive. Hold is now repaired with a
-  10 ps margin (`HOLD_SLACK_MARGIN`), and rks_alloc and rks_regs pass with
-  it. rks_ckpt was stopped in detailed route for lack of time.
-  rks_prf is refused by the run-size limit: rks_prf alone has 101,269 cells
-  and its register files 90,799 (integer) and 55,621 (FP). Laying it out
-  needs RTL work: `rks_prf_regfile` split into 16-bit slices of the data
-  word (about 23,000 and 14,000 cells a slice), and the RR operand select and
-  EX bypass mux of `rks_prf` moved into a module of their own, sliced the
-  same way and listed in `RKS_PARTS`. rks_rename (85,968 cells), rks_rob
-  (63,555) and rks_iq (56,783) are planned hierarchical and rks_exu (44,307)
-  flat, but none was run: rks_exu, the rest of rks_rename (46,129 cells) and
-  the rks_rob entry part (37,679) would each need more than the 8 GB that
-  the machine left to layout beside the other jobs, and rks_iq was changing
-  in the RTL. The hierarchical flow was run only in development, on rks_ckpt
-  with its two checkpoint-vector parts and half-period port delays: a part
-  through global route (stopped in detailed route to free its core),
-  abstracts and per-corner models written from the
-  parts after clock tree synthesis and placement, and the unit laid out
-  around them through clock tree synthesis, each corner reading its own part
-  model. No part and no hierarchical unit has been routed.
-- The gate-level checks ran on the netlist of the layout build synthesized
-  from the RTL before this revision's rks_iq and rks_rob changes, not on this
-  revision's RTL. They run without delays, Verilator has two states, so
-  unknown values are seen only in the reset check, and `gate_two` is one
-  program pair on one seed. The three checks were run one at a time with
-  `dv/gate/run_gate.py --synth`, not as one `make gate` call.
+- `make pnr` does not pass, after a second attempt with the hierarchical
+  method (Layout results). rks_ckpt and rks_replay pass every criterion flat,
+  and so do three parts hardened alone: both checkpoint vectors of rks_ckpt
+  and the FP committed map of rks_rob, the first parts ever routed and
+  abstracted here. rks_disp, rks_free, rks_alloc and rks_regs passed before
+  this revision and were not laid out again. rks_ckpt laid out around its two
+  hardened parts got through placement, clock tree synthesis and global
+  route with no overflow and was stopped in detailed route, so no
+  hierarchical unit has been routed to the end. The rks_rob entry part
+  (33,150 cells) was placed and globally routed and stopped in detailed
+  route, which would have taken about three hours and 10 GB on one core, and
+  its integer map part was stopped in route. rks_exu, rks_rename, rks_iq and
+  rks_prf were not started: each large run takes more than four hours on one
+  core of the shared machine, and rks_iq was final only at the end of this
+  revision. rks_prf is no longer refused by the run-size limit, since its
+  register files and operand mux are built of 16-bit slices and all 14 of its
+  parts are under 25,000 cells. Every part is hardened in a run of its own,
+  although the slices of one module are identical, because `syn/blackbox.tcl`
+  names each part after its instance; hardening one slice per module and
+  placing it several times would cut rks_prf's part runs from 14 to 5.
+- The gate-level checks of this revision ran on the netlist of the layout
+  build synthesized from its final RTL, one step at a time with
+  `dv/gate/run_gate.py --synth --check`, not as one `make gate` call. The
+  cell-function check and the reset check passed; `gate_two` was started
+  beside the CI run and had not finished when this revision was committed, so
+  its last pass is on the netlist of the revision before. The checks run
+  without delays, Verilator has two states, so unknown values are seen only
+  in the reset check, and `gate_two` is one program pair on one seed.
