@@ -137,28 +137,24 @@ in `build/ccache`, so a mutant row recompiles only the files that its fault
 changes.
 
 The figures below are from clean-copy runs of `.ci/run` with an empty HOME.
-The two-core run was made on the revision before this one's rks_iq, rks_rob
-and test changes, pinned to two cores (`taskset -c 0,1`) while every other
-job on the machine was kept off those cores, with more than 5 GB of memory
-free throughout. Its peak resident set was 1.6 GB. This revision adds four
-top-level tests and five formal tasks (about 9 minutes at two jobs), so a
-two-core run of it is expected to take about 10 minutes longer; that run was
-not made. The eight-core column is from a clean-copy run of this revision on
-the shared eight-core machine while layout and synthesis runs went on beside
-it. Its formal stage failed on two formal harnesses that lacked the new
-squash-mask port and read a `$onehot` assertion, and on `replay bmc`, which
-was stopped; the harnesses were fixed and `replay bmc` taken out of
-`make formal` after it, and the formal figure is from `make formal` run
-alone on the fixed revision. The whole run of this revision was therefore
-not timed.
+The eight-core column is from a whole run of this revision's RTL and tests
+(before the last changes to the README, the documents and the known-failure
+list), on an eight-core machine shared with synthesis, layout, gate-level and
+simulation runs (load average 12 to 20 during the test stage). The two-core
+column is from the run of the revision before the last one, pinned to two
+cores (`taskset -c 0,1`) while every other job on the machine was kept off
+those cores, with more than 5 GB of memory free throughout; its peak resident
+set was 1.6 GB. No two-core run of this revision was made. Its stages took
+6,163, 956 and 1,957 CPU seconds, so a two-core run is expected to take about
+75 minutes, inside the 120-minute limit.
 
-| Stage | Target | Eight cores, measured | Two cores, measured |
+| Stage | Target | Eight cores, measured | Two cores, measured on an earlier revision |
 | --- | --- | --- | --- |
-| `make -jN COVERAGE=1 lint elab test` | 10 minutes | 19 minutes (1,119 s, 4,729 CPU s), 242 checks passed, 6 known failures | 42 minutes (2,508 s, 4,850 CPU s), 235 checks passed |
-| `make coverage` | none of its own | 2 s, passed | 4 s |
-| `make formal` | none of its own | 2 minutes (135 s at six jobs), passed | 4 minutes (234 s, 453 CPU s) |
-| `make mutants` | none of its own | 6 minutes (364 s, 1,213 CPU s), 29 killed, M34 waived | 10 minutes (598 s, 1,132 CPU s), 29 killed, M34 waived |
-| Whole run, `.ci/run` | 30 minutes, coverage included | not timed (formal stage failed, see above) | 56 minutes (3,368 s), inside the 120-minute limit |
+| `make -jN COVERAGE=1 lint elab test` | 10 minutes | 24 minutes (1,423 s, 6,163 CPU s), 271 checks passed, 5 known failures | 42 minutes (2,508 s, 4,850 CPU s), 235 checks passed |
+| `make coverage` | none of its own | 4 s, passed | 4 s |
+| `make formal` | none of its own | 5 minutes (301 s, 956 CPU s), passed | 4 minutes (234 s, 453 CPU s) |
+| `make mutants` | none of its own | 14 minutes (842 s, 1,957 CPU s), 29 killed, M34 waived | 10 minutes (598 s, 1,132 CPU s), 29 killed, M34 waived |
+| Whole run, `.ci/run` | 30 minutes, coverage included | 43 minutes (2,574 s), every stage passed | 56 minutes (3,368 s), inside the 120-minute limit |
 
 ## Synthesis
 
@@ -394,8 +390,8 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Suspension on against off, earlier mixes at TH_IH 0 | summed IPC at least +10%, harmonic no lower | +1.3%, +1.3%, +2.5% summed, with harmonic IPC lower (known issue) | `make top` (`susp_gain_*`) |
 | Mutants killed or proved equivalent (deliberate test bugs, each on a copy) | 30 of 30, at most two waived | 29 killed, M34 waived (not proved equivalent by eqy) | `make mutants` |
 | Formal checks at two threads and 48 registers | proofs | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit. Bounded: free conservation depth 6, free count depth 4, checkpoint counts depth 4 (6 over eight registers), ownership depth 7 (8 in `make formal-deep`, where guided covers reach the reuse of every register at step 15), ROB commit rules depth 8, walk frees depth 7, replay rule depth 14 with a second cancel of one part reached at step 12 (dataflow properties to step 8 in `make formal-deep`), progress depth 88 (136 in `make formal-deep`) | `make formal` |
-| Line and branch coverage of the RTL, both builds | 90% each | 100% of lines (723 of 723) and 99.2% of branches (1,159 of 1,168), exclusions each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
-| Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); every RTL cover property hit, `c_replay_again` (201 times, `replay_pairs`) and `c_all_ports_lent` (5,496 cycles, most in `cov_ports_lent`) among them | `make coverage` |
+| Line and branch coverage of the RTL, both builds | 90% each | 100% of lines (767 of 767) and 99.3% of branches (1,205 of 1,213), exclusions each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
+| Test-plan cover points | every point | 176 of 176 cover-group bins (32 points); all 30 RTL cover properties hit, `c_replay_again` (201 times, `replay_pairs`), `c_all_ports_lent` (5,585 cycles, most in `cov_ports_lent`) and `c_load_kept` (6,323 cycles) among them | `make coverage` |
 | Worst setup slack, units alone, full build, 2.5 ns | 0 or better | flop to flop: rks_rob +276.9 ps, rks_prf +1,191 ps. Overall, with the unit port budgets: rks_replay +733.3 ps, rks_regs +571.5 ps, rks_alloc +75.2 ps, rks_ckpt -226.8 ps, rks_free -381.1 ps, rks_rename -587.0 ps, rks_rob -714.5 ps, rks_prf -864.8 ps, rks_iq -1,049.7 ps, rks_disp -1,159.2 ps, rks_exu -1,248.0 ps, each on a path that passes through the unit with no flop or leaves it late for its half-cycle budget (Linked figures) | `make synth` (`syn/synth.sh full rks_<unit>`) |
 | Clock of the linked builds at full size, ASAP7 slow corner | 400 MHz (2.5 ns), setup and hold met, 250 ps of setup slack for wires | setup met with the allowance: +276.9 ps full, +440.4 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | rks_alloc share of cell area | at most 3% of the full build | 0.36% (652.3 of 182,738.5 um2), linked | `make synth` |
@@ -555,11 +551,10 @@ in `doc/verification.rst`.
   from the free count only.
 - Every RTL cover property is hit. `c_replay_again` is hit 201 times by
   `replay_pairs`, which left it at zero before the load masks were taken out
-  of the select (R11-1), and `c_all_ports_lent` in 5,496 cycles, most of them
+  of the select (R11-1), and `c_all_ports_lent` in 5,585 cycles, most of them
   in `cov_ports_lent`, because idle read ports are lent by default (R8-3).
-  `make coverage` passed in a clean-copy CI run of this revision before its
-  last fix of two formal harnesses; 9 of 1,168 branches are missed and listed
-  in `build/cov/missed.txt` after a run.
+  8 of 1,213 branches are missed and listed in `build/cov/missed.txt` after a
+  run.
 - Part of the formal results are bounded, not proofs. k-induction proves
   the free-list queue, pick and limit invariants and the checkpoint table
   with its per-thread limit. The counting properties stay bounded: free-list
@@ -612,13 +607,12 @@ in `doc/verification.rst`.
   the units, so a misreading shared by unit and model is not caught there. The
   top-level model and tests were written from the specification alone.
 - The top-level testbench classes are not Verible-formatted.
-- The test command's CI aim of 10 minutes is missed: it took 19 minutes on
-  the shared eight-core machine with layout and synthesis runs beside it (13
-  minutes on an idle one at an earlier revision). The two-core figures are
-  from a whole run of the revision before this one (56 minutes, inside the
-  120-minute limit); a two-core run of this revision was not made, and no
-  whole run of this revision finished, because its formal stage failed on
-  two harnesses that were fixed afterwards.
+- The CI aims are missed: the test command took 24 minutes against its aim
+  of 10, and the whole run 43 minutes against 30, on the shared eight-core
+  machine with synthesis, layout and gate-level runs beside it (the test
+  command took 13 minutes on an idle one at an earlier revision). The
+  two-core figures are from a whole run of the revision before the last one
+  (56 minutes); a two-core run of this revision was not made.
 - `make pnr` does not pass, after a second attempt with the hierarchical
   method (Layout results). rks_ckpt and rks_replay pass every criterion flat,
   and so do three parts hardened alone: both checkpoint vectors of rks_ckpt

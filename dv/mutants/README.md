@@ -183,6 +183,7 @@ killed each row is listed.
 | M41 | rks_prf | data | killed | FP write-back trace differs from the model |
 | M43 | rks_iq | control | killed | Issue slot differs from the model |
 | M44 | rks_iq | data | killed | Issue slot differs from the model |
+| M45 | rks_iq | control | killed | ALU2 short-wait flag differs from the model |
 
 Each unit bench is still the shortest test of its rows, because a bench runs
 in under 20 s and its rebuild, not its run, takes most of a row's time, so no
