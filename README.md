@@ -398,7 +398,7 @@ unit port budgets of `syn/rks.sdc` at the time of the run.
 | Layout build placed and routed unit by unit, ASAP7, 400 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) or fast (BC) corner, in every unit and part | not met (known issue): rks_ckpt and rks_replay pass flat, and three hardened parts (both rks_ckpt checkpoint vectors and the FP committed map of rks_rob) pass; rks_disp, rks_free, rks_alloc and rks_regs passed before this revision; rks_rob, rks_exu, rks_rename, rks_iq and rks_prf were not laid out to the end. Figures per unit and part under Layout results | `make pnr` |
 | Layout build synthesized and linked, before layout, RTL of this revision | none of its own | 516,310 cells, 61,450.5 um2; setup +560.2 ps at the slow corner, hold -14.7 ps at the fast corner (inputs into flops, 248 endpoints) | `make pnr` (synthesis step) |
 | Gate-level reset from unknown state, layout build netlist | every control output known in reset and in the first eight cycles after it | 232 checks passed on the netlist of this revision's RTL (516,310 cells): every control output 0 in reset before the first clock edge and after eight reset cycles with an APB read offered, known in the first cycle after reset and the eight after it | `make gate` (`--check reset`) |
-| Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | not finished on this revision's netlist (known issue); passed on the netlist of the revision before with 20,712 commits compared in 39,730 cycles. The Liberty functions of all 74 cell types of this revision's netlist match the flow's cell models (1,806 checks) | `make gate` (`--check top`, `--check cells`) |
+| Gate-level top-level test, layout build netlist | `gate_two` matches the reference model at every commit | passed on the netlist of this revision's RTL: 20,712 commits compared in 38,591 cycles, the same commit count as on the RTL; the Liberty functions of all 74 cell types of the netlist match the flow's cell models (1,806 checks) | `make gate` (`--check top`, `--check cells`) |
 
 The suspension mixes, thresholds and the register-bound share are described
 in `doc/verification.rst`.
@@ -635,9 +635,8 @@ in `doc/verification.rst`.
   placing it several times would cut rks_prf's part runs from 14 to 5.
 - The gate-level checks of this revision ran on the netlist of the layout
   build synthesized from its final RTL, one step at a time with
-  `dv/gate/run_gate.py --synth --check`, not as one `make gate` call. The
-  cell-function check and the reset check passed; `gate_two` was started
-  beside the CI run and had not finished when this revision was committed, so
-  its last pass is on the netlist of the revision before. The checks run
+  `dv/gate/run_gate.py --synth --check`, not as one `make gate` call, and
+  all three passed. Verilator took 494 s and 6.9 GB to build `gate_two`
+  around the netlist flattened to its cells' functions. The checks run
   without delays, Verilator has two states, so unknown values are seen only
   in the reset check, and `gate_two` is one program pair on one seed.
