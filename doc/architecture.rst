@@ -5,7 +5,7 @@ Rakvere-SMT is the rename, schedule, execute and commit back end of a
 four-thread RV64GC out-of-order core. It takes up to four decoded micro-ops
 (uops) a cycle from the decode queue and ends at commit. This page describes
 the units, the pipeline and the rules that hold between units. What is seen at
-the block's ports and registers is specified in :doc:`interface`.
+the block's ports and registers is given in the Interface specification.
 
 Builds
 ------
@@ -607,7 +607,7 @@ frees an entry at the select of its last part, or later for an entry held in a
 load shadow.
 
 While ``fill_pending_i`` is high, rks_iq selects no load, so a load-issue cycle
-is left empty within the bound that :doc:`interface` gives for the load port,
+is left empty within the bound that the Interface specification gives for the load port,
 and the LSU can deliver its fill in the matching result cycle. The input arrives late in the cycle, so the memory
 queue applies it to the load port's grant after the age-matrix select and
 never to the requests. The other queues do not read it, and it has no path to
@@ -737,7 +737,7 @@ The suspension policy follows the reference document on thread suspension for
 physical register file allocation (Wang and Lin, "Efficient Physical Register
 File Allocation with Thread Suspension for Simultaneous Multi-Threading
 Processors", section 4) on the integer pool. The window, thresholds and the
-decision latency are specified in :doc:`interface`.
+decision latency are specified in the Interface specification.
 
 Unit details
 ------------
@@ -941,7 +941,7 @@ and the decision is registered at the end of window cycle 4 with that cycle's
 enable and active set. ``susp_o`` is that flop, and rks_disp reads it in the
 same cycle, so the first blocked pick is in window cycle 5, the cycle in which
 STATUS first shows the suspension. The cycle numbering seen at the ports is
-given in :doc:`interface`, section Thread suspension. No thread is suspended
+given in the Interface specification, section Thread suspension. No thread is suspended
 unless at least two threads are active.
 
 Free lists (rks_free)
@@ -1259,7 +1259,7 @@ no load clears ``keep_q``, and the decision made in that cycle is still kept.
 
 The store, FP0 and FP1 ports lose integer ports to a kept load port only
 while the LSU keeps its fills. The interface bounds how long it holds the
-input (see :doc:`interface`, Load issue and result), and the wait bounds of
+input (see Interface, section Load issue and result), and the wait bounds of
 store and FP parts skip the cycles that may have been decided this way (see
 `Shared ports and wait bounds`_).
 
@@ -1854,9 +1854,242 @@ Synthesizing both builds
 builds and ``rks_top`` with the units as black boxes, and then
 ``syn/link.sh`` for each build. ``link.sh`` reads every netlist that the unit
 runs list, times the linked build and writes ``build/syn/<build>/summary.txt``.
-``RKS_SYN_JOBS`` caps the unit runs at a time and ``RKS_SYN_LAUNCH`` is put in
-front of each run, for example a lock wrapper. ``RKS_SYN_JOB_GB`` is the memory
-a unit run may take (4 GB unless you set it).
+No single run holds a whole build. Point ``FLOW_HOME`` at the flow scripts
+before you start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Script
+     - What it does
+   * - ``syn/build.sh [BUILD ...]``
+     - Runs every unit and top of the builds in parallel, then
+       ``syn/link.sh`` for each build
+   * - ``syn/synth.sh BUILD TOP``
+     - Synthesizes one unit (or the top) and times it alone against the unit
+       budgets
+   * - ``syn/link.sh BUILD``
+     - Times one build linked and writes its summary
+
+OpenSTA links the netlists of the top, the units and their parts and times
+them as one design, setup at the slow corner and hold at the fast corner.
+Paths between units are timed end to end against the block's port
+constraints. At the ports of ``rks_top`` the neighbours get 40% of the cycle
+on each side. In a unit run every port gets half the cycle on each side, so
+the two units on a path add up to one period. The RN0 pick is split 60% for
+``rks_disp`` and 40% for its receivers, and the rename-buffer needs, which
+leave ``rks_rename`` from flops, get 15% on the ``rks_rename`` side. A path
+through a unit with no flop on it gets no time in the unit runs. The unit
+runs are a guide for designers, and the linked run is the check.
+
+The number of unit runs at a time is the smallest of ``nproc``, the available
+memory divided by ``RKS_SYN_JOB_GB`` (4 GB unless you set it) and
+``RKS_SYN_JOBS`` if you set it, because Yosys and ABC run one thread each. A
+unit run maps the unit and its parts ``NUM_CORES`` at a time (2 unless you
+set it). On a shared machine you can set ``RKS_SYN_LAUNCH`` to a command that
+is put in front of every run, such as a lock wrapper.
+
+Yosys peaks between 150 and 450 MB for most designs and near 1 GB for
+rks_rob. rks_prf is built of 16-bit register-file and operand-mux slices and
+two scoreboards, all split off as parts, so its unit run no longer holds the
+whole datapath. Nearly all of the time is ABC. On an eight-core machine
+shared with layout runs and simulations (load average 12 to 20), with
+``NUM_CORES=2``, the longest full-size unit runs took 32 minutes for rks_iq,
+28 for rks_rob, 21 for rks_prf and 11 for rks_ckpt, and every other unit took
+under 10 minutes. OpenSTA needed 6.2 GB and 3 minutes for the linked full
+build (1.56 million cells), so the builds are linked one after the other.
+
+Each build's ``summary.txt`` gives the worst setup and hold slack of the
+linked design, cells and area per unit and in total, the share of rks_alloc
+against its limit of 3% of the full build, and the ten worst setup paths with
+their start and end units. The target fails on a failed run, a missing
+netlist or report, a unit left unlinked or a line it cannot read. A missed
+slack or area limit is marked in the summary and does not fail it.
+
+Linked figures
+~~~~~~~~~~~~~~
+
+The figures below are from ``make synth`` on the RTL of this revision. Every
+unit and part was synthesized alone at full size with ``syn/synth.sh``,
+``rks_top`` with the units as black boxes, and ``syn/link.sh`` timed each
+build as one design. The units were run as ``syn/build.sh`` runs them, three
+at a time with ``NUM_CORES=2``: every unit whose RTL this revision does not
+change at its start, and rks_prf and rks_iq after their last changes
+(rks_replay gained assertions only, which synthesis leaves out). The
+requirement is 400 MHz with the SDC's 100 ps setup uncertainty, and the
+allowance for wire delay asks for 250 ps of slack on top of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full build
+     - Management build
+   * - Worst setup slack, slow corner
+     - +276.9 ps (met, allowance met)
+     - +440.4 ps (met, allowance met)
+   * - Setup TNS, violating endpoints
+     - 0 ps, none
+     - 0 ps, none
+   * - Worst setup path
+     - ROB head register of rks_rob into its commit records
+     - INT1 payload of rks_iq into the MEM ready bits
+   * - Worst hold slack, fast corner
+     - -14.7 ps, 256 endpoints, TNS -3,592 ps (inputs into flops)
+     - -14.7 ps, 110 endpoints, TNS -1,546 ps (inputs into flops)
+   * - Total cells, area
+     - 1,562,973 cells, 182,738.5 um2
+     - 638,502 cells, 77,452.2 um2
+   * - rks_alloc share of area
+     - 0.36% (limit 3%)
+     - 0.54% (the limit applies to the full build)
+
+Hold is missed only at top-level inputs that feed a flop directly (``irq_i``
+into rks_rob among them). The SDC's minimum input delay is already below the
+library's fastest clock-to-output, so these paths are left to hold repair in
+layout. The 250 ps allowance is not checked against a layout of the whole
+block (see `Layout results`_).
+
+At the start of this revision the same link gave +96.4 ps (full build, with
+rks_prf already in slices). Its paths under +250 ps all ended in rks_iq: from
+the squash register of rks_rob into the read-port loan flops, and from
+``ld_fill_pending_i`` into the release counts. rks_iq now keeps the squash out
+of the loan demand and adds the load port's leaving entry to the release
+count last, and it registers each entry's match with its thread's ROB head,
+so a serializing uop requests in the cycle after it reaches the head. The ten
+worst paths of the full link now all run inside rks_rob, and the worst path
+into rks_iq has more than +276.9 ps.
+
+The per-unit figures below are from each unit alone, with every port given
+half the cycle. A path that passes through a unit with no flop therefore
+shows as a miss there, such as rks_iq at -1,050 ps from ``restore_mask_i`` to
+``wakeup_o`` and rks_rob at -715 ps from ``csr_req_i`` to ``csr_rsp_o``. Such
+paths are timed end to end in the linked run, where they meet, and the unit
+layout runs take their port budgets from it. Flop to flop, rks_rob meets by
++276.9 ps and rks_prf by +1,191 ps. In the last unit run before R8-9 was
+fixed, the worst flop-to-flop path of rks_iq alone started at the FP divider
+count, because every queue decoded the write-slot gate of every port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Full cells
+     - Full area (um2)
+     - Full WNS / TNS (ps)
+     - Full hold (ps)
+     - Management cells
+     - Management area (um2)
+     - Management WNS / TNS (ps)
+     - Management hold (ps)
+   * - rks_prf
+     - 546,829
+     - 61,266.6
+     - -864.8 / -226,967
+     - -14.1
+     - 157,346
+     - 18,119.4
+     - -719.1 / -217,192
+     - -14.1
+   * - rks_rob
+     - 375,710
+     - 43,021.4
+     - -714.5 / -43,220
+     - -14.7
+     - 125,920
+     - 15,591.6
+     - -663.1 / -42,450
+     - -14.7
+   * - rks_iq
+     - 228,909
+     - 29,464.0
+     - -1,049.7 / -2,635,957
+     - +4.4
+     - 163,315
+     - 20,735.4
+     - -1,004.9 / -1,838,253
+     - +6.8
+   * - rks_rename
+     - 219,693
+     - 24,560.9
+     - -587.0 / -246,944
+     - +7.5
+     - 89,735
+     - 10,120.7
+     - -561.2 / -123,894
+     - +4.9
+   * - rks_ckpt
+     - 111,095
+     - 14,534.5
+     - -226.8 / -818
+     - +4.1
+     - 40,873
+     - 5,329.7
+     - -201.1 / -760
+     - +2.8
+   * - rks_exu
+     - 44,184
+     - 5,444.3
+     - -1,248.0 / -119,988
+     - -14.7
+     - 44,640
+     - 5,481.5
+     - -1,184.6 / -115,572
+     - -14.7
+   * - rks_disp
+     - 15,608
+     - 1,789.9
+     - -1,159.2 / -67,718
+     - -6.1
+     - 6,407
+     - 749.4
+     - -941.8 / -23,446
+     - -7.7
+   * - rks_free
+     - 10,537
+     - 1,264.2
+     - -381.1 / -16,521
+     - -7.8
+     - 3,556
+     - 412.9
+     - -277.7 / -3,191
+     - -7.9
+   * - rks_alloc
+     - 4,911
+     - 652.3
+     - +75.2 / 0
+     - +2.8
+     - 3,083
+     - 419.2
+     - +444.1 / 0
+     - +3.1
+   * - rks_regs
+     - 4,473
+     - 594.1
+     - +571.5 / 0
+     - +5.6
+     - 2,677
+     - 362.3
+     - +528.0 / 0
+     - +3.8
+   * - rks_replay
+     - 956
+     - 138.7
+     - +733.3 / 0
+     - +11.5
+     - 890
+     - 122.9
+     - +714.0 / 0
+     - +11.5
+   * - rks_top
+     - 68
+     - 7.7
+     - none
+     - none
+     - 60
+     - 7.1
+     - none
+     - none
 
 Layout
 ~~~~~~
@@ -1886,7 +2119,7 @@ the rename maps, the ROB payload and the issue-queue payload), which shrink
 little with the entry counts. It is therefore laid out unit by unit: every
 unit of ``RKS_UNITS`` is placed and routed alone, from the same
 ``syn/config.mk`` and ``syn/rks.sdc``. ``rks_top`` itself is only wiring
-between the units and is not laid out. The README gives the counts.
+between the units and is not laid out. `Layout results`_ gives the counts.
 
 One flow run must stay within about 18 GB and three hours on two cores, which
 is about 50,000 cells on ASAP7 (``RKS_PNR_MAX_CELLS``). Detailed route takes
@@ -2057,6 +2290,185 @@ run fails when any misses one or did not finish, once all rows are printed.
 
 No timing exception is set. The SDC gives every data port a minimum and a
 maximum delay, and the reset input is timed as a data input.
+
+Layout results
+^^^^^^^^^^^^^^
+
+The layout build synthesized from the RTL at the start of this revision, with
+rks_prf already in its slices, gave 533,868 cells (62,306 um2). Synthesized
+and linked from the RTL of this revision, it gave 516,310 cells
+(61,450.5 um2), with +560.2 ps of setup slack at the slow corner and -14.7 ps
+of hold slack at the fast corner (inputs into flops, 248 endpoints).
+
+The layout runs of this revision gave the figures below
+(``build/pnr/figures.txt``). Every unit and part took its port budgets from
+the link at the start of this revision (+560.2 ps setup at WC, -14.7 ps hold
+at BC before layout). rks_ckpt was laid out flat, and its two
+checkpoint-vector parts were also hardened alone as a check of the ``BLOCKS``
+flow, as was one map part of rks_rob. Slack is in picoseconds. The synthesis
+column gives the worst setup slack at WC of the synthesized netlist under the
+same budgets, before the floorplan step, and the lost column gives that slack
+less the slack after route, which is what wires and the clock tree cost. The
+runs shared an eight-core machine with simulations and synthesis (load
+average 13 to 20), each on one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit or part
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - WC setup
+     - WC setup TNS
+     - BC hold
+     - WC hold
+     - BC setup
+     - DRC
+     - Unrouted
+     - Synthesis setup
+     - Lost
+     - Result
+   * - rks_ckpt, flat
+     - 20,765
+     - 2,780.9
+     - 47.8
+     - +375.4
+     - 0.0
+     - +14.4
+     - +33.0
+     - +1,006.2
+     - 0
+     - 0
+     - +189.7
+     - -185.7
+     - pass
+   * - rks_replay, flat
+     - 805
+     - 95.8
+     - 49.7
+     - +1,005.4
+     - 0.0
+     - +13.4
+     - +27.8
+     - +1,089.0
+     - 0
+     - 0
+     - +1,051.1
+     - 45.7
+     - pass
+   * - rks_ckpt part ``rks_ckpt_vec_u_int_vec``
+     - 4,848
+     - 570.8
+     - 46.8
+     - +430.1
+     - 0.0
+     - +12.1
+     - +25.2
+     - +955.1
+     - 0
+     - 0
+     - +554.4
+     - 124.3
+     - pass
+   * - rks_ckpt part ``rks_ckpt_vec_g_fp_u_fp_vec``
+     - 4,849
+     - 571.1
+     - 46.9
+     - +433.2
+     - 0.0
+     - +7.9
+     - +19.0
+     - +955.6
+     - 0
+     - 0
+     - +554.4
+     - 121.2
+     - pass
+   * - rks_rob part ``rks_rob_cmap_u_fp_cmap``
+     - 5,994
+     - 658.2
+     - 45.9
+     - +470.6
+     - 0.0
+     - +16.9
+     - +30.1
+     - +828.3
+     - 0
+     - 0
+     - +525.8
+     - 55.2
+     - pass
+
+The flat rks_ckpt gained slack in layout because repair after placement
+fixed the worst path of the synthesized netlist, so its lost figure is not a
+wire cost. Elsewhere wires and the clock tree cost 45.7 to 124.3 ps, inside
+the 250 ps that the linked synthesis keeps for them. None of the large units
+(rks_prf, rks_rob, rks_iq, rks_rename, rks_exu) has been routed, so the
+allowance is not checked against them. Detailed route took most of the
+memory, 5.7 GB on one thread for rks_ckpt, and most of the time: about
+15 minutes an iteration for a part of 4,800 cells on the loaded machine.
+
+The last layout runs before this revision passed every criterion on rks_disp
+(4,956 cells, +328.3 ps WC setup, +2.7 ps BC hold), rks_free (6,664 cells,
++70.2 ps, +1.6 ps), rks_alloc (3,603 cells, +834.5 ps, +9.3 ps) and rks_regs
+(3,512 cells, +544.6 ps, +8.6 ps), on a layout build synthesized from the RTL
+before the rks_iq and rks_replay changes of that revision. Their RTL has not
+changed since, and they were not laid out again.
+
+``make pnr`` therefore does not pass. It was tried a second time with the
+hierarchical method. The three parts hardened alone (both checkpoint vectors
+of rks_ckpt and the FP committed map of rks_rob) are the first parts ever
+routed and abstracted here. rks_ckpt laid out around its two hardened parts
+got through placement, clock tree synthesis and global route with no
+overflow and was stopped in detailed route, so no hierarchical unit has been
+routed to the end. The units below were not laid out to the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Plan
+     - Not laid out because
+   * - rks_ckpt, hierarchical
+     - 20,765
+     - two checkpoint-vector parts, both hardened
+     - unit around its macros through global route with no overflow,
+       stopped in detailed route
+   * - rks_rob
+     - 63,555
+     - hierarchical, entry part of 33,150 cells and two map parts
+     - entry part placed and globally routed, stopped in detailed route
+       (about three hours and 10 GB on one core); integer map part stopped
+       in route
+   * - rks_exu
+     - 44,307
+     - flat
+     - not started, about 13 GB and more than four hours on one core
+   * - rks_rename
+     - 85,968
+     - hierarchical, four map and buffer parts of 8,700 to 11,300 cells,
+       rest of the unit 46,129 cells
+     - not started
+   * - rks_iq
+     - 56,783
+     - hierarchical, four queue parts of 11,072 to 13,415 cells
+     - RTL final only at the end of this revision
+   * - rks_prf
+     - 232,421
+     - hierarchical, 14 parts: four integer register-file slices of 22,205
+       to 22,506 cells, four FP slices of 15,351, four operand slices of
+       4,832, scoreboards of 24,596 and 24,824, rest of the unit 13,148
+     - not started
+
+Each large run takes more than four hours on one core of the shared machine.
+rks_prf is no longer refused by the run-size limit, since its register files
+and operand mux are built of 16-bit slices and all 14 of its parts are under
+25,000 cells. Every part is hardened in a run of its own, although the slices
+of one module are identical, because ``syn/blackbox.tcl`` names each part
+after its instance. Hardening one slice per module and placing it several
+times would cut rks_prf's part runs from 14 to 5.
 
 Gate-level checks
 ^^^^^^^^^^^^^^^^^
