@@ -35,8 +35,8 @@ the same source.
 ```
 
 The documents in `doc/` describe the design (Microarchitecture), its ports
-(Interface) and registers (Registers), the tests and their figures
-(Verification) and the faults found in review of the plan (Design review).
+and registers (Interface), the tests and their figures (Verification) and the
+faults found in review of the plan (Design review).
 The Coverage and Mutant table documents sit beside their data in `dv/`.
 Software sees the register bank through the C header `sw/rks_regs.h`.
 
