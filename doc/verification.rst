@@ -2405,10 +2405,10 @@ load bound is checked only without ``fill_pending_i``.
 FP port 1 and the FP divider exist only in the full build, which is too
 large for this job, so their bounds are not checked here.
 
-The lend task fails on this revision. Its first failure, at step 6, is
-a_alu2_lend_once, because this revision still lends ALU2's busy ports as a
-victim, which the shared-port rule removes. a_alu_lend_run fails at step 7
-on the following short case. Cycles are counted
+The lend, wait and short tasks failed on an earlier rks_iq, which still lent
+ALU2's busy ports as a victim. The first failure of lend, at step 6, was
+a_alu2_lend_once, which the shared-port rule removes. a_alu_lend_run failed
+at step 7 on the following short case. Cycles are counted
 from the DS cycle *d* of the tracked uop T, a plain ALU uop of thread 0 on
 ALU1 whose two sources are ready in the register file, so it needs integer
 read ports 2 and 3. In *d* − 1, DS writes an AMO with two register sources on
@@ -2433,21 +2433,22 @@ pass-overs, select in *d* + 4. A port is held only after a cycle in which it
 selects nothing, so a younger uop that fits in the first pass-over cycle
 postpones the hold by a cycle. The case does not need ALU2 as a victim, so it
 stays under a rule that never lends ALU2's busy ports, and the bound of two
-needs the hold to start after the first pass-over whatever the port selects. iq wait fails on the same case through
-a_ready_wait_alu (three cycles against the bound of two), and iq short fails
-at step 9 on an ALU2 uop that is refused its write slot in three cycles by
-multiplies and finds its port 5 lent as a victim before and after them, so
-it waits five cycles against the bound of four (R8-5).
+needs the hold to start after the first pass-over whatever the port selects.
+iq wait failed on the same case through a_ready_wait_alu (three cycles
+against the bound of two), and iq short failed at step 9 on an ALU2 uop that
+is refused its write slot in three cycles by multiplies and finds its port 5
+lent as a victim before and after them, so it waits five cycles against the
+bound of four (R8-5).
 
-These failures were found on an rks_iq that still lent ALU2's busy ports. On
-the rks_iq of the new ALU2 rule, iq lend and iq wait failed on the first
+On the rks_iq of the new ALU2 rule, iq lend and iq wait failed on the first
 version of the rule (an ALU1 uop passed over three times, R10-1). After the
 hold after every pass-over, iq lend passed to depth 10 and iq wait was stopped
 undecided after step 11. iq short passed to depth 16 and iq mul to depth 24.
-These runs were made before the load-mask change of R11-1 and the FP divide
-rule of R10-5 were merged, not on the landed rks_iq, and they were not run on
-the kept load port of R10-3 either. No task reaches a second divide, so the
-divide bounds hold there only trivially.
+These are the latest runs of the four tasks. They were made before the
+load-mask change of R11-1 and the FP divide rule of R10-5 were merged, and
+before the kept load port of R10-3, so none of the four tasks has been run on
+the landed rks_iq. No task reaches a second divide, so the divide bounds hold
+there only trivially.
 
 Replay job
 ~~~~~~~~~~
@@ -2676,27 +2677,28 @@ a shorter window, without the per-register checker.
      - rks_iq
      - a_alu_lend_run, a_alu2_lend_once, quiet
      - abc bmc3
-     - fails at step 6 (known issue)
-     - 104 s
+     - not run on the landed rks_iq. Depth 10 on an earlier rks_iq
+     - not recorded
    * - iq short (outside CI)
      - rks_iq
      - a_ready_wait_short, quiet
      - abc bmc3
-     - fails at step 9 (R8-5)
-     - 127 s
+     - not run on the landed rks_iq. Depth 16 on an earlier rks_iq
+     - not recorded
    * - iq mul (outside CI)
      - rks_iq
      - a_ready_wait_mul, quiet
      - abc bmc3
-     - depth 24
-     - 573 s
+     - not run on the landed rks_iq. Depth 24 on an earlier rks_iq
+     - 573 s, earlier rks_iq
    * - iq wait (outside CI)
      - rks_iq
      - a_ready_wait_alu, a_ready_wait_short, a_ready_wait_mul,
        a_ready_wait_div, a_ready_wait_load, quiet
      - abc bmc3
-     - fails at step 7 (known issue)
-     - 104 s
+     - not run on the landed rks_iq. Stopped undecided after step 11
+       on an earlier rks_iq
+     - not recorded
    * - replay bmc
      - rks_iq, rks_replay
      - a_cancel_missed, a_drop_cancelled, a_replay_cancelled,
@@ -2730,7 +2732,9 @@ TASK`` in ``formal/``) beside one other task under a load average of about
 17. ``make formal-deep`` also runs replay dataflow and replay wide.
 ``formal/run.sh`` prints only the first five reached points of a
 cover task, because SymbiYosys's summary lists five traces and counts the
-rest. The deep iq rows are runs of one task by hand.
+rest. The deep iq rows are runs of one task by hand on earlier versions of
+rks_iq (see Issue queue job), and their results are not those of the landed
+RTL.
 
 Run times are wall-clock seconds of one run of ``make formal JOBS=2`` with
 the CI tasks above, on a shared eight-core machine under a load average of
