@@ -1617,7 +1617,9 @@ bin that run missed.
      - SUSP_TID of a read with SUSP_VALID set
      - ``susp_corner`` for threads 0, 1 and 3. Thread 2, whose ``alu_regs``
        in ``susp_corner`` is seldom the highest occupant, is left to
-       ``cov_susp_thread2``, whose coverage run has timed out so far
+       ``cov_susp_thread2``, which runs in every ``make test`` of the full
+       build. The test does not itself require a suspension of thread 2, so
+       only ``make coverage`` shows that the bin was hit
    * - ``cg_corner_suspend.cp_offset``
      - STATUS reads and the redirect port
      - A mispredict of the thread that STATUS shows suspended, resolved in
