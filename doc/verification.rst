@@ -3244,7 +3244,7 @@ Top-level figures
      - Spike check, FP tests
    * - FP arithmetic of the testbench against Spike
      - Every operation
-     - About 320,000 random and edge-case operations, value and flags
+     - 24,000 random and edge-case operations on seed 1, value and flags
      - FP arithmetic check
    * - One thread alone, integer work with loads and stores
      - 3.5 commits a cycle
@@ -3416,8 +3416,9 @@ Read-port loans
 
 FP checks
    The FP pipe model and the reference model share their FP arithmetic,
-   which is checked against Spike on about 320,000 random and edge-case
-   operations, not on every operand pair. ``fp_walk`` counts only the walks
+   which is checked against Spike on 24,000 random and edge-case operations
+   of seed 1 in every run of ``make top`` and ``make spike``, not on every
+   operand pair. No script runs a larger count. ``fp_walk`` counts only the walks
    after mispredicted JALs (at least 150 on seed 1), because the ports do not
    show which branches found no checkpoint, and ``fp_reserve`` judges the FP
    reserve from the free count only (see Limitations, after Cover points).

@@ -171,7 +171,7 @@ timing of every unit and the layout of every unit and part.
 - The top-level watcher's one-cycle offset on suspensions was reasoned from the logs, not checked in a waveform.
 - The LSU squash port carries the new tail and a none flag, so the LSU must find the dropped range itself. Drop counts in `lsu_squash_t` would make the port self-contained.
 - The FS and frm check at DS is exact only because CSR uops stay serializing. The management build finds FP instructions by register class, so the front end must send an invalid register with class `RC_INT`.
-- The FP pipe model shares the reference model's FP arithmetic, which is checked against Spike on about 320,000 operations, not every pair. `fp_walk` counts only walks after mispredicted JALs, and `fp_reserve` judges the reserve from the free count only.
+- The FP pipe model shares the reference model's FP arithmetic, which is checked against Spike on 24,000 operations of seed 1 in each `make top` run, not every pair. `fp_walk` counts only walks after mispredicted JALs, and `fp_reserve` judges the reserve from the free count only.
 - The unit benches' reference models were written by the designers of the units, not from the specification by someone who has not read the RTL, so a misreading shared by a unit and its model is not caught there.
 - No interrupt is taken while a serializing uop (ecall among them) is at the head, so the interrupt boundary can differ from Spike's. The reference model accepts the design's boundary after checking that the interrupt was pending and enabled, and the formal ROB and ownership jobs hold `irq_i` low, so this wait is checked in simulation only.
 - The rks_ckpt unit bench fails when run by hand in the formal build, because its nested-restore case needs a larger ROB partition than the formal build's eight entries.
