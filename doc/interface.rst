@@ -25,7 +25,7 @@ Clock and reset
      - in
      - 1
      - Active-low reset, asserted asynchronously and deasserted synchronously
-       to ``clk_i`` by the integrator
+       to ``clk_i`` outside the block
 
 The block has one clock domain and one reset. While ``rst_ni`` is low:
 
