@@ -94,13 +94,13 @@ and `make gate` need the OpenROAD flow scripts (`FLOW_HOME`) with ASAP7.
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad nets |
 | `make test` | `make top` and every unit testbench. With `COVERAGE=1` every bench is built with coverage and keeps its data |
 | `make top` | Test programs, reference model against Spike, top-level tests of both builds |
-| `make spike` | Decoder table and reference model against Spike only |
+| `make spike` | Decoder table, FP arithmetic and reference model against Spike only |
 | `make unit-NAME` | One unit testbench (`dv/unit/NAME`), with `PLUSARGS` passed to it |
 | `make coverage` | Line, branch and cover-point report of the last `make test COVERAGE=1`, which it runs first when a source is newer than the data |
 | `make formal` | SymbiYosys checks of the formal build |
 | `make mutants` | The 30 mutant rows of `dv/mutants/table.tsv`, each on its own copy |
 | `make formal-deep` | The deepest bounded checks of the formal build (outside CI) |
-| `make sweep` | Seeds 2 and 3 of the `susp_bound_*` mixes and their runs at the reset thresholds (outside CI) |
+| `make sweep` | The `susp_bound_*` mixes on seeds 1 to 3, suspension off, at TH_IH 103 and at the reset thresholds (outside CI) |
 | `make model` | Murphi models of the replay rules (outside CI) |
 | `make synth` | OpenROAD synthesis and timing of both builds at full size (outside CI) |
 | `make pnr` | Layout of the layout build, unit by unit, with the OpenROAD flow (outside CI) |
@@ -108,8 +108,9 @@ and `make gate` need the OpenROAD flow scripts (`FLOW_HOME`) with ASAP7.
 
 CI runs `.ci/run`, which installs its packages and runs four stages:
 `make -jN COVERAGE=1 lint elab test`, then `make coverage`, `make formal` and
-`make mutants`, with N from `nproc`. Every stage runs after a failed one, and
-the last line counts the checks that passed and failed. CI measures every
+`make mutants`, with N from `nproc`. Every stage runs after a failed one,
+except `make coverage`, which is counted as failed without running when the
+test command failed. The last line counts the checks that passed and failed. CI measures every
 target once, on seed 1. Verification, section Continuous integration, gives
 the job slots, the stage times and what runs outside CI.
 
@@ -145,7 +146,7 @@ timing of every unit and the layout of every unit and part.
 
 - `make pnr` does not pass: rks_ckpt and rks_replay pass flat and three hardened parts pass, rks_disp, rks_free, rks_alloc and rks_regs passed before this revision, and rks_rob, rks_exu, rks_rename, rks_iq and rks_prf were not laid out to the end. Each large run takes more than four hours on one core of the shared machine.
 - Hold is missed by 14.7 ps before layout in both builds, at top-level inputs that feed a flop directly. The SDC's minimum input delay is already below the library's fastest clock-to-output, so these are left to hold repair in layout.
-- The 250 ps setup allowance for wires is not checked against a layout of the whole block. The laid-out units and parts lost 45.7 to 124.3 ps, but none of the large units has been routed.
+- The 250 ps setup allowance for wires is not checked against a layout of the whole block. Wires and the clock tree cost the laid-out parts and the flat rks_replay 45.7 to 124.3 ps (the flat rks_ckpt gained slack in repair), but none of the large units has been routed.
 - The unit runs of `make synth` miss setup on paths that pass through a unit with no flop, because each port gets half the cycle there. These paths meet in the linked run.
 - The CI time aims are missed: the test command took 24 minutes against 10 and the whole run 43 minutes against 30, on an eight-core machine shared with synthesis, layout and gate-level runs (13 minutes for the test command on an idle machine at an earlier revision). The two-core figures (56 minutes) are from an earlier revision, and `make formal` once took 21 minutes against the 15 to 20 meant for it.
 - Single-thread throughput of the management build is 2.65 commits a cycle against 3.5 (`alumem_target_mgmt` fails). Its 34-register shared pool is the main limit.
