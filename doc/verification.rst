@@ -237,8 +237,11 @@ coverage, and ``make coverage`` alone runs ``make test COVERAGE=1`` first when
 a source file is newer than the data of its last whole run.
 
 Each stage prints its wall time and the CPU seconds of its processes, and
-every stage runs after a failed one. The last line of a run reads ``N passed, N failed`` and counts the checks of the
-top-level runner (from its closing line) and the unit benches (from their
+every stage runs after a failed one, except the coverage stage. After a
+failed test stage the coverage data is incomplete, so the coverage stage is
+counted as failed without running. A failed package install or tool check
+ends the run before the stages. The last line of a run reads
+``N passed, N failed`` and counts the checks of the top-level runner (from its closing line) and the unit benches (from their
 ``unit: NAME passed`` and ``unit: NAME failed`` lines). Known failures are
 printed above it and not counted in it. When the runner printed no count, the
 line is left out. The run exits non-zero when any stage fails.
@@ -3418,10 +3421,11 @@ FP checks
    The FP pipe model and the reference model share their FP arithmetic,
    which is checked against Spike on 24,000 random and edge-case operations
    of seed 1 in every run of ``make top`` and ``make spike``, not on every
-   operand pair. No script runs a larger count. ``fp_walk`` counts only the walks
-   after mispredicted JALs (at least 150 on seed 1), because the ports do not
-   show which branches found no checkpoint, and ``fp_reserve`` judges the FP
-   reserve from the free count only (see Limitations, after Cover points).
+   operand pair. No script runs a larger count. ``fp_walk`` counts only the
+   walks after mispredicted JALs (at least 150 on seed 1), because the ports
+   do not show which branches found no checkpoint, and ``fp_reserve`` judges
+   the FP reserve from the free count only (see Limitations, after Cover
+   points).
 
 Unit bench models
    Every unit bench takes its expected values from a reference model of its

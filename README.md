@@ -110,9 +110,9 @@ CI runs `.ci/run`, which installs its packages and runs four stages:
 `make -jN COVERAGE=1 lint elab test`, then `make coverage`, `make formal` and
 `make mutants`, with N from `nproc`. Every stage runs after a failed one,
 except `make coverage`, which is counted as failed without running when the
-test command failed. The last line counts the checks that passed and failed. CI measures every
-target once, on seed 1. Verification, section Continuous integration, gives
-the job slots, the stage times and what runs outside CI.
+test command failed. The last line counts the checks that passed and failed.
+CI measures every target once, on seed 1. Verification, section Continuous
+integration, gives the job slots, the stage times and what runs outside CI.
 
 `make pnr` lays out the layout build, which is `rks_top` at reduced sizes
 (two threads, 72 integer and 72 FP registers, a 16-entry ROB), unit by unit,
