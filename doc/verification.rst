@@ -683,7 +683,9 @@ the first operand's, so that additions cancel and fused multiply-adds round
 near their ties. A third of the multiplies, fused multiply-adds, divides,
 additions and narrowing conversions are steered to results near the smallest
 normal number, where tininess after rounding decides UF. ``run.py`` runs four
-programs (24,000 operations) with seed 1.
+programs (24,000 operations) with seed 1. On this revision a run by hand with
+``--batches 54`` (324,000 operations, the four of ``run.py`` among them) also
+passed with no mismatch, but no script runs that count.
 
 Options
 -------
