@@ -38,10 +38,10 @@ ifeq ($(RKS_TOP),rks_top)
 export SYNTH_BLACKBOXES = $(addprefix rks_,$(RKS_UNITS))
 endif
 
-# Split every instance of these storage, queue and bit-slice modules off its
-# unit run into a flat run of its own, with the instance's own parameters, so
-# that the parts are mapped side by side. synth.sh times the unit with its
-# parts linked.
+# Split these storage, queue and bit-slice modules off their unit run into a
+# flat run of their own, one run for each parameter set, so that the parts are
+# mapped side by side and each is laid out once however many instances use it.
+# synth.sh times the unit with its parts linked.
 export RKS_PARTS = rks_prf_regfile_slice rks_prf_opnd_slice rks_prf_ready \
   rks_iq_queue rks_rob_entries rks_rob_cmap \
   rks_rename_map rks_rename_buffer rks_ckpt_vec

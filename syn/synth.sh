@@ -73,8 +73,12 @@ flow RKS_PART_LIST="$out/parts.txt" "$(results "$top")/1_1_yosys_canonicalize.rt
   fail "reading the design failed"
 }
 [ -f "$out/parts.txt" ] || : >"$out/parts.txt"
-mapfile -t parts <"$out/parts.txt"
-echo "synth: ${#parts[@]} parts: ${parts[*]:-none}"
+mapfile -t parts < <(awk '{ print $1 }' "$out/parts.txt")
+declare -A instances=(["$top"]=1)
+while read -r part count; do
+  instances[$part]=$count
+done <"$out/parts.txt"
+echo "synth: ${#parts[@]} parts: $(awk '{ printf " %s (%d instances)", $1, $2 }' "$out/parts.txt")"
 
 # Map one design: the unit itself, or one part in two steps because the part
 # becomes the top only after the unit is read
@@ -120,7 +124,8 @@ done
 (( failed == 0 )) || fail "mapping failed, see the messages above"
 figure synth_minutes "$(( ($(date +%s) - start + 59) / 60 ))"
 
-# Cell count, area and flow checks of one design, leaving out black boxes
+# Cell count, area and flow checks of one design, leaving out black boxes,
+# with the number of its instances in the unit
 measure() {
   local design=$1 stat check peak
   stat=$(reports "$design")/synth_stat.txt
@@ -133,7 +138,7 @@ measure() {
     fail "missing flow logs of $design"
   peak=$(sed -n 's/.*Peak memory: \([0-9]*\)KB.*/\1/p' "$(logs "$design")/1_2_yosys.log")
   [ -n "$peak" ] || fail "no peak memory in the log of $design"
-  awk -v design="$design" -v peak="$peak" '
+  awk -v design="$design" -v peak="$peak" -v count="${instances[$design]}" '
     /^ +[0-9]+ +[0-9.E+]+ cells$/ { cells = $1 }
     /^ +[0-9]+ +- +rks_[a-z0-9_]+$/ { boxes += $1 }
     $3 ~ /^(DFF|ASYNC_DFF|SDF)/ { flops += $1 }
@@ -141,7 +146,7 @@ measure() {
     /^   Chip area for module/ { area = $6 }
     END {
       if (cells == "" || area == "") exit 1
-      printf "%s %d %s %d %d %d\n", design, cells - boxes, area, flops, latches, int(peak / 1024)
+      printf "%s %d %s %d %d %d %d\n", design, cells - boxes, area, flops, latches, int(peak / 1024), count
     }
   ' "$stat" >>"$out/designs.txt" || fail "cannot read the cell count or area in $stat"
   sed -n 's/.*Found and reported \([0-9]*\) problems.*/\1/p' "$check" >>"$out/problems.txt"
@@ -161,20 +166,25 @@ done
 sum() {
   awk -v column="$2" '{ n += $column } END { if (column == 3) printf "%.6f\n", n; else printf "%d\n", n }' "$1"
 }
+# Sum a column of designs.txt over every instance
+total() {
+  awk -v column="$1" '{ n += $column * $7 } END { if (column == 3) printf "%.6f\n", n; else printf "%d\n", n }' \
+    "$out/designs.txt"
+}
 figure synth_peak_mb "$(awk '$6 > n { n = $6 } END { print n + 0 }' "$out/designs.txt")"
 figure parts "${#parts[@]}"
-figure total_cells "$(sum "$out/designs.txt" 2)"
-figure total_area_um2 "$(sum "$out/designs.txt" 3)"
-figure flops "$(sum "$out/designs.txt" 4)"
-figure latches "$(sum "$out/designs.txt" 5)"
+figure total_cells "$(total 2)"
+figure total_area_um2 "$(total 3)"
+figure flops "$(total 4)"
+figure latches "$(total 5)"
 figure check_problems "$(sum "$out/problems.txt" 1)"
 figure logic_loops "$(sum "$out/loops.txt" 1)"
 figure memories "$(sum "$out/memories.txt" 1)"
 sed 's/[0-9][0-9]*/N/g' "$out/warning_lines.txt" | sort | uniq -c | sort -rn >"$out/warnings.txt"
 figure flow_warnings "$(awk '{ n += $1 } END { print n + 0 }' "$out/warnings.txt")"
 {
-  printf '%-36s %10s %14s %8s %8s\n' design cells "area (um2)" flops "peak MB"
-  awk '{ printf "%-36s %10d %14.1f %8d %8d\n", $1, $2, $3, $4, $6 }' "$out/designs.txt"
+  printf '%-36s %10s %14s %8s %8s %10s\n' design cells "area (um2)" flops "peak MB" instances
+  awk '{ printf "%-36s %10d %14.1f %8d %8d %10d\n", $1, $2, $3, $4, $6, $7 }' "$out/designs.txt"
 } >"$out/designs.rpt"
 sed 's/^/synth:   /' "$out/designs.rpt"
 
