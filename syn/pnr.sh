@@ -4,12 +4,11 @@ set -euo pipefail
 
 # Usage: pnr.sh [UNIT ...]
 # Every unit of the layout build (all of RKS_UNITS unless named) is laid out
-# alone, RKS_PNR_JOBS units at a time (1 unless set) on NUM_CORES cores each
-# (2 unless set), smallest first. A unit that fits one run (RKS_PNR_MAX_CELLS
-# in the config) is laid out flat with its parts. A larger unit has its parts
-# laid out and hardened RKS_PNR_PART_JOBS at a time (1 unless set), largest
-# first, and is then laid out around them as macros. A run above that size is
-# refused. RKS_PNR_SYN names a synthesis folder to read the unit netlists from
+# alone. A unit that fits one run (RKS_PNR_MAX_CELLS in the config) is laid out
+# flat with its parts. A larger unit has each of its parts laid out once and
+# hardened, and is then laid out around them as macros. A run above that size
+# is refused. The runs of all units share RKS_PNR_JOBS slots (2 unless set) on
+# NUM_CORES cores each (3 unless set), largest first. RKS_PNR_SYN names a synthesis folder to read the unit netlists from
 # instead of build/syn, and then nothing is synthesized. RKS_PNR_DIR moves the
 # output from build/pnr. A second run resumes every unit and part after its
 # last completed step. RKS_PNR_PARTS_ONLY=1 hardens the parts of the
@@ -20,9 +19,8 @@ set -euo pipefail
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 out=${RKS_PNR_DIR:-$root/build/pnr}
 syn=${RKS_PNR_SYN:-$root/build/syn}
-cores=${NUM_CORES:-2}
-jobs=${RKS_PNR_JOBS:-1}
-part_jobs=${RKS_PNR_PART_JOBS:-1}
+cores=${NUM_CORES:-3}
+jobs=${RKS_PNR_JOBS:-2}
 parts_only=${RKS_PNR_PARTS_ONLY:-0}
 start=$(date +%s)
 
@@ -38,7 +36,6 @@ for tool in make yosys openroad sta klayout python3; do
 done
 [[ $cores =~ ^[1-9][0-9]*$ ]] || fail "NUM_CORES must be a positive number"
 [[ $jobs =~ ^[1-9][0-9]*$ ]] || fail "RKS_PNR_JOBS must be a positive number"
-[[ $part_jobs =~ ^[1-9][0-9]*$ ]] || fail "RKS_PNR_PART_JOBS must be a positive number"
 
 # Avoid the ABC hang seen with a long TMPDIR and a dumb terminal
 export TMPDIR=/tmp
@@ -70,15 +67,12 @@ else
   echo "pnr: reusing the unit netlists in $syn"
 fi
 
-# Check every unit's synthesis and order the units by cell count
-sized=()
+# Check every unit's synthesis
 for unit in $units; do
   figures=$syn/layout_rks_$unit/results.txt
   [ -f "$figures" ] && grep -q '^status complete$' "$figures" ||
     fail "the synthesis of rks_$unit did not complete, see $figures"
-  sized+=("$(awk '$1 == "total_cells" { print $2 }' "$figures") $unit")
 done
-order=$(printf '%s\n' "${sized[@]}" | sort -n | awk '{ print $2 }')
 
 # Write the port budgets of every unit and part from the linked timing of the
 # whole layout build, so that a layout run sees at its ports the slack of the
@@ -159,6 +153,7 @@ flow() {
 harden() {
   local unit=$1 part=$2 dir=$syn/layout_rks_$1 work=$out/rks_$1 began netlist log
   began=$(date +%s)
+  mkdir -p "$work"
   netlist=$(grep "/layout_$part/base/1_2_yosys.v\$" "$dir/netlists.txt") || {
     echo "pnr: FAIL rks_$unit, no netlist of $part in $dir/netlists.txt"
     return 1
@@ -181,32 +176,15 @@ harden() {
   echo "pnr: hardened $part of rks_$unit in $(( ($(date +%s) - began + 59) / 60 )) min"
 }
 
-# Lay out one unit from its netlists and its own copy of the sources, flat or
-# around its hardened parts, as planned: rks_UNIT flat, or rks_UNIT blocks PART ...
+# Lay out one unit from its netlists and its own copy of the sources, flat
+# with its parts or around their hardened macros
 layout() {
-  local unit=${1#rks_} mode=$2 parts="${*:3}" dir work began netlist
+  local unit=$1 mode=$2 parts="${*:3}" dir work began netlist
   dir=$syn/layout_rks_$unit
   work=$out/rks_$unit
   began=$(date +%s)
-  [ -s "$dir/netlists.txt" ] || { echo "pnr: FAIL rks_$unit, no netlist list in $dir"; return 1; }
   mkdir -p "$work"
   echo "pnr: start rks_$unit ($mode), log in $work/flow.log"
-
-  # Harden the parts, RKS_PNR_PART_JOBS at a time
-  if [ -n "$parts" ]; then
-    printf '%s\n' $parts | xargs -P "$part_jobs" -I {} bash -c 'harden "$@"' harden "$unit" {} || {
-      echo "pnr: FAIL rks_$unit, a part was not hardened"
-      return 1
-    }
-  fi
-
-  # Stop after the parts when only they are asked for
-  if [ "$mode" = blocks ] && [ "$parts_only" = 1 ]; then
-    echo "pnr: hardened the parts of rks_$unit in $(( ($(date +%s) - began + 59) / 60 )) min, the unit is left out"
-    return 0
-  fi
-
-  # Lay out the unit, flat with its parts or around their macros
   if [ "$mode" = flat ]; then
     netlist=$(paste -s -d ' ' "$dir/netlists.txt")
   else
@@ -221,15 +199,88 @@ layout() {
     return 1
   fi
 }
-export -f flow harden layout
-export root out syn cores budgets corner parts_only part_jobs FLOW_HOME
+export -f flow
+export root out syn cores budgets corner FLOW_HOME
 
-# Run the planned units, smallest first
+# Every flow run of the plan, largest first: each part of a unit laid out
+# around macros (once, however many instances use it), each flat unit, and
+# each such unit itself, which waits for its parts
+runs=()
+for line in "${planned_now[@]}"; do
+  read -r unit mode parts <<<"$line"
+  unit=${unit#rks_}
+  dir=$syn/layout_rks_$unit
+  case $mode in
+    flat)
+      runs+=("$(awk '$1 == "total_cells" { print $2 }' "$dir/results.txt") flat $unit")
+      ;;
+    blocks)
+      for part in $parts; do
+        runs+=("$(awk -v part="$part" '$1 == part { print $2 }' "$dir/designs.txt") part $unit $part")
+      done
+      (( parts_only == 1 )) ||
+        runs+=("$(awk -v unit="rks_$unit" '$1 == unit { print $2 }' "$dir/designs.txt") blocks $unit $parts")
+      ;;
+  esac
+done
+mapfile -t runs < <(printf '%s\n' "${runs[@]}" | sort -k1,1nr)
+
+# Start the largest run that is ready whenever one of RKS_PNR_JOBS slots is
+# free. A unit around macros is ready when its parts are hardened, and is
+# given up when one of them failed.
+status=$out/status
+mkdir -p "$status"
 failed=0
 (( ${#refused[@]} == 0 )) || failed=1
-planned=$(for unit in $order; do printf '%s\n' "${planned_now[@]}" | grep "^rks_$unit " | grep -v ' refused$'; done || true)
-echo "pnr: $(grep -c . <<<"$planned") units, $jobs at a time on $cores cores each"
-echo "$planned" | xargs -r -P "$jobs" -L 1 bash -c 'layout "$@"' layout || failed=1
+running=0
+echo "pnr: ${#runs[@]} runs, $jobs at a time on $cores cores each"
+run_one() {
+  local kind=$1 unit=$2 name
+  shift 2
+  name=rks_$unit
+  [ "$kind" != part ] || name=$1
+  rm -f "$status/$name"
+  case $kind in
+    part) harden "$unit" "$1" ;;
+    flat) layout "$unit" flat ;;
+    blocks) layout "$unit" blocks "$@" ;;
+  esac && echo pass >"$status/$name" || echo fail >"$status/$name"
+}
+while (( ${#runs[@]} > 0 || running > 0 )); do
+  next=-1
+  if (( running < jobs )); then
+    for i in "${!runs[@]}"; do
+      read -r _ kind unit parts <<<"${runs[$i]}"
+      if [ "$kind" = blocks ]; then
+        verdicts=$(for part in $parts; do cat "$status/$part" 2>/dev/null || echo wait; done | sort -u)
+        if grep -q fail <<<"$verdicts"; then
+          echo "pnr: FAIL rks_$unit, a part was not hardened"
+          failed=1
+          unset 'runs[i]'
+          continue
+        fi
+        [ "$verdicts" = pass ] || continue
+      fi
+      next=$i
+      break
+    done
+  fi
+  if (( next >= 0 )); then
+    read -r _ kind unit parts <<<"${runs[$next]}"
+    unset 'runs[next]'
+    runs=("${runs[@]}")
+    run_one "$kind" "$unit" $parts &
+    running=$(( running + 1 ))
+  elif (( running > 0 )); then
+    wait -n || true
+    running=$(( running - 1 ))
+  else
+    printf 'pnr: FAIL never ready: %s\n' "${runs[@]}"
+    failed=1
+    break
+  fi
+done
+grep -l fail "$status"/* 2>/dev/null | sed 's|.*/|pnr: failed run |' && failed=1
 echo "pnr: wall time $(( ($(date +%s) - start + 59) / 60 )) min"
 
 # Read the figures of every unit and part planned in the folder, by this call
