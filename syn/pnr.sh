@@ -8,7 +8,7 @@ set -euo pipefail
 # flat with its parts. A larger unit has each of its parts laid out once and
 # hardened, and is then laid out around them as macros. A run above that size
 # is refused. The runs of all units share RKS_PNR_JOBS slots (2 unless set) on
-# NUM_CORES cores each (3 unless set), largest first. RKS_PNR_SYN names a synthesis folder to read the unit netlists from
+# NUM_CORES cores each (3 unless set), the longest chain of runs first. RKS_PNR_SYN names a synthesis folder to read the unit netlists from
 # instead of build/syn, and then nothing is synthesized. RKS_PNR_DIR moves the
 # output from build/pnr. A second run resumes every unit and part after its
 # last completed step. RKS_PNR_PARTS_ONLY=1 hardens the parts of the
@@ -202,9 +202,10 @@ layout() {
 export -f flow
 export root out syn cores budgets corner FLOW_HOME
 
-# Every flow run of the plan, largest first: each part of a unit laid out
-# around macros (once, however many instances use it), each flat unit, and
-# each such unit itself, which waits for its parts
+# Every flow run of the plan, longest chain first: each part of a unit laid
+# out around macros (once, however many instances use it) ranks by its own
+# cells and those of its unit, each flat unit by its cells, and each unit
+# around macros, which waits for its parts, by its own cells
 runs=()
 for line in "${planned_now[@]}"; do
   read -r unit mode parts <<<"$line"
@@ -215,11 +216,12 @@ for line in "${planned_now[@]}"; do
       runs+=("$(awk '$1 == "total_cells" { print $2 }' "$dir/results.txt") flat $unit")
       ;;
     blocks)
+      rest=$(awk -v unit="rks_$unit" '$1 == unit { print $2 }' "$dir/designs.txt")
+      (( parts_only == 0 )) || rest=0
       for part in $parts; do
-        runs+=("$(awk -v part="$part" '$1 == part { print $2 }' "$dir/designs.txt") part $unit $part")
+        runs+=("$(awk -v part="$part" -v rest="$rest" '$1 == part { print $2 + rest }' "$dir/designs.txt") part $unit $part")
       done
-      (( parts_only == 1 )) ||
-        runs+=("$(awk -v unit="rks_$unit" '$1 == unit { print $2 }' "$dir/designs.txt") blocks $unit $parts")
+      (( parts_only == 1 )) || runs+=("$rest blocks $unit $parts")
       ;;
   esac
 done
