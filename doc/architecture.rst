@@ -2134,14 +2134,20 @@ routed part. The unit is then laid out with its parts as macros, timed with
 those models, and its M6 power straps reach the M5 grid of each part. A run
 that would still be above the limit is refused, and the unit fails.
 
-rks_prf is laid out hierarchically with 14 parts: the four 16-bit slices of
-each register file, the four slices of the operand mux (see `Register read and
-bypass (rks_prf)`_) and the two scoreboards (``rks_prf_ready``). In the layout
-build an integer register-file slice has about 22,300 cells, an FP slice about
-15,400, an operand slice about 4,800 and a scoreboard about 24,700, and the
-rest of the unit about 13,100. The slices of one module are identical, but
-every part is renamed after its instance, so each slice is placed, routed and
-hardened in a run of its own.
+A part is named after its module and a digest of its elaborated body
+(``syn/blackbox.tcl``), so every instance with the same parameters refers to
+one part, which is synthesized, placed, routed and hardened once and placed as
+a macro as many times as the unit has instances of it. The digest is taken
+with the private names numbered afresh and the source locations left out, and
+a submodule counts by its own digest. rks_prf therefore has five parts for its
+14 instances: the 16-bit slice of the integer register file (four instances,
+about 22,500 cells each in the layout build), the slice of the FP register
+file (four, about 15,400), the slice of the operand mux (four, about 4,800,
+see `Register read and bypass (rks_prf)`_) and the two scoreboards
+(``rks_prf_ready``, about 24,700 each), with about 13,100 cells in the rest of
+the unit. The two checkpoint vectors of rks_ckpt are one part. The rename maps
+and buffers of the two threads differ in their ``THREAD`` parameter, and the
+four issue queues in their port parameters, so each is a part of its own.
 
 A unit run takes its port delays from the linked timing of the whole layout
 build. ``syn/budget.tcl`` links the synthesized netlists of the top, the units
@@ -2183,21 +2189,26 @@ Running the layout
 #. Each unit is planned flat or hierarchical from the cell counts of its
    synthesis (``build/pnr/plan.txt``), and a unit with a run above
    ``RKS_PNR_MAX_CELLS`` is refused.
-#. For a hierarchical unit, the stock flow takes every part from its netlist
-   through route and the abstract step (``generate_abstract``), largest
-   first and ``RKS_PNR_PART_JOBS`` parts at a time (1 unless you set it),
-   with ``DESIGN_NAME`` set to the part and the part's budget file as
-   ``RKS_BUDGET_SDC``.
+#. The stock flow takes every part of a hierarchical unit from its netlist
+   through route and the abstract step (``generate_abstract``), with
+   ``DESIGN_NAME`` set to the part and the part's budget file as
+   ``RKS_BUDGET_SDC``. A part with several instances gets, at each port, the
+   worst delay of its instances.
 #. The stock flow takes each unit from its netlists (the unit and its parts
    as listed in its ``netlists.txt`` when flat, the unit alone with
    ``BLOCKS`` set to its parts when hierarchical), given as
    ``SYNTH_NETLIST_FILES`` with ``DESIGN_NAME`` set to the unit and its
    budget file as ``RKS_BUDGET_SDC``, through floorplan, placement, clock
    tree synthesis, global and detailed route and the final report, in
-   ``build/pnr/rks_<unit>``. The units run smallest first, ``RKS_PNR_JOBS``
-   at a time (1 unless you set it) on ``NUM_CORES`` cores each (2 unless you
-   set it). Run ``make pnr`` again to resume every unit and part after its
-   last completed step.
+   ``build/pnr/rks_<unit>``. A hierarchical unit waits until its parts are
+   hardened, and is given up when one of them fails.
+#. The part and unit runs of all named units share ``RKS_PNR_JOBS`` slots
+   (2 unless you set it) on ``NUM_CORES`` cores each (3 unless you set it).
+   Whenever a slot is free, the ready run with the longest chain starts: a
+   part ranks by its own cells and the cells of the rest of its unit, a flat
+   unit by its cells, and a hierarchical unit by its own cells. Run
+   ``make pnr`` again to resume every unit and part after its last completed
+   step.
 #. ``syn/pnr_figures.py`` reads the reports of every unit and part and prints
    one row for each to ``build/pnr/figures.txt``. It fails on a missing
    report, a missing figure or a line it cannot parse, so a unit that did
