@@ -7,33 +7,33 @@ typedef struct {
 } rks_tb_apb_op_t;
 
 class rks_tb_apb;
-  virtual rks_tb_apb_if vif;
-  rks_tb_log            log;
-  rks_tb_watch          watch;
-  rks_tb_scoreboard     sb;
+  virtual rks_tb_apb_if        vif;
+  rks_tb_log                   log;
+  rks_tb_watch                 watch;
+  rks_tb_scoreboard            sb;
 
-  rks_tb_apb_op_t       queue[$];
-  rks_tb_apb_op_t       current;
-  longint               setup;
-  bit                   busy;
+  rks_tb_apb_op_t              queue           [$];
+  rks_tb_apb_op_t              current;
+  longint                      setup;
+  bit                          busy;
 
   // Driven values, held between cycles
-  bit [11:0]            paddr;
-  bit                   psel;
-  bit                   penable;
-  bit                   pwrite;
-  bit [31:0]            pwdata;
-  bit [3:0]             pstrb;
+  bit                   [11:0] paddr;
+  bit                          psel;
+  bit                          penable;
+  bit                          pwrite;
+  bit                   [31:0] pwdata;
+  bit                   [ 3:0] pstrb;
 
   // Reads that only feed the watch are not printed
-  bit                   status_quiet;
-  bit                   free_quiet;
-  longint               cycle;
-  int                   errors;
+  bit                          status_quiet;
+  bit                          free_quiet;
+  longint                      cycle;
+  int                          errors;
 
   // The FREE read queued after the end of every program
-  bit                   final_free;
-  bit                   final_free_done;
+  bit                          final_free;
+  bit                          final_free_done;
 
   function new(virtual rks_tb_apb_if vif, rks_tb_log log);
     this.vif = vif;
@@ -63,8 +63,7 @@ class rks_tb_apb;
     string note;
     note = either(pslverr, " refused", "");
     if (current.write) begin
-      $display("INFO: cycle %0d: APB write 0x%h = 0x%h%s", cycle, current.addr, current.data,
-               note);
+      $display("INFO: cycle %0d: APB write 0x%h = 0x%h%s", cycle, current.addr, current.data, note);
     end else if ((current.addr == REG_STATUS && status_quiet) ||
                  (current.addr == REG_FREE && free_quiet)) begin
       watch.apb_read(current.addr, prdata, setup);

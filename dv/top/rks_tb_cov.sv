@@ -8,31 +8,31 @@ module rks_tb_cov
     input logic clk_i,
     input logic rst_ni,
 
-    input logic          [RENAME_WIDTH-1:0]               dec_valid_i,
-    input dec_uop_t      [RENAME_WIDTH-1:0]               dec_uop_i,
-    input redirect_t     [ NUM_THREADS-1:0]               redirect_i,
-    input lsu_squash_t                                    lsu_squash_i,
-    input logic                                           ld_valid_i,
-    input load_req_t                                      ld_req_i,
-    input logic                                           ld_rsp_valid_i,
-    input load_rsp_t                                      ld_rsp_i,
-    input logic                                           ld_fill_pending_i,
-    input logic                                           ld_viol_valid_i,
-    input logic                                           st_rsp_valid_i,
-    input store_rsp_t                                     st_rsp_i,
-    input logic          [ NUM_THREADS-1:0][         2:0] st_release_i,
-    input logic          [ NUM_THREADS-1:0]               st_release_ready_i,
-    input logic          [        11:0]                   paddr_i,
-    input logic                                           psel_i,
-    input logic                                           penable_i,
-    input logic                                           pwrite_i,
-    input logic          [        31:0]                   pwdata_i,
-    input logic          [        31:0]                   prdata_i,
-    input logic                                           pready_i,
-    input logic                                           pslverr_i,
-    input logic          [COMMIT_WIDTH-1:0]               cmt_valid_i,
-    input commit_trace_t [COMMIT_WIDTH-1:0]               cmt_i,
-    input rn1_sum_t                                       rename_trace_i
+    input logic          [RENAME_WIDTH-1:0]      dec_valid_i,
+    input dec_uop_t      [RENAME_WIDTH-1:0]      dec_uop_i,
+    input redirect_t     [ NUM_THREADS-1:0]      redirect_i,
+    input lsu_squash_t                           lsu_squash_i,
+    input logic                                  ld_valid_i,
+    input load_req_t                             ld_req_i,
+    input logic                                  ld_rsp_valid_i,
+    input load_rsp_t                             ld_rsp_i,
+    input logic                                  ld_fill_pending_i,
+    input logic                                  ld_viol_valid_i,
+    input logic                                  st_rsp_valid_i,
+    input store_rsp_t                            st_rsp_i,
+    input logic          [ NUM_THREADS-1:0][2:0] st_release_i,
+    input logic          [ NUM_THREADS-1:0]      st_release_ready_i,
+    input logic          [            11:0]      paddr_i,
+    input logic                                  psel_i,
+    input logic                                  penable_i,
+    input logic                                  pwrite_i,
+    input logic          [            31:0]      pwdata_i,
+    input logic          [            31:0]      prdata_i,
+    input logic                                  pready_i,
+    input logic                                  pslverr_i,
+    input logic          [COMMIT_WIDTH-1:0]      cmt_valid_i,
+    input commit_trace_t [COMMIT_WIDTH-1:0]      cmt_i,
+    input rn1_sum_t                              rename_trace_i
 );
 
   // Register offsets and fields read at the APB port
@@ -53,19 +53,15 @@ module rks_tb_cov
   // ---------------------------------------------------------------------------
   covergroup cg_rename_group with function sample (int unsigned thread, int unsigned size);
     cp_thread: coverpoint thread {bins thread[] = {[0 : NUM_THREADS - 1]};}
-    cp_size: coverpoint size {
-      bins one = {1};
-      bins two = {2};
-      bins three = {3};
-      bins four = {4};
-    }
+    cp_size: coverpoint size {bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};}
     x_thread_size: cross cp_thread, cp_size;
   endgroup
 
   // Width and thread count are coded as 10 x width + count, so that only shapes that can
   // occur get a bin
-  covergroup cg_commit with function sample (int unsigned shape, int unsigned width,
-                                              int unsigned enabled);
+  covergroup cg_commit with function sample (
+      int unsigned shape, int unsigned width, int unsigned enabled
+  );
     cp_shape: coverpoint shape {
       bins w1_t1 = {11};
       bins w2_t1 = {21};
@@ -78,17 +74,9 @@ module rks_tb_cov
       bins w4_t3 = {43};
       bins w4_t4 = {44};
     }
-    cp_width: coverpoint width {
-      bins one = {1};
-      bins two = {2};
-      bins three = {3};
-      bins four = {4};
-    }
+    cp_width: coverpoint width {bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};}
     cp_enabled: coverpoint enabled {
-      bins one = {1};
-      bins two = {2};
-      bins three = {3};
-      bins four = {4};
+      bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
     }
     x_width_enabled: cross cp_width, cp_enabled;
   endgroup
@@ -96,8 +84,9 @@ module rks_tb_cov
   // Checkpoint requests in flight, inferred from the decode slots and the rename and commit
   // traces. They bound the checkpoints held from above, because a branch that resolves
   // correctly frees its checkpoint before it commits.
-  covergroup cg_checkpoint with function sample (int unsigned thread, int unsigned requests,
-                                                  int unsigned total);
+  covergroup cg_checkpoint with function sample (
+      int unsigned thread, int unsigned requests, int unsigned total
+  );
     cp_thread: coverpoint thread {bins thread[] = {[0 : NUM_THREADS - 1]};}
     cp_requests: coverpoint requests {
       bins free = {[1 : CKPT_PER_THREAD - 1]};
@@ -105,8 +94,7 @@ module rks_tb_cov
       bins beyond_limit = {[CKPT_PER_THREAD + 1 : $]};
     }
     cp_total: coverpoint total {
-      bins free = {[1 : NUM_CKPT - 1]};
-      bins pool_empty = {[NUM_CKPT : $]};
+      bins free = {[1 : NUM_CKPT - 1]}; bins pool_empty = {[NUM_CKPT : $]};
     }
     x_thread_requests: cross cp_thread, cp_requests;
   endgroup
@@ -121,21 +109,14 @@ module rks_tb_cov
     }
   endgroup
 
-  covergroup cg_load with function sample (int unsigned thread, int unsigned kind,
-                                            int unsigned older_store, int unsigned exception);
+  covergroup cg_load with function sample (
+      int unsigned thread, int unsigned kind, int unsigned older_store, int unsigned exception
+  );
     cp_thread: coverpoint thread {bins thread[] = {[0 : NUM_THREADS - 1]};}
-    cp_kind: coverpoint kind {
-      bins hit = {LD_HIT};
-      bins miss = {LD_MISS};
-      bins fill = {LD_FILL};
-    }
-    cp_older_store: coverpoint older_store {
-      bins none = {0};
-      bins in_queue = {1};
-    }
+    cp_kind: coverpoint kind {bins hit = {LD_HIT}; bins miss = {LD_MISS}; bins fill = {LD_FILL};}
+    cp_older_store: coverpoint older_store {bins none = {0}; bins in_queue = {1};}
     cp_exception: coverpoint exception {
-      bins misaligned = {EXC_LOAD_MISALIGNED};
-      bins access_fault = {EXC_LOAD_ACCESS};
+      bins misaligned = {EXC_LOAD_MISALIGNED}; bins access_fault = {EXC_LOAD_ACCESS};
     }
     x_thread_kind: cross cp_thread, cp_kind;
     x_kind_store: cross cp_kind, cp_older_store;
@@ -177,10 +158,7 @@ module rks_tb_cov
   // Other threads keep renaming while a thread recovers from a mispredict
   covergroup cg_recovery_others with function sample (int unsigned thread, int unsigned span);
     cp_thread: coverpoint thread {bins thread[] = {[0 : NUM_THREADS - 1]};}
-    cp_span: coverpoint span {
-      bins next_cycle = {1};
-      bins four_cycles = {4};
-    }
+    cp_span: coverpoint span {bins next_cycle = {1}; bins four_cycles = {4};}
     x_thread_span: cross cp_thread, cp_span;
   endgroup
 
@@ -225,10 +203,7 @@ module rks_tb_cov
   // Corner: a surviving miss whose thread mispredicted after the load issued, inferred from
   // the load ports and the redirect port
   covergroup cg_corner_miss with function sample (int unsigned order);
-    cp_order: coverpoint order {
-      bins before_miss = {1};
-      bins before_fill = {2};
-    }
+    cp_order: coverpoint order {bins before_miss = {1}; bins before_fill = {2};}
   endgroup
 
   // Corner: a four-destination group near the reserve limit, with occupancy inferred from
@@ -245,20 +220,14 @@ module rks_tb_cov
   // for, from the commit trace and the inferred checkpoint requests
   covergroup cg_corner_exception with function sample (int unsigned state);
     cp_state: coverpoint state {
-      bins available = {0};
-      bins thread_limit = {1};
-      bins pool_empty = {2};
+      bins available = {0}; bins thread_limit = {1}; bins pool_empty = {2};
     }
   endgroup
 
   // Corner: a thread-enable write that changes the ROB partition, from APB writes and the
   // inferred uops of the parked thread
   covergroup cg_corner_park with function sample (int unsigned kind);
-    cp_kind: coverpoint kind {
-      bins park_mid_run = {0};
-      bins park_idle = {1};
-      bins unpark = {2};
-    }
+    cp_kind: coverpoint kind {bins park_mid_run = {0}; bins park_idle = {1}; bins unpark = {2};}
   endgroup
 
   cg_rename_group     u_cg_rename_group = new();
@@ -293,49 +262,49 @@ module rks_tb_cov
   } uop_record_t;
 
   typedef struct {
-    bit          issued;
-    bit          missed;
-    bit          older_store;
-    bit          mispredict_before_miss;
-    bit          mispredict_before_fill;
+    bit issued;
+    bit missed;
+    bit older_store;
+    bit mispredict_before_miss;
+    bit mispredict_before_fill;
   } load_record_t;
 
-  uop_record_t  buffered            [NUM_THREADS][$];
-  uop_record_t  inflight            [NUM_THREADS][$];
-  int unsigned  epoch               [NUM_THREADS];
-  int unsigned  stale               [NUM_THREADS];
-  int unsigned  inflight_ckpt       [NUM_THREADS];
-  int unsigned  inflight_int        [NUM_THREADS];
-  longint       shadow_end          [NUM_THREADS];
-  int unsigned  trap_state          [NUM_THREADS];
-  bit           trap_state_valid    [NUM_THREADS];
-  longint       trap_slot_at        [NUM_THREADS];
-  load_record_t loads               [NUM_THREADS][LQ_PER_THREAD];
+  uop_record_t        buffered              [NUM_THREADS] [            $];
+  uop_record_t        inflight              [NUM_THREADS] [            $];
+  int unsigned        epoch                 [NUM_THREADS];
+  int unsigned        stale                 [NUM_THREADS];
+  int unsigned        inflight_ckpt         [NUM_THREADS];
+  int unsigned        inflight_int          [NUM_THREADS];
+  longint             shadow_end            [NUM_THREADS];
+  int unsigned        trap_state            [NUM_THREADS];
+  bit                 trap_state_valid      [NUM_THREADS];
+  longint             trap_slot_at          [NUM_THREADS];
+  load_record_t       loads                 [NUM_THREADS] [LQ_PER_THREAD];
 
   // Recovery latency and other-thread renames after a mispredict redirect
-  longint       mispredict_at       [NUM_THREADS];
-  bit           recovery_open       [NUM_THREADS];
-  bit           presented_next      [NUM_THREADS];
-  bit [3:0]     others_renamed      [NUM_THREADS];
+  longint             mispredict_at         [NUM_THREADS];
+  bit                 recovery_open         [NUM_THREADS];
+  bit                 presented_next        [NUM_THREADS];
+  bit           [3:0] others_renamed        [NUM_THREADS];
 
   // Window count and mispredicts at window boundaries, by the window whose decision they meet
-  longint       cycle;
-  longint       window_index;
-  int unsigned  window_cycle;
-  int unsigned  window_length;
-  int unsigned  window_register;
-  bit           previous_last;
-  longint       previous_window_index;
-  int unsigned  previous_window_cycle;
-  longint       boundary_mispredict [NUM_THREADS][3];
-  longint       boundary_sampled    [NUM_THREADS][3];
+  longint             cycle;
+  longint             window_index;
+  int unsigned        window_cycle;
+  int unsigned        window_length;
+  int unsigned        window_register;
+  bit                 previous_last;
+  longint             previous_window_index;
+  int unsigned        previous_window_cycle;
+  longint             boundary_mispredict   [NUM_THREADS] [            3];
+  longint             boundary_sampled      [NUM_THREADS] [            3];
 
-  tmask_t       enabled;
-  longint       fill_pending_at;
-  int unsigned  resyncs;
-  int unsigned  below_limit;
-  int unsigned  cycle_reads;
-  int unsigned  cycle_mismatches;
+  tmask_t             enabled;
+  longint             fill_pending_at;
+  int unsigned        resyncs;
+  int unsigned        below_limit;
+  int unsigned        cycle_reads;
+  int unsigned        cycle_mismatches;
 
   function automatic int unsigned partition_of(tmask_t mask);
     int unsigned count = $countones(mask);
@@ -538,8 +507,8 @@ module rks_tb_cov
       end
       if (redirect_i[t].cause != RDR_MISPREDICT) continue;
 
-      mispredict_at[t] = cycle;
-      recovery_open[t] = 1'b1;
+      mispredict_at[t]  = cycle;
+      recovery_open[t]  = 1'b1;
       presented_next[t] = 1'b0;
       others_renamed[t] = '0;
       for (int i = 0; i < LQ_PER_THREAD; i++) begin
@@ -686,7 +655,7 @@ module rks_tb_cov
     previous_last = window_cycle == window_length - 1;
     if (previous_last) begin
       window_index++;
-      window_cycle = 0;
+      window_cycle  = 0;
       window_length = written;
     end else begin
       window_cycle++;

@@ -1,36 +1,36 @@
 // Rakvere-SMT front-end model
 
 class rks_tb_fe;
-  virtual rks_tb_fe_if vif;
-  rks_tb_cfg           cfg;
-  rks_tb_rng           rng;
-  rks_tb_log           log;
-  rks_tb_flow          flow;
-  rks_tb_stats         stats;
+  virtual rks_tb_fe_if        vif;
+  rks_tb_cfg                  cfg;
+  rks_tb_rng                  rng;
+  rks_tb_log                  log;
+  rks_tb_flow                 flow;
+  rks_tb_stats                stats;
 
   // Thread state
-  bit        used[NUM_THREADS];
-  int        credits[NUM_THREADS];
-  bit [63:0] fetch_pc[NUM_THREADS];
-  bit        fetch_stopped[NUM_THREADS];
-  longint    resume_cycle[NUM_THREADS];
-  dec_uop_t  queue[NUM_THREADS][FE_QUEUE];
-  bit        injected[NUM_THREADS][FE_QUEUE];
-  bit [63:0] injected_target[NUM_THREADS][FE_QUEUE];
-  int        head[NUM_THREADS];
-  int        count[NUM_THREADS];
-  bit [63:0] ras[NUM_THREADS][RAS_DEPTH];
-  int        ras_top[NUM_THREADS];
-  longint    starved_until[NUM_THREADS];
-  bit        held[NUM_THREADS];
-  bit [63:0] held_target[NUM_THREADS];
-  bit [63:0] held_pc[NUM_THREADS];
-  bit [63:0] halt[NUM_THREADS];
-  longint    credit_starved[NUM_THREADS];
+  bit                         used           [ NUM_THREADS];
+  int                         credits        [ NUM_THREADS];
+  bit                  [63:0] fetch_pc       [ NUM_THREADS];
+  bit                         fetch_stopped  [ NUM_THREADS];
+  longint                     resume_cycle   [ NUM_THREADS];
+  dec_uop_t                   queue          [ NUM_THREADS] [ FE_QUEUE];
+  bit                         injected       [ NUM_THREADS] [ FE_QUEUE];
+  bit                  [63:0] injected_target[ NUM_THREADS] [ FE_QUEUE];
+  int                         head           [ NUM_THREADS];
+  int                         count          [ NUM_THREADS];
+  bit                  [63:0] ras            [ NUM_THREADS] [RAS_DEPTH];
+  int                         ras_top        [ NUM_THREADS];
+  longint                     starved_until  [ NUM_THREADS];
+  bit                         held           [ NUM_THREADS];
+  bit                  [63:0] held_target    [ NUM_THREADS];
+  bit                  [63:0] held_pc        [ NUM_THREADS];
+  bit                  [63:0] halt           [ NUM_THREADS];
+  longint                     credit_starved [ NUM_THREADS];
 
   // Slots of the next cycle
-  bit        slot_valid[RENAME_WIDTH];
-  dec_uop_t  slot_uop[RENAME_WIDTH];
+  bit                         slot_valid     [RENAME_WIDTH];
+  dec_uop_t                   slot_uop       [RENAME_WIDTH];
 
   function new(virtual rks_tb_fe_if vif, rks_tb_cfg cfg, rks_tb_rng rng, rks_tb_log log);
     this.vif = vif;
@@ -90,25 +90,44 @@ class rks_tb_fe;
   function void fill(int t);
     while (used[t] && !fetch_stopped[t] && count[t] < FE_QUEUE &&
            log.cycle >= resume_cycle[t]) begin
-      int        slot;
-      bit [63:0] pc;
-      dec_uop_t  u;
-      int        rvc, insn, uclass, op, word, size, usign, rm;
-      int        src1, src2, src3, dst, imm_valid, imm, exc_valid, exc_cause;
-      int        serialize, ckpt_req;
+      int              slot;
+      bit       [63:0] pc;
+      dec_uop_t        u;
+      int rvc, insn, uclass, op, word, size, usign, rm;
+      int src1, src2, src3, dst, imm_valid, imm, exc_valid, exc_cause;
+      int serialize, ckpt_req;
       bit [63:0] seq, offset, npc, correct;
-      bit        inject, hit, taken, ret;
+      bit inject, hit, taken, ret;
 
       slot = (head[t] + count[t]) % FE_QUEUE;
-      pc = fetch_pc[t];
+      pc   = fetch_pc[t];
       if (pc == halt[t]) begin
         fetch_stopped[t] = 1'b1;
         return;
       end
 
       // Present an access fault at a PC outside memory and stop there
-      if (tb_dpi_fetch(pc, rvc, insn, uclass, op, word, size, usign, rm, src1, src2, src3, dst,
-                       imm_valid, imm, exc_valid, exc_cause, serialize, ckpt_req) == 0) begin
+      if (tb_dpi_fetch(
+              pc,
+              rvc,
+              insn,
+              uclass,
+              op,
+              word,
+              size,
+              usign,
+              rm,
+              src1,
+              src2,
+              src3,
+              dst,
+              imm_valid,
+              imm,
+              exc_valid,
+              exc_cause,
+              serialize,
+              ckpt_req
+          ) == 0) begin
         u = '0;
         u.pc = pc;
         u.uclass = UC_NOP;
@@ -168,7 +187,7 @@ class rks_tb_fe;
             hit = 1'b1;
           end
           if (dst[6] && is_link(dst & 31)) begin
-            ras[t][ras_top[t] % RAS_DEPTH] = seq;
+            ras[t][ras_top[t]%RAS_DEPTH] = seq;
             ras_top[t]++;
           end
         end
@@ -176,7 +195,7 @@ class rks_tb_fe;
           ret = src1[6] && is_link(src1 & 31) && !(dst[6] && is_link(dst & 31));
           if (ret && ras_top[t] > 0) begin
             ras_top[t]--;
-            npc = ras[t][ras_top[t] % RAS_DEPTH];
+            npc = ras[t][ras_top[t]%RAS_DEPTH];
           end
           if (rng.chance_permille(cfg.mispredict) && inject) begin
             hit = npc != seq;
@@ -184,7 +203,7 @@ class rks_tb_fe;
             npc = seq;
           end
           if (dst[6] && is_link(dst & 31)) begin
-            ras[t][ras_top[t] % RAS_DEPTH] = seq;
+            ras[t][ras_top[t]%RAS_DEPTH] = seq;
             ras_top[t]++;
           end
         end
@@ -253,7 +272,7 @@ class rks_tb_fe;
           break;
         end
       end
-      slot_uop[s] = queue[t][head[t]];
+      slot_uop[s]   = queue[t][head[t]];
       slot_valid[s] = 1'b1;
       flow.present(t, slot_uop[s], injected[t][head[t]], injected_target[t][head[t]]);
       stats.present(t, slot_uop[s], injected[t][head[t]], injected_target[t][head[t]]);
@@ -266,8 +285,12 @@ class rks_tb_fe;
   function void credit(int t, int returned);
     credits[t] += returned;
     if (credits[t] > cfg.rb_depth) begin
-      log.error($sformatf("thread %0d holds %0d decode credits, more than the rename buffer depth %0d",
-                          t, credits[t], cfg.rb_depth));
+      log.error($sformatf(
+                "thread %0d holds %0d decode credits, more than the rename buffer depth %0d",
+                t,
+                credits[t],
+                cfg.rb_depth
+                ));
       credits[t] = cfg.rb_depth;
     end
   endfunction
@@ -298,14 +321,14 @@ class rks_tb_fe;
     dec_uop_t [RENAME_WIDTH-1:0] uops;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       valid[s] = slot_valid[s];
-      uops[s] = slot_valid[s] ? slot_uop[s] : '0;
+      uops[s]  = slot_valid[s] ? slot_uop[s] : '0;
     end
     vif.cb.dec_valid <= valid;
-    vif.cb.dec_uop <= uops;
+    vif.cb.dec_uop   <= uops;
   endfunction
 
   function void drive_idle();
     vif.cb.dec_valid <= '0;
-    vif.cb.dec_uop <= '0;
+    vif.cb.dec_uop   <= '0;
   endfunction
 endclass

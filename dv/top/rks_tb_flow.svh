@@ -106,89 +106,89 @@ class rks_tb_flow;
   localparam int Q_INT_EITHER = -1;
   localparam int Q_OTHER = -2;
 
-  rks_tb_cfg          cfg;
-  rks_tb_log          log;
-  rks_tb_fe           fe;
-  rks_tb_stats        stats;
+  rks_tb_cfg                     cfg;
+  rks_tb_log                     log;
+  rks_tb_fe                      fe;
+  rks_tb_stats                   stats;
 
-  bit [15:0]          uop_flags[NUM_THREADS][FLOW_RING];
-  bit [63:0]          uop_pc[NUM_THREADS][FLOW_RING];
-  bit [63:0]          uop_target[NUM_THREADS][FLOW_RING];
-  longint             next_uop[NUM_THREADS];
-  longint             fence_at[NUM_THREADS][FENCES];
-  longint             fence_cycle[NUM_THREADS][FENCES];
-  longint             redirect_seen[NUM_THREADS][4];
-  int                 fence_count[NUM_THREADS];
-  bit                 fence_due[NUM_THREADS];
-  rks_tb_flow_count_t now[NUM_THREADS];
-  rks_tb_flow_count_t snap[SNAP_RING][NUM_THREADS];
-  bit                 exact[NUM_THREADS];
-  bit                 flush[NUM_THREADS];
+  bit                     [15:0] uop_flags           [NUM_THREADS] [  FLOW_RING];
+  bit                     [63:0] uop_pc              [NUM_THREADS] [  FLOW_RING];
+  bit                     [63:0] uop_target          [NUM_THREADS] [  FLOW_RING];
+  longint                        next_uop            [NUM_THREADS];
+  longint                        fence_at            [NUM_THREADS] [     FENCES];
+  longint                        fence_cycle         [NUM_THREADS] [     FENCES];
+  longint                        redirect_seen       [NUM_THREADS] [          4];
+  int                            fence_count         [NUM_THREADS];
+  bit                            fence_due           [NUM_THREADS];
+  rks_tb_flow_count_t            now                 [NUM_THREADS];
+  rks_tb_flow_count_t            snap                [  SNAP_RING] [NUM_THREADS];
+  bit                            exact               [NUM_THREADS];
+  bit                            flush               [NUM_THREADS];
 
   // Per uop: trace cycle of its rename, its queue, and the latest and earliest
   // cycles from which admission sees its queue entry released
-  longint             uop_shown[NUM_THREADS][FLOW_RING];
-  int                 uop_queue[NUM_THREADS][FLOW_RING];
-  longint             uop_left[NUM_THREADS][FLOW_RING];
-  longint             uop_left_early[NUM_THREADS][FLOW_RING];
+  longint                        uop_shown           [NUM_THREADS] [  FLOW_RING];
+  int                            uop_queue           [NUM_THREADS] [  FLOW_RING];
+  longint                        uop_left            [NUM_THREADS] [  FLOW_RING];
+  longint                        uop_left_early      [NUM_THREADS] [  FLOW_RING];
 
   // Last ALU write of each integer register, and last issue of each ROB id
-  longint             write_cycle[MAX_PREG];
-  int                 write_port[MAX_PREG];
-  longint             load_cycle[NUM_THREADS][ROB_SIZE];
-  longint             store_cycle[NUM_THREADS][ROB_SIZE][2];
+  longint                        write_cycle         [   MAX_PREG];
+  int                            write_port          [   MAX_PREG];
+  longint                        load_cycle          [NUM_THREADS] [   ROB_SIZE];
+  longint                        store_cycle         [NUM_THREADS] [   ROB_SIZE] [2];
 
   // Recoveries past the target waiting for the register check, and their results
-  rks_tb_flow_reg_check_t reg_checks[$];
-  longint             aside_no_register;
-  longint             aside_judged_late;
+  rks_tb_flow_reg_check_t        reg_checks          [          $];
+  longint                        aside_no_register;
+  longint                        aside_judged_late;
 
   // Idle cycles waiting for their queue-room judgment, and the recovery windows
-  rks_tb_flow_idle_t   idle_queue[$];
-  rks_tb_flow_window_t windows[int];
-  int                  window_id[NUM_THREADS];
-  int                  next_window;
+  rks_tb_flow_idle_t             idle_queue          [          $];
+  rks_tb_flow_window_t           windows[int];
+  int                            window_id           [NUM_THREADS];
+  int                            next_window;
 
   // Recovery under judgment, per thread
-  bit                 injected_seen[NUM_THREADS];
-  bit [63:0]          injected_target[NUM_THREADS];
-  bit                 injected_ckpt[NUM_THREADS];
-  bit                 judge[NUM_THREADS];
+  bit                            injected_seen       [NUM_THREADS];
+  bit                     [63:0] injected_target     [NUM_THREADS];
+  bit                            injected_ckpt       [NUM_THREADS];
+  bit                            judge               [NUM_THREADS];
 
   // Injected mispredicts renamed and not yet resolved, oldest first, and the
   // window of a thread whose older mispredict resolved before it renamed after
   // a younger one's restore
-  bit [63:0]          pending_target[NUM_THREADS][$];
-  bit                 pending_ckpt[NUM_THREADS][$];
-  bit                 window_open[NUM_THREADS];
-  longint             window_redirect[NUM_THREADS];
-  bit                 window_nested[NUM_THREADS];
-  longint             window_first[NUM_THREADS];
-  int                 window_gap[NUM_THREADS];
-  bit                 renamed_at_redirect[NUM_THREADS];
+  bit                     [63:0] pending_target      [NUM_THREADS] [          $];
+  bit                            pending_ckpt        [NUM_THREADS] [          $];
+  bit                            window_open         [NUM_THREADS];
+  longint                        window_redirect     [NUM_THREADS];
+  bit                            window_nested       [NUM_THREADS];
+  longint                        window_first        [NUM_THREADS];
+  int                            window_gap          [NUM_THREADS];
+  bit                            renamed_at_redirect [NUM_THREADS];
 
   // Results: window cycles are RN1 cycles from resolution to the recovering
   // thread's first correct-path rename
-  longint             loss_windows;
-  longint             loss_window_cycles;
-  longint             loss_lost;
-  longint             loss_undecided;
-  longint             loss_not_admissible;
-  longint             loss_skipped;
-  longint             loss_other_idle[3];
-  longint             loss_by_offset[8];
-  longint             loss_deferred;
-  longint             loss_unresolved;
-  int                 loss_printed;
-  longint             nested_windows;
-  longint             nested_pending;
-  longint             nested_lost;
-  longint             nested_undecided;
-  longint             nested_by_gap[8];
-  int                 nested_printed;
-  int                 undecided_printed;
-  int                 lost_printed;
-  string              undecided_reason;
+  longint                        loss_windows;
+  longint                        loss_window_cycles;
+  longint                        loss_lost;
+  longint                        loss_undecided;
+  longint                        loss_not_admissible;
+  longint                        loss_skipped;
+  longint                        loss_other_idle     [          3];
+  longint                        loss_by_offset      [          8];
+  longint                        loss_deferred;
+  longint                        loss_unresolved;
+  int                            loss_printed;
+  longint                        nested_windows;
+  longint                        nested_pending;
+  longint                        nested_lost;
+  longint                        nested_undecided;
+  longint                        nested_by_gap       [          8];
+  int                            nested_printed;
+  int                            undecided_printed;
+  int                            lost_printed;
+  string                         undecided_reason;
 
   function new(rks_tb_cfg cfg, rks_tb_log log);
     this.cfg = cfg;
@@ -226,7 +226,7 @@ class rks_tb_flow;
     end
     for (int r = 0; r < MAX_PREG; r++) begin
       write_cycle[r] = -1;
-      write_port[r] = -1;
+      write_port[r]  = -1;
     end
     idle_queue.delete();
     windows.delete();
@@ -238,7 +238,7 @@ class rks_tb_flow;
     bit        int_dst;
     int        at;
     int_dst = u.dst.valid && u.dst.rclass == RC_INT && u.dst.idx != 0;
-    flags = int_dst ? FLOW_DST : 16'd0;
+    flags   = int_dst ? FLOW_DST : 16'd0;
     flags |= u.uclass == UC_LOAD || u.uclass == UC_AMO ? FLOW_LOAD : 16'd0;
     flags |= u.uclass == UC_STORE ? FLOW_STORE : 16'd0;
     flags |= u.uclass inside {UC_FP_FMA, UC_FP_MISC, UC_FP_DIV} ? FLOW_FP_QUEUE : 16'd0;
@@ -260,11 +260,11 @@ class rks_tb_flow;
   // Record the issue cycles that release memory-queue entries
   function void load_issue(int t, int robid);
     now[t].loads_issued++;
-    load_cycle[t][robid % ROB_SIZE] = log.cycle;
+    load_cycle[t][robid%ROB_SIZE] = log.cycle;
   endfunction
 
   function void store_part(int t, int robid, bit data_part);
-    store_cycle[t][robid % ROB_SIZE][int'(data_part)] = log.cycle;
+    store_cycle[t][robid%ROB_SIZE][int'(data_part)] = log.cycle;
   endfunction
 
   function void drained(int t);
@@ -273,12 +273,12 @@ class rks_tb_flow;
 
   function void alu_write(int port, wb_t wb);
     if (!wb.valid || port >= 3 || wb.rclass != RC_INT) return;
-    write_cycle[int'(wb.preg) % MAX_PREG] = log.cycle;
-    write_port[int'(wb.preg) % MAX_PREG] = port;
+    write_cycle[int'(wb.preg)%MAX_PREG] = log.cycle;
+    write_port[int'(wb.preg)%MAX_PREG]  = port;
   endfunction
 
   function rks_tb_flow_count_t at(longint cycle, int t);
-    return snap[int'((cycle % SNAP_RING + SNAP_RING) % SNAP_RING)][t];
+    return snap[int'((cycle%SNAP_RING+SNAP_RING)%SNAP_RING)][t];
   endfunction
 
   // Checkpoints in use can only be fewer than branches renamed and not committed,
@@ -315,12 +315,12 @@ class rks_tb_flow;
         exact[t] = 1'b0;
         return;
       end
-      idx = int'(now[t].renamed % FLOW_RING);
+      idx   = int'(now[t].renamed % FLOW_RING);
       flags = uop_flags[t][idx];
       if ((flags & FLOW_INJECTED) != 0 && !injected_seen[t]) begin
-        injected_seen[t] = 1'b1;
+        injected_seen[t]   = 1'b1;
         injected_target[t] = uop_target[t][idx];
-        injected_ckpt[t] = (flags & FLOW_CKPT) != 0 && ckpt_free(t, now[t].renamed_ckpt);
+        injected_ckpt[t]   = (flags & FLOW_CKPT) != 0 && ckpt_free(t, now[t].renamed_ckpt);
       end
       if ((flags & FLOW_INJECTED) != 0 && cfg.two_pending != 0) begin
         pending_target[t].push_back(uop_target[t][idx]);
@@ -344,7 +344,7 @@ class rks_tb_flow;
   // Count one uop as gone from the thread, retired or killed
   function void leave(int t, longint seq);
     bit [15:0] flags;
-    flags = uop_flags[t][int'(seq % FLOW_RING)];
+    flags = uop_flags[t][int'(seq%FLOW_RING)];
     now[t].committed++;
     now[t].committed_dst += longint'((flags & FLOW_DST) != 0);
     now[t].committed_load += longint'((flags & FLOW_LOAD) != 0);
@@ -367,20 +367,22 @@ class rks_tb_flow;
   // admission from s + 2 at the latest and s + 1 at the earliest. A release that
   // no port shows is taken at the commit, seen in m.
   function void retire(int t, longint seq, commit_trace_t c);
-    int        idx;
-    int        robid;
-    bit [15:0] flags;
-    longint    shown;
-    longint    selected;
+    int            idx;
+    int            robid;
+    bit     [15:0] flags;
+    longint        shown;
+    longint        selected;
     idx = int'(seq % FLOW_RING);
     flags = uop_flags[t][idx];
     shown = uop_shown[t][idx];
     robid = int'(c.robid) % ROB_SIZE;
     selected = -1;
     if ((flags & FLOW_INT_DST) != 0 && !c.trap && c.dst_valid && c.rclass == RC_INT &&
-        write_cycle[int'(c.preg) % MAX_PREG] >= shown + 1 + write_delay(flags)) begin
-      selected = write_cycle[int'(c.preg) % MAX_PREG] - write_delay(flags);
-      uop_queue[t][idx] = write_port[int'(c.preg) % MAX_PREG] == 2 ? Q_INT1 : Q_INT0;
+        write_cycle[int'(c.preg) % MAX_PREG] >= shown + 1 + write_delay(
+            flags
+        )) begin
+      selected = write_cycle[int'(c.preg)%MAX_PREG] - write_delay(flags);
+      uop_queue[t][idx] = write_port[int'(c.preg)%MAX_PREG] == 2 ? Q_INT1 : Q_INT0;
     end else if ((flags & FLOW_LOAD) != 0 && !c.trap && load_cycle[t][robid] >= shown + 4) begin
       selected = load_cycle[t][robid] - 3;
     end else if ((flags & FLOW_STORE) != 0 && !c.trap && store_cycle[t][robid][0] >= shown + 4 &&
@@ -403,7 +405,7 @@ class rks_tb_flow;
     int     kept;
     seq = next_uop[t];
     if (!exact[t]) return;
-    if (seq >= now[t].renamed || uop_pc[t][int'(seq % FLOW_RING)] != pc) begin
+    if (seq >= now[t].renamed || uop_pc[t][int'(seq%FLOW_RING)] != pc) begin
       found = -1;
       for (int i = 0; i < fence_count[t] && found < 0; i++) begin
         if (fence_at[t][i] >= seq && fence_at[t][i] < now[t].renamed &&
@@ -419,8 +421,8 @@ class rks_tb_flow;
       // A killed uop released its entry in the squash cycle of its fence at the latest
       for (longint k = seq; k < fence_at[t][found]; k++) begin
         leave(t, k);
-        uop_left[t][int'(k % FLOW_RING)] = fence_cycle[t][found] + 2;
-        uop_flags[t][int'(k % FLOW_RING)] |= FLOW_KILLED;
+        uop_left[t][int'(k%FLOW_RING)] = fence_cycle[t][found] + 2;
+        uop_flags[t][int'(k%FLOW_RING)] |= FLOW_KILLED;
       end
       seq = fence_at[t][found];
     end
@@ -434,11 +436,11 @@ class rks_tb_flow;
     for (int i = 0; i < fence_count[t]; i++) begin
       if (fence_at[t][i] > seq) begin
         fence_cycle[t][kept] = fence_cycle[t][i];
-        fence_at[t][kept++] = fence_at[t][i];
+        fence_at[t][kept++]  = fence_at[t][i];
       end
     end
     fence_count[t] = kept;
-    now[t].unsure = kept > 0;
+    now[t].unsure  = kept > 0;
   endfunction
 
   // Keep a recovery past the target for the register check, with the counts
@@ -456,11 +458,12 @@ class rks_tb_flow;
     check.latency = latency;
     check.first_uop = at(p + 1, t).renamed;
     check.oldest = at(p - 2, t).committed;
-    if (check.first_uop >= at(p + 1, t).presented ||
-        (uop_flags[t][int'(check.first_uop % FLOW_RING)] & FLOW_DST) == 0) begin
+    if (check.first_uop >= at(
+            p + 1, t
+        ).presented || (uop_flags[t][int'(check.first_uop%FLOW_RING)] & FLOW_DST) == 0) begin
       return 1'b0;
     end
-    check.others = 0;
+    check.others   = 0;
     check.reserves = 0;
     for (int v = 0; v < cfg.threads; v++) begin
       if (v == t) continue;
@@ -488,14 +491,15 @@ class rks_tb_flow;
       if (reg_checks[i].thread != t || next_uop[t] <= reg_checks[i].first_uop) continue;
       own = 0;
       for (longint k = reg_checks[i].oldest; k < reg_checks[i].first_uop; k++) begin
-        if ((uop_flags[t][int'(k % FLOW_RING)] & (FLOW_DST | FLOW_KILLED)) == FLOW_DST) own++;
+        if ((uop_flags[t][int'(k%FLOW_RING)] & (FLOW_DST | FLOW_KILLED)) == FLOW_DST) own++;
       end
       free = cfg.shared_regs - reg_checks[i].others - own;
       if (free - 1 < reg_checks[i].reserves) begin
         aside_no_register++;
         if (aside_no_register <= 5) begin
-          $display("INFO: thread %0d: a recovery of %0d cycles set aside, because in R + 3 the shared registers less %0d in flight left none for its first correct-path uop beyond the other threads' reserves of %0d",
-                   t, reg_checks[i].latency, reg_checks[i].others + own, reg_checks[i].reserves);
+          $display(
+              "INFO: thread %0d: a recovery of %0d cycles set aside, because in R + 3 the shared registers less %0d in flight left none for its first correct-path uop beyond the other threads' reserves of %0d",
+              t, reg_checks[i].latency, reg_checks[i].others + own, reg_checks[i].reserves);
         end
       end else begin
         aside_judged_late++;
@@ -513,13 +517,14 @@ class rks_tb_flow;
     end
     reg_checks.delete();
     if (cfg.aside_no_register != 0) begin
-      $display("INFO: target: %0d recoveries past four cycles set aside because no register was free for the first correct-path uop in R + 3, %0d past four cycles with one free or undecided",
-               aside_no_register, aside_judged_late);
+      $display(
+          "INFO: target: %0d recoveries past four cycles set aside because no register was free for the first correct-path uop in R + 3, %0d past four cycles with one free or undecided",
+          aside_no_register, aside_judged_late);
     end
   endfunction
 
   function void snapshot();
-    for (int t = 0; t < cfg.threads; t++) snap[int'(log.cycle % SNAP_RING)][t] = now[t];
+    for (int t = 0; t < cfg.threads; t++) snap[int'(log.cycle%SNAP_RING)][t] = now[t];
   endfunction
 
   // A redirect leaves a fence unless it is the one a held wrong path waits for,
@@ -528,7 +533,7 @@ class rks_tb_flow;
   function void redirect(int t, bit [63:0] pc, redirect_cause_e cause);
     bit held;
     flush[t] = 1'b1;
-    redirect_seen[t][int'(log.cycle % 4)] = log.cycle;
+    redirect_seen[t][int'(log.cycle%4)] = log.cycle;
     held = cause == RDR_MISPREDICT && fe.held[t] && pc == fe.held_target[t];
     fence_due[t] = !held;
     if (cfg.two_pending != 0) begin
@@ -554,7 +559,7 @@ class rks_tb_flow;
         if (found < 0 && pending_target[t][i] == pc) found = i;
       end
     end
-    nested = cause == RDR_MISPREDICT && window_open[t];
+    nested   = cause == RDR_MISPREDICT && window_open[t];
     judge[t] = found >= 0 && pending_ckpt[t][found] && (!nested || judge[t]);
 
     // Keep only the older branches, none after a trap or an unknown redirect
@@ -583,15 +588,15 @@ class rks_tb_flow;
   // many are free. A thread in its squash cycle in p may hold a group that the
   // trace never shows, counted as four uops with destinations (unseen).
   function bit admissible_but_queue(int u, longint p, int unseen);
-    rks_tb_flow_count_t picked;
-    rks_tb_flow_count_t released;
-    rks_tb_flow_count_t presented;
-    bit [15:0]          head;
-    longint             in_flight;
-    longint             reserves;
-    longint             low;
-    bit                 lq_room;
-    bit                 sq_room;
+    rks_tb_flow_count_t        picked;
+    rks_tb_flow_count_t        released;
+    rks_tb_flow_count_t        presented;
+    bit                 [15:0] head;
+    longint                    in_flight;
+    longint                    reserves;
+    longint                    low;
+    bit                        lq_room;
+    bit                        sq_room;
 
     picked = at(p + 1, u);
     released = at(p - 2, u);
@@ -602,7 +607,7 @@ class rks_tb_flow;
     for (longint c = p - 2; c <= p + 1; c++) begin
       if (at(c, u).unsure) return 1'b0;
     end
-    head = uop_flags[u][int'(picked.renamed % FLOW_RING)];
+    head = uop_flags[u][int'(picked.renamed%FLOW_RING)];
 
     // Not behind a serializing uop that has not retired
     if (picked.renamed_serial - released.committed_serial > 0) return 1'b0;
@@ -618,7 +623,7 @@ class rks_tb_flow;
     // Registers: the group may take k when free - k covers every other thread's reserve
     if ((head & FLOW_DST) != 0) begin
       in_flight = unseen;
-      reserves = 0;
+      reserves  = 0;
       for (int v = 0; v < cfg.threads; v++) begin
         in_flight += at(p + 1, v).renamed_dst - at(p - 2, v).committed_dst;
         low = at(p - 1, v).renamed_dst - at(p, v).committed_dst;
@@ -650,14 +655,14 @@ class rks_tb_flow;
     for (int v = 0; v < NUM_THREADS; v++) begin
       for (int q = 0; q < Q_COUNT; q++) begin
         high[v][q] = 0;
-        low[v][q] = 0;
+        low[v][q]  = 0;
       end
     end
     for (int v = 0; v < cfg.threads; v++) begin
       if (!fe.used[v]) continue;
       first = idle.renamed[v] > LOOKBACK ? idle.renamed[v] - LOOKBACK : 0;
       for (longint k = first; k < idle.renamed[v]; k++) begin
-        idx = int'(k % FLOW_RING);
+        idx   = int'(k % FLOW_RING);
         where = uop_queue[v][idx];
         if (where == Q_OTHER) continue;
         if (uop_left[v][idx] < 0 || uop_left[v][idx] > idle.p) begin
@@ -724,14 +729,16 @@ class rks_tb_flow;
       if (where == Q_INT_EITHER) begin
         room = queue_room(u, Q_INT0, high, low);
         room = room == 2 ? 2 : queue_room(u, Q_INT1, high, low) == 2 ? 2 :
-               room == 0 && queue_room(u, Q_INT1, high, low) == 0 ? 0 : 1;
+            room == 0 && queue_room(u, Q_INT1, high, low) == 0 ? 0 : 1;
       end else if (where >= 0) begin
         room = queue_room(u, where, high, low);
       end else begin
         room = (idle.head[u] & FLOW_FP_QUEUE) != 0 ? 1 : 2;
       end
       if (room == 1) begin
-        undecided_reason = {undecided_reason, $sformatf(" thread %0d (head for queue %0d):", u, where)};
+        undecided_reason = {
+          undecided_reason, $sformatf(" thread %0d (head for queue %0d):", u, where)
+        };
         for (int q = 0; q < Q_COUNT; q++) begin
           undecided_reason = {undecided_reason, $sformatf(" queue %0d held", q)};
           for (int v = 0; v < cfg.threads; v++) begin
@@ -759,20 +766,21 @@ class rks_tb_flow;
     loss_undecided += w.undecided;
     for (int k = 0; k < 8; k++) loss_by_offset[k] += (w.offsets >> k) & 1;
     if ((w.lost != 0 || w.undecided != 0) && loss_printed++ < 5) begin
-      $display("INFO: cycle %0d: recovery of thread %0d (redirect at cycle %0d) lost %0d and left %0d undecided of %0d rename cycles",
-               w.close_cycle, w.thread, w.redirect, w.lost, w.undecided, w.cycles);
+      $display(
+          "INFO: cycle %0d: recovery of thread %0d (redirect at cycle %0d) lost %0d and left %0d undecided of %0d rename cycles",
+          w.close_cycle, w.thread, w.redirect, w.lost, w.undecided, w.cycles);
     end
     if (w.nested) begin
       nested_windows++;
       nested_pending += longint'(w.mark_pending);
       nested_lost += w.lost;
       nested_undecided += w.undecided;
-      nested_by_gap[w.gap < 7 ? w.gap : 7]++;
+      nested_by_gap[w.gap<7?w.gap : 7]++;
       if ((w.lost != 0 || w.undecided != 0) && nested_printed++ < 5) begin
-        $display("INFO: cycle %0d: thread %0d redirected at cycle %0d for the younger mispredict and at cycle %0d for the older one, restore mark %s then; other threads lost %0d and left %0d undecided of %0d rename cycles",
-                 w.close_cycle, w.thread, w.first_redirect, w.redirect,
-                 either(w.mark_pending, "pending", "not pending"), w.lost, w.undecided,
-                 w.cycles);
+        $display(
+            "INFO: cycle %0d: thread %0d redirected at cycle %0d for the younger mispredict and at cycle %0d for the older one, restore mark %s then; other threads lost %0d and left %0d undecided of %0d rename cycles",
+            w.close_cycle, w.thread, w.first_redirect, w.redirect, either(
+            w.mark_pending, "pending", "not pending"), w.lost, w.undecided, w.cycles);
       end
     end
     windows.delete(id);
@@ -799,14 +807,16 @@ class rks_tb_flow;
     if (best == 1) begin
       windows[idle.window].undecided++;
       if (undecided_printed++ < 5) begin
-        $display("INFO: RN0 cycle %0d, RN1 cycle R + %0d of a recovery of thread %0d: queue room undecided for%s (entries held per thread, low-high)",
-                 idle.p, offset, windows[idle.window].thread, undecided_reason);
+        $display(
+            "INFO: RN0 cycle %0d, RN1 cycle R + %0d of a recovery of thread %0d: queue room undecided for%s (entries held per thread, low-high)",
+            idle.p, offset, windows[idle.window].thread, undecided_reason);
         show_probe(idle.p);
       end
     end
     if (best == 2 && lost_printed++ < 5) begin
-      $display("INFO: RN0 cycle %0d, RN1 cycle R + %0d of a recovery of thread %0d: rename cycle lost",
-               idle.p, offset, windows[idle.window].thread);
+      $display(
+          "INFO: RN0 cycle %0d, RN1 cycle R + %0d of a recovery of thread %0d: rename cycle lost",
+          idle.p, offset, windows[idle.window].thread);
       show_probe(idle.p);
     end
     if (best == 0) loss_not_admissible++;
@@ -838,7 +848,7 @@ class rks_tb_flow;
 
   // Thread v's squash cycle was p: it is left out of the pick of p
   function bit squashed(int v, longint p);
-    return redirect_seen[v][int'(p % 4)] == p;
+    return redirect_seen[v][int'(p%4)] == p;
   endfunction
 
   // Judge one trace cycle: inside a recovery window of a thread, an idle cycle
@@ -874,8 +884,8 @@ class rks_tb_flow;
     any = 1'b0;
     for (int u = 0; u < NUM_THREADS; u++) begin
       entry.candidate[u] = u < cfg.threads && u != rec && !squashed(u, p) &&
-                           admissible_but_queue(u, p, entry.unseen_group != 0 ? RENAME_WIDTH : 0);
-      entry.head[u] = u < cfg.threads ? uop_flags[u][int'(at(p + 1, u).renamed % FLOW_RING)] : '0;
+          admissible_but_queue(u, p, entry.unseen_group != 0 ? RENAME_WIDTH : 0);
+      entry.head[u] = u < cfg.threads ? uop_flags[u][int'(at(p+1, u).renamed%FLOW_RING)] : '0;
       entry.renamed[u] = u < cfg.threads ? at(p + 1, u).renamed : 0;
       any |= entry.candidate[u];
     end
@@ -958,45 +968,60 @@ class rks_tb_flow;
       count_idle(idle_queue[0], 1);
       void'(idle_queue.pop_front());
     end
-    $display("INFO: target: recovery rename loss: %0d lost and %0d undecided of %0d rename cycles in %0d judged recoveries, target none lost; %0d idle cycles without another thread shown admissible, %0d recoveries not judged",
-             loss_lost, loss_undecided, loss_window_cycles, loss_windows, loss_not_admissible,
-             loss_skipped);
-    $display("INFO: target: idle rename cycles outside recoveries: %0d with a thread shown admissible, %0d not decided, %0d with none",
-             loss_other_idle[2], loss_other_idle[1], loss_other_idle[0]);
-    $display("INFO: target: %0d idle cycles had their queue room judged after their uops resolved, %0d never resolved and were counted undecided",
-             loss_deferred, loss_unresolved);
+    $display(
+        "INFO: target: recovery rename loss: %0d lost and %0d undecided of %0d rename cycles in %0d judged recoveries, target none lost; %0d idle cycles without another thread shown admissible, %0d recoveries not judged",
+        loss_lost, loss_undecided, loss_window_cycles, loss_windows, loss_not_admissible,
+        loss_skipped);
+    $display(
+        "INFO: target: idle rename cycles outside recoveries: %0d with a thread shown admissible, %0d not decided, %0d with none",
+        loss_other_idle[2], loss_other_idle[1], loss_other_idle[0]);
+    $display(
+        "INFO: target: %0d idle cycles had their queue room judged after their uops resolved, %0d never resolved and were counted undecided",
+        loss_deferred, loss_unresolved);
     if (loss_lost != 0 || loss_undecided != 0) begin
       text = "INFO: target: lost or undecided, by RN1 cycle after the resolution R:";
       for (int k = 0; k < 8; k++) begin
         if (loss_by_offset[k] != 0) begin
-          text = {text, $sformatf(" R + %0d%s x%0d", k, either(k == 7, " or later", ""),
-                                  loss_by_offset[k])};
+          text = {
+            text,
+            $sformatf(" R + %0d%s x%0d", k, either(k == 7, " or later", ""), loss_by_offset[k])
+          };
         end
       end
       $display("%s", text);
     end
     if (cfg.two_pending != 0) begin
       text = "INFO: target: two pending mispredicts: the older resolved before the thread renamed after the younger one's restore in";
-      text = {text, $sformatf(" %0d judged recoveries, %0d of them with the restore mark pending; by cycles between the redirects:",
-                              nested_windows, nested_pending)};
+      text = {
+        text,
+        $sformatf(
+            " %0d judged recoveries, %0d of them with the restore mark pending; by cycles between the redirects:",
+            nested_windows,
+            nested_pending
+        )
+      };
       for (int k = 1; k < 8; k++) begin
-        if (nested_by_gap[k] != 0) text = {text, $sformatf(" %0d%s x%0d", k, either(k == 7, "+", ""), nested_by_gap[k])};
+        if (nested_by_gap[k] != 0)
+          text = {text, $sformatf(" %0d%s x%0d", k, either(k == 7, "+", ""), nested_by_gap[k])};
       end
       $display("%s", text);
-      $display("INFO: target: two pending mispredicts: %0d lost and %0d undecided rename cycles in those recoveries, target none lost",
-               nested_lost, nested_undecided);
+      $display(
+          "INFO: target: two pending mispredicts: %0d lost and %0d undecided rename cycles in those recoveries, target none lost",
+          nested_lost, nested_undecided);
       late_older = 0;
       for (int k = 4; k < 8; k++) late_older += nested_by_gap[k];
-      $display("INFO: target: two pending mispredicts: %0d judged recoveries with the older redirect four or more cycles after the younger one, required at least %0d",
-               late_older, cfg.min_late_older);
+      $display(
+          "INFO: target: two pending mispredicts: %0d judged recoveries with the older redirect four or more cycles after the younger one, required at least %0d",
+          late_older, cfg.min_late_older);
       if (nested_pending < cfg.min_pending) begin
         $display("ERROR: %0d recoveries judged with the restore mark pending, fewer than %0d",
                  nested_pending, cfg.min_pending);
         return 1'b1;
       end
       if (late_older < cfg.min_late_older) begin
-        $display("ERROR: %0d recoveries judged with the older redirect four or more cycles after the younger one, fewer than %0d",
-                 late_older, cfg.min_late_older);
+        $display(
+            "ERROR: %0d recoveries judged with the older redirect four or more cycles after the younger one, fewer than %0d",
+            late_older, cfg.min_late_older);
         return 1'b1;
       end
     end

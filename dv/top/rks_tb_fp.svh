@@ -41,18 +41,18 @@ class rks_tb_fp;
   rks_tb_log           log;
   rks_tb_fe            fe;
 
-  rks_tb_fp_result_t   pipe[FP_PORTS][FP_RING];
-  rks_tb_fp_result_t   out[FP_PORTS];
-  rks_tb_fp_issued_t   issued[NUM_THREADS][256];
+  rks_tb_fp_result_t   pipe          [       FP_PORTS] [        FP_RING];
+  rks_tb_fp_result_t   out           [       FP_PORTS];
+  rks_tb_fp_issued_t   issued        [    NUM_THREADS] [            256];
   longint              div_cycle;
-  longint              requests[FP_PORTS];
+  longint              requests      [       FP_PORTS];
   longint              divides;
 
   // Request-to-request distances of dependent FP uops by the producer's kind and
   // the consumer's FP source count
-  rks_tb_fp_recent_t   recent[NUM_THREADS][FP_RECENT];
-  int                  recent_head[NUM_THREADS];
-  longint              chain_distance[CHAIN_PRODUCERS][CHAIN_CONSUMERS][FP_DISTANCE];
+  rks_tb_fp_recent_t   recent        [    NUM_THREADS] [      FP_RECENT];
+  int                  recent_head   [    NUM_THREADS];
+  longint              chain_distance[CHAIN_PRODUCERS] [CHAIN_CONSUMERS] [FP_DISTANCE];
 
   function new(virtual rks_tb_fp_if vif, rks_tb_cfg cfg, rks_tb_log log);
     this.vif = vif;
@@ -72,7 +72,7 @@ class rks_tb_fp;
       recent_head[t] = 0;
     end
     div_cycle = -1;
-    divides = 0;
+    divides   = 0;
   endfunction
 
   static function bit int_result(fp_op_e op);
@@ -109,18 +109,24 @@ class rks_tb_fp;
     bit                chain;
     chain = chain_op(req.op);
     for (int k = 1; k <= FP_RECENT && chain; k++) begin
-      r = recent[t][(recent_head[t] - k + FP_RECENT) % FP_RECENT];
+      r = recent[t][(recent_head[t]-k+FP_RECENT)%FP_RECENT];
       if (!r.valid || (r.data != req.a && r.data != req.b && r.data != req.c)) continue;
       if (r.chain) begin
         distance = int'(log.cycle - r.cycle);
-        chain_distance[r.kind][consumer_kind(req.op)][distance < FP_DISTANCE ? distance :
-                                                      FP_DISTANCE - 1]++;
+        chain_distance[r.kind][consumer_kind(
+            req.op
+        )][distance<FP_DISTANCE?distance : FP_DISTANCE-1]++;
       end
       break;
     end
     at = recent_head[t];
-    recent[t][at] = '{valid: 1'b1, cycle: log.cycle, kind: producer_kind(port, req.op),
-                      chain: chain, data: result};
+    recent[t][at] = '{
+        valid: 1'b1,
+        cycle: log.cycle,
+        kind: producer_kind(port, req.op),
+        chain: chain,
+        data: result
+    };
     recent_head[t] = (at + 1) % FP_RECENT;
   endfunction
 
@@ -148,36 +154,51 @@ class rks_tb_fp;
       log.error($sformatf("FP operation %0d issued to port %0d", req.op, port));
     end
     if (tb_dpi_fpu_uses_rm(int'(req.op)) != 0 && req.rm > 3'd4) begin
-      log.error($sformatf("FP port %0d operation %0d issued with rounding mode %0d", port,
-                          req.op, req.rm));
+      log.error($sformatf(
+                "FP port %0d operation %0d issued with rounding mode %0d", port, req.op, req.rm));
     end
     if (req.pdst.valid && req.pdst.rclass != (int_result(req.op) ? RC_INT : RC_FP)) begin
-      log.error($sformatf("FP port %0d operation %0d writes register class %0d", port, req.op,
-                          req.pdst.rclass));
+      log.error($sformatf(
+                "FP port %0d operation %0d writes register class %0d", port, req.op, req.pdst.rclass
+                ));
     end
-    divide = req.op == FP_DIV || req.op == FP_SQRT;
+    divide  = req.op == FP_DIV || req.op == FP_SQRT;
     latency = port == 0 ? FP0_LATENCY : divide ? FPDIV_LATENCY : FP1_LATENCY;
     if (divide) begin
       if (div_cycle >= 0 && log.cycle - div_cycle < FPDIV_LATENCY) begin
-        log.error($sformatf("FP divide or square root issued %0d cycles after the previous one",
-                            log.cycle - div_cycle));
+        log.error($sformatf(
+                  "FP divide or square root issued %0d cycles after the previous one",
+                  log.cycle - div_cycle
+                  ));
       end
       div_cycle = log.cycle;
       divides++;
     end
     slot = int'((log.cycle + latency) % FP_RING);
     if (pipe[port][slot].valid) begin
-      log.error($sformatf("FP port %0d: two results fall in cycle %0d", port,
-                          log.cycle + latency));
+      log.error($sformatf("FP port %0d: two results fall in cycle %0d", port, log.cycle + latency));
     end
     r.valid = 1'b1;
-    r.fflags = 5'(rks_fpu_dpi(int'(req.op), int'(req.dbl), int'(req.rm), int'(req.word),
-                              int'(req.usign), req.a, req.b, req.c, result));
+    r.fflags = 5'(rks_fpu_dpi(
+        int'(req.op),
+        int'(req.dbl),
+        int'(req.rm),
+        int'(req.word),
+        int'(req.usign),
+        req.a,
+        req.b,
+        req.c,
+        result
+    ));
     r.data = result;
     pipe[port][slot] = r;
     measure_chain(t, port, req, result);
-    issued[t][int'(req.robid) % 256] = '{valid: 1'b1, op: int'(req.op), rm: int'(req.rm),
-                                         fflags: r.fflags};
+    issued[t][int'(req.robid)%256] = '{
+        valid: 1'b1,
+        op: int'(req.op),
+        rm: int'(req.rm),
+        fflags: r.fflags
+    };
     requests[port]++;
   endfunction
 
@@ -187,30 +208,45 @@ class rks_tb_fp;
                        int fflags);
     rks_tb_fp_issued_t seen;
     if (!(uclass inside {UC_FP_FMA, UC_FP_MISC, UC_FP_DIV})) return;
-    seen = issued[t][robid % 256];
-    issued[t][robid % 256].valid = 1'b0;
+    seen = issued[t][robid%256];
+    issued[t][robid%256].valid = 1'b0;
     if (!seen.valid) begin
-      log.error($sformatf("thread %0d pc 0x%0h: FP operation retired without an FP port request",
-                          t, pc));
+      log.error($sformatf(
+                "thread %0d pc 0x%0h: FP operation retired without an FP port request", t, pc));
       return;
     end
     if (seen.op != fp_op) begin
-      log.error($sformatf("thread %0d pc 0x%0h: FP port request of operation %0d, expected %0d",
-                          t, pc, seen.op, fp_op));
+      log.error($sformatf(
+                "thread %0d pc 0x%0h: FP port request of operation %0d, expected %0d",
+                t,
+                pc,
+                seen.op,
+                fp_op
+                ));
     end else if (tb_dpi_fpu_uses_rm(seen.op) != 0 && seen.rm != fp_rm) begin
-      log.error($sformatf("thread %0d pc 0x%0h: FP port request with rounding mode %0d, expected %0d",
-                          t, pc, seen.rm, fp_rm));
+      log.error($sformatf(
+                "thread %0d pc 0x%0h: FP port request with rounding mode %0d, expected %0d",
+                t,
+                pc,
+                seen.rm,
+                fp_rm
+                ));
     end
     if (int'(seen.fflags) != fflags) begin
-      log.error($sformatf("thread %0d pc 0x%0h: FP port returned fflags 0x%h, expected 0x%h", t,
-                          pc, seen.fflags, 8'(fflags)));
+      log.error($sformatf(
+                "thread %0d pc 0x%0h: FP port returned fflags 0x%h, expected 0x%h",
+                t,
+                pc,
+                seen.fflags,
+                8'(fflags)
+                ));
     end
   endfunction
 
   function void choose_results();
     for (int p = 0; p < FP_PORTS; p++) begin
-      out[p] = pipe[p][log.cycle % FP_RING];
-      pipe[p][log.cycle % FP_RING] = '0;
+      out[p] = pipe[p][log.cycle%FP_RING];
+      pipe[p][log.cycle%FP_RING] = '0;
     end
   endfunction
 

@@ -6,7 +6,7 @@
 // next one at the falling edge, so the block sees stable inputs at its edge.
 
 interface rks_tb_sys_if (
-  input logic clk
+    input logic clk
 );
   logic rst_n;
 
@@ -16,7 +16,7 @@ interface rks_tb_sys_if (
 endinterface
 
 interface rks_tb_fe_if (
-  input logic clk
+    input logic clk
 );
   import rks_pkg::*;
 
@@ -32,7 +32,7 @@ interface rks_tb_fe_if (
 endinterface
 
 interface rks_tb_lsu_if (
-  input logic clk
+    input logic clk
 );
   import rks_pkg::*;
 
@@ -61,7 +61,7 @@ interface rks_tb_lsu_if (
 endinterface
 
 interface rks_tb_fp_if (
-  input logic clk
+    input logic clk
 );
   import rks_pkg::*;
 
@@ -77,7 +77,7 @@ interface rks_tb_fp_if (
 endinterface
 
 interface rks_tb_apb_if (
-  input logic clk
+    input logic clk
 );
   logic [11:0] paddr;
   logic        psel;
@@ -96,7 +96,7 @@ interface rks_tb_apb_if (
 endinterface
 
 interface rks_tb_trace_if (
-  input logic clk
+    input logic clk
 );
   import rks_pkg::*;
 

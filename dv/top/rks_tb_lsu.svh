@@ -56,62 +56,62 @@ class rks_tb_lsu;
   localparam int LQ_SIZE = LQ_PER_THREAD;
   localparam int SQ_SIZE = SQ_PER_THREAD;
 
-  virtual rks_tb_lsu_if vif;
-  rks_tb_cfg            cfg;
-  rks_tb_rng            rng;
-  rks_tb_log            log;
-  rks_tb_fe             fe;
-  rks_tb_flow           flow;
-  rks_tb_scoreboard     sb;
+  virtual rks_tb_lsu_if        vif;
+  rks_tb_cfg                   cfg;
+  rks_tb_rng                   rng;
+  rks_tb_log                   log;
+  rks_tb_fe                    fe;
+  rks_tb_flow                  flow;
+  rks_tb_scoreboard            sb;
 
   // Queues and interrupt sources per thread
-  rks_tb_lq_entry_t lq[NUM_THREADS][LQ_SIZE];
-  int               lq_head[NUM_THREADS];
-  rks_tb_sq_entry_t sq[NUM_THREADS][SQ_SIZE];
-  int               sq_release[NUM_THREADS];
-  int               sq_drain[NUM_THREADS];
-  bit               release_ready[NUM_THREADS];
-  bit               drain_now[NUM_THREADS];
-  bit               reservation_valid[NUM_THREADS];
-  bit [63:0]        reservation_addr[NUM_THREADS];
-  bit [63:0]        msip[NUM_THREADS];
-  bit [63:0]        mtimecmp[NUM_THREADS];
-  bit               irq_ext[NUM_THREADS];
-  bit [63:0]        cold_start[NUM_THREADS];
-  bit [63:0]        cold_end[NUM_THREADS];
-  bit [2:0]         irq_out[NUM_THREADS];
+  rks_tb_lq_entry_t            lq                 [NUM_THREADS] [LQ_SIZE];
+  int                          lq_head            [NUM_THREADS];
+  rks_tb_sq_entry_t            sq                 [NUM_THREADS] [SQ_SIZE];
+  int                          sq_release         [NUM_THREADS];
+  int                          sq_drain           [NUM_THREADS];
+  bit                          release_ready      [NUM_THREADS];
+  bit                          drain_now          [NUM_THREADS];
+  bit                          reservation_valid  [NUM_THREADS];
+  bit                   [63:0] reservation_addr   [NUM_THREADS];
+  bit                   [63:0] msip               [NUM_THREADS];
+  bit                   [63:0] mtimecmp           [NUM_THREADS];
+  bit                          irq_ext            [NUM_THREADS];
+  bit                   [63:0] cold_start         [NUM_THREADS];
+  bit                   [63:0] cold_end           [NUM_THREADS];
+  bit                   [ 2:0] irq_out            [NUM_THREADS];
 
   // Result pipes and fills
-  rks_tb_ld_rsp_t   ld_pipe[RSP_PIPE];
-  rks_tb_st_rsp_t   st_pipe[RSP_PIPE];
-  bit               ld_issue_history[RSP_PIPE];
-  rks_tb_fill_t     fills[MAX_FILLS];
-  rks_tb_ld_rsp_t   ld_out;
-  rks_tb_st_rsp_t   st_out;
-  bit               fill_pending_out;
-  bit               gap_open;
-  longint           gap_start;
-  longint           gap_deadline;
-  longint           gap_violations;
-  bit [2:0]         pending_history;
-  bit               pending_at[RSP_PIPE];
-  longint           last_select;
-  int               viol_valid_out;
-  int               viol_tid_out;
-  int               viol_lq_out;
+  rks_tb_ld_rsp_t              ld_pipe            [   RSP_PIPE];
+  rks_tb_st_rsp_t              st_pipe            [   RSP_PIPE];
+  bit                          ld_issue_history   [   RSP_PIPE];
+  rks_tb_fill_t                fills              [  MAX_FILLS];
+  rks_tb_ld_rsp_t              ld_out;
+  rks_tb_st_rsp_t              st_out;
+  bit                          fill_pending_out;
+  bit                          gap_open;
+  longint                      gap_start;
+  longint                      gap_deadline;
+  longint                      gap_violations;
+  bit                   [ 2:0] pending_history;
+  bit                          pending_at         [   RSP_PIPE];
+  longint                      last_select;
+  int                          viol_valid_out;
+  int                          viol_tid_out;
+  int                          viol_lq_out;
 
   // Counts for the report
-  longint           fills_sent;
-  longint           misses_sent;
-  longint           releases;
-  longint           violations;
-  longint           pending_cycles;
-  longint           pending_rises;
-  longint           pending_rises_busy;
-  longint           gap_lengths[4];
-  longint           pending_idle_after[4];
-  longint           hold_cycles;
-  longint           hold_arrivals;
+  longint                      fills_sent;
+  longint                      misses_sent;
+  longint                      releases;
+  longint                      violations;
+  longint                      pending_cycles;
+  longint                      pending_rises;
+  longint                      pending_rises_busy;
+  longint                      gap_lengths        [          4];
+  longint                      pending_idle_after [          4];
+  longint                      hold_cycles;
+  longint                      hold_arrivals;
 
   function new(virtual rks_tb_lsu_if vif, rks_tb_cfg cfg, rks_tb_rng rng, rks_tb_log log);
     this.vif = vif;
@@ -147,7 +147,7 @@ class rks_tb_lsu;
       if (cfg.programs[t] != "") begin
         tb_dpi_image(t, entry, halt, start, stop);
         cold_start[t] = start;
-        cold_end[t] = stop;
+        cold_end[t]   = stop;
       end
     end
     for (int p = 0; p < RSP_PIPE; p++) begin
@@ -180,14 +180,14 @@ class rks_tb_lsu;
                           output bit [63:0] value, output int wait_entry);
     int        bytes;
     bit [63:0] memory;
-    bit [7:0]  data[8];
-    bit        have[8];
+    bit [ 7:0] data        [8];
+    bit        have        [8];
     int        idx;
     int        store_bytes;
     bit [63:0] a;
     bit [63:0] v;
 
-    bytes = size_bytes(size);
+    bytes  = size_bytes(size);
     memory = tb_dpi_mem_read(addr, bytes);
     for (int i = 0; i < 8; i++) begin
       data[i] = memory[8*i+:8];
@@ -230,18 +230,18 @@ class rks_tb_lsu;
 
   // Load or AMO issue; the result is due four cycles later
   function void load_issue(bit valid, load_req_t req);
-    int               t;
-    int               slot;
-    bit [63:0]        addr;
-    int               bytes;
-    bit [63:0]        value;
-    int               wait_entry;
-    bit               forwarded;
-    bit               miss;
-    rks_tb_ld_rsp_t   r;
+    int                    t;
+    int                    slot;
+    bit             [63:0] addr;
+    int                    bytes;
+    bit             [63:0] value;
+    int                    wait_entry;
+    bit                    forwarded;
+    bit                    miss;
+    rks_tb_ld_rsp_t        r;
 
     slot = int'((log.cycle + 4) % RSP_PIPE);
-    ld_issue_history[log.cycle % RSP_PIPE] = valid;
+    ld_issue_history[log.cycle%RSP_PIPE] = valid;
     ld_pipe[slot] = '0;
 
     // Count fill-pending cycles, rises and rises in a cycle that issued a load
@@ -250,7 +250,7 @@ class rks_tb_lsu;
       pending_cycles++;
       if (!pending_history[1]) begin
         pending_rises++;
-        pending_rises_busy += longint'(ld_issue_history[(log.cycle + RSP_PIPE - 1) % RSP_PIPE]);
+        pending_rises_busy += longint'(ld_issue_history[(log.cycle+RSP_PIPE-1)%RSP_PIPE]);
       end
     end
 
@@ -268,13 +268,15 @@ class rks_tb_lsu;
     end
     if (gap_open && !valid) begin
       gap_open = 1'b0;
-      gap_lengths[log.cycle - gap_start < 4 ? log.cycle - gap_start : 0]++;
+      gap_lengths[log.cycle-gap_start<4?log.cycle-gap_start : 0]++;
     end else if (gap_open && log.cycle >= gap_deadline) begin
       gap_violations++;
       gap_lengths[0]++;
       if (gap_violations == 1) begin
-        log.error($sformatf("loads issued in every one of the %0d cycles after ld_fill_pending_i was high",
-                            cfg.fill_gap));
+        log.error($sformatf(
+                  "loads issued in every one of the %0d cycles after ld_fill_pending_i was high",
+                  cfg.fill_gap
+                  ));
       end
       gap_open = 1'b0;
     end
@@ -325,8 +327,8 @@ class rks_tb_lsu;
       return;
     end
 
-    forwarded = load_value(t, addr, int'(req.size), req.usign, req.sq_any, int'(req.sq_idx),
-                           value, wait_entry);
+    forwarded = load_value(t, addr, int'(req.size), req.usign, req.sq_any, int'(req.sq_idx), value,
+                           wait_entry);
     miss = !forwarded || in_cold(t, addr);
     if (!miss) miss = rng.chance(cfg.miss);
     if (!miss) begin
@@ -339,7 +341,7 @@ class rks_tb_lsu;
         viol_valid_out = 6;
         violations++;
         viol_tid_out = t;
-        viol_lq_out = int'(req.lq_idx);
+        viol_lq_out  = int'(req.lq_idx);
       end
       return;
     end
@@ -371,20 +373,20 @@ class rks_tb_lsu;
     bit [63:0] old;
     bit [63:0] result;
     bit [63:0] a, b, ua, ub, w;
-    bit        ok;
+    bit ok;
     old = tb_dpi_mem_read(addr, bytes);
     result = sext(old, 8 * bytes);
     if (op == AMO_LR) begin
       reservation_valid[t] = 1'b1;
-      reservation_addr[t] = addr;
+      reservation_addr[t]  = addr;
     end else if (op == AMO_SC) begin
       ok = reservation_valid[t] && reservation_addr[t] == addr;
       if (ok) tb_dpi_mem_write(addr, bytes, operand);
       result = ok ? 64'd0 : 64'd1;
       reservation_valid[t] = 1'b0;
     end else begin
-      a = sext(old, 8 * bytes);
-      b = sext(operand, 8 * bytes);
+      a  = sext(old, 8 * bytes);
+      b  = sext(operand, 8 * bytes);
       ua = bytes == 4 ? 64'(old[31:0]) : old;
       ub = bytes == 4 ? 64'(operand[31:0]) : operand;
       case (op)
@@ -405,17 +407,17 @@ class rks_tb_lsu;
 
   // Address or data part of a store; the response to an address part is due four cycles later
   function void store_issue(bit valid, store_req_t req);
-    int             t;
-    int             slot;
-    int             idx;
-    bit [63:0]      addr;
-    int             bytes;
-    rks_tb_st_rsp_t r;
+    int                    t;
+    int                    slot;
+    int                    idx;
+    bit             [63:0] addr;
+    int                    bytes;
+    rks_tb_st_rsp_t        r;
 
     slot = int'((log.cycle + 4) % RSP_PIPE);
     st_pipe[slot] = '0;
     if (!valid) return;
-    t = int'(req.tid);
+    t   = int'(req.tid);
     idx = int'(req.sq_idx);
     if (t >= cfg.threads || !fe.used[t]) begin
       log.error($sformatf("store issue of idle thread %0d", t));
@@ -451,14 +453,19 @@ class rks_tb_lsu;
       r.exc_valid = 1'b1;
       r.exc_cause = EXC_STORE_MISALIGNED;
       r.tval = addr;
-    end else if (tb_dpi_mem_ok(addr, bytes) == 0 &&
-                 !(tb_dpi_is_clint(addr) != 0 && tb_dpi_is_clint(addr + 64'(bytes) - 1) != 0)) begin
+    end else if (tb_dpi_mem_ok(
+            addr, bytes
+        ) == 0 && !(tb_dpi_is_clint(
+            addr
+        ) != 0 && tb_dpi_is_clint(
+            addr + 64'(bytes) - 1
+        ) != 0)) begin
       r.exc_valid = 1'b1;
       r.exc_cause = EXC_STORE_ACCESS;
       r.tval = addr;
     end
     sq[t][idx].exc = r.exc_valid;
-    st_pipe[slot] = r;
+    st_pipe[slot]  = r;
   endfunction
 
   // Write the thread's oldest stores to memory and hand them to the store check
@@ -468,19 +475,24 @@ class rks_tb_lsu;
     bit [63:0] data;
     if (released == 0) return;
     if (!release_ready[t]) begin
-      log.error($sformatf("thread %0d released %0d stores while st_release_ready_i was low", t,
-                          released));
+      log.error($sformatf(
+                "thread %0d released %0d stores while st_release_ready_i was low", t, released));
     end
     for (int k = 0; k < released; k++) begin
       idx = sq_release[t];
       if (!sq[t][idx].addr_valid || !sq[t][idx].data_valid || sq[t][idx].exc ||
           sq[t][idx].released) begin
-        log.error($sformatf("thread %0d released SQ entry %0d before it completed (address %0d, data %0d, exception %0d)",
-                            t, idx, sq[t][idx].addr_valid, sq[t][idx].data_valid,
-                            sq[t][idx].exc));
+        log.error($sformatf(
+                  "thread %0d released SQ entry %0d before it completed (address %0d, data %0d, exception %0d)",
+                  t,
+                  idx,
+                  sq[t][idx].addr_valid,
+                  sq[t][idx].data_valid,
+                  sq[t][idx].exc
+                  ));
       end
       bytes = size_bytes(sq[t][idx].size);
-      data = bytes == 8 ? sq[t][idx].data : sq[t][idx].data & ((64'd1 << (8 * bytes)) - 1);
+      data  = bytes == 8 ? sq[t][idx].data : sq[t][idx].data & ((64'd1 << (8 * bytes)) - 1);
       if (tb_dpi_is_clint(sq[t][idx].addr) != 0) begin
         if (sq[t][idx].addr == CLINT_MSIP + 4 * 64'(t)) begin
           msip[t] = data & 1;
@@ -527,8 +539,7 @@ class rks_tb_lsu;
     end
     if (!squash.sq_none) begin
       if (sq[t][squash.sq_tail].released) begin
-        log.error($sformatf("squash of thread %0d names released SQ entry %0d", t,
-                            squash.sq_tail));
+        log.error($sformatf("squash of thread %0d names released SQ entry %0d", t, squash.sq_tail));
         return;
       end
       first = (int'(squash.sq_tail) - sq_release[t] + SQ_SIZE) % SQ_SIZE;
@@ -557,17 +568,22 @@ class rks_tb_lsu;
 
   // Fill-pending figures, and a failure when too few rises met a busy load port
   function void report_fill_pending();
-    $display("INFO: fill pending: high in %0d cycles, %0d rises, %0d of them in a cycle that issued a load",
-             pending_cycles, pending_rises, pending_rises_busy);
-    $display("INFO: fill pending: first empty load cycle after a pending cycle c: c + 1 x%0d, c + 2 x%0d, c + 3 x%0d, none by c + %0d x%0d",
-             gap_lengths[1], gap_lengths[2], gap_lengths[3], cfg.fill_gap, gap_lengths[0]);
-    $display("INFO: fill pending: of %0d pending cycles c, load port empty in c + 1 x%0d, c + 2 x%0d, c + 3 x%0d",
-             pending_cycles, pending_idle_after[1], pending_idle_after[2], pending_idle_after[3]);
+    $display(
+        "INFO: fill pending: high in %0d cycles, %0d rises, %0d of them in a cycle that issued a load",
+        pending_cycles, pending_rises, pending_rises_busy);
+    $display(
+        "INFO: fill pending: first empty load cycle after a pending cycle c: c + 1 x%0d, c + 2 x%0d, c + 3 x%0d, none by c + %0d x%0d",
+        gap_lengths[1], gap_lengths[2], gap_lengths[3], cfg.fill_gap, gap_lengths[0]);
+    $display(
+        "INFO: fill pending: of %0d pending cycles c, load port empty in c + 1 x%0d, c + 2 x%0d, c + 3 x%0d",
+        pending_cycles, pending_idle_after[1], pending_idle_after[2], pending_idle_after[3]);
     if (cfg.min_fill_pending > 0) begin
-      $display("INFO: target: %0d fill-pending rises in a cycle that issued a load, required at least %0d",
-               pending_rises_busy, cfg.min_fill_pending);
+      $display(
+          "INFO: target: %0d fill-pending rises in a cycle that issued a load, required at least %0d",
+          pending_rises_busy, cfg.min_fill_pending);
       if (pending_rises_busy < cfg.min_fill_pending) begin
-        log.error("too few fill-pending rises while loads stream, so the test did not reach its state");
+        log.error(
+            "too few fill-pending rises while loads stream, so the test did not reach its state");
       end
     end
   endfunction
@@ -592,19 +608,19 @@ class rks_tb_lsu;
   // too late to be placed in it, so the fill is pending in that cycle and goes out in the
   // next free result cycle.
   function void choose_results();
-    longint         now;
-    bit             slot_free;
-    bit             waiting_fill;
-    bit             hold;
-    bit             arrival;
-    bit [63:0]      value;
-    int             wait_entry;
+    longint        now;
+    bit            slot_free;
+    bit            waiting_fill;
+    bit            hold;
+    bit            arrival;
+    bit     [63:0] value;
+    int            wait_entry;
 
     now = log.cycle;
-    ld_out = ld_pipe[now % RSP_PIPE];
-    ld_pipe[now % RSP_PIPE].valid = 1'b0;
+    ld_out = ld_pipe[now%RSP_PIPE];
+    ld_pipe[now%RSP_PIPE].valid = 1'b0;
     if (ld_out.valid && !lq[ld_out.tid][ld_out.lq_idx].live) ld_out.valid = 1'b0;
-    slot_free = !ld_issue_history[(now + RSP_PIPE - 4) % RSP_PIPE];
+    slot_free = !ld_issue_history[(now+RSP_PIPE-4)%RSP_PIPE];
     waiting_fill = 1'b0;
     hold = hold_cycle(now);
     arrival = 1'b0;
@@ -613,8 +629,16 @@ class rks_tb_lsu;
       if (!fills[i].valid || fills[i].ready_cycle > now) continue;
 
       // A fill waiting for store data becomes ready once the data part issued
-      if (!load_value(fills[i].tid, fills[i].addr, fills[i].size, fills[i].usign, fills[i].sq_any,
-                      fills[i].sq_idx, value, wait_entry)) begin
+      if (!load_value(
+              fills[i].tid,
+              fills[i].addr,
+              fills[i].size,
+              fills[i].usign,
+              fills[i].sq_any,
+              fills[i].sq_idx,
+              value,
+              wait_entry
+          )) begin
         continue;
       end
 
@@ -643,11 +667,11 @@ class rks_tb_lsu;
       end
     end
     fill_pending_out = waiting_fill;
-    pending_at[now % RSP_PIPE] = waiting_fill;
+    pending_at[now%RSP_PIPE] = waiting_fill;
 
     // Store responses
-    st_out = st_pipe[now % RSP_PIPE];
-    st_pipe[now % RSP_PIPE].valid = 1'b0;
+    st_out = st_pipe[now%RSP_PIPE];
+    st_pipe[now%RSP_PIPE].valid = 1'b0;
 
     // Count the violation down to the hit's result cycle
     if (viol_valid_out > 0) begin
@@ -673,18 +697,18 @@ class rks_tb_lsu;
 
     // Bit 2 external, bit 1 software, bit 0 timer
     divider = cfg.mtime_divider > 0 ? cfg.mtime_divider : 1;
-    timer = 64'(now / divider) >= mtimecmp[t];
+    timer   = 64'(now / divider) >= mtimecmp[t];
     if (rng.chance(cfg.ext_irq)) irq_ext[t] = !irq_ext[t];
     irq_out[t] = {irq_ext[t], msip[t][0], timer};
   endfunction
 
   function void drive();
-    load_rsp_t                        ld_rsp;
-    load_viol_t                       ld_viol;
-    store_rsp_t                       st_rsp;
-    logic      [NUM_THREADS-1:0]      ready;
-    logic      [NUM_THREADS-1:0]      drain;
-    logic      [NUM_THREADS-1:0][2:0] irq;
+    load_rsp_t                         ld_rsp;
+    load_viol_t                        ld_viol;
+    store_rsp_t                        st_rsp;
+    logic       [NUM_THREADS-1:0]      ready;
+    logic       [NUM_THREADS-1:0]      drain;
+    logic       [NUM_THREADS-1:0][2:0] irq;
 
     ld_rsp = '0;
     ld_rsp.tid = tid_t'(ld_out.tid);
@@ -705,7 +729,7 @@ class rks_tb_lsu;
     for (int t = 0; t < NUM_THREADS; t++) begin
       ready[t] = release_ready[t];
       drain[t] = drain_now[t];
-      irq[t] = irq_out[t];
+      irq[t]   = irq_out[t];
     end
     vif.cb.ld_rsp_valid <= ld_out.valid;
     vif.cb.ld_rsp <= ld_rsp;

@@ -14,19 +14,19 @@ class rks_tb_older;
   rks_tb_stats            stats;
 
   // One record per mispredict redirect, in the order seen
-  longint                 redirect_cycle[$];
-  int                     redirect_tid[$];
-  int                     latency[$];
-  bit                     on_time[$];
-  int                     older_offset[$];
-  int                     r4_tid[$];
-  int                     open_record[NUM_THREADS];
-  longint                 alu0_write[MAX_PREG];
+  longint                 redirect_cycle[           $];
+  int                     redirect_tid  [           $];
+  int                     latency       [           $];
+  bit                     on_time       [           $];
+  int                     older_offset  [           $];
+  int                     r4_tid        [           $];
+  int                     open_record   [ NUM_THREADS];
+  longint                 alu0_write    [    MAX_PREG];
 
   // Figures by the older jump's resolution cycle after R
-  longint                 by_offset[MAX_OFFSET+1][MAX_LATENCY+1];
-  longint                 r4_other[MAX_OFFSET+1];
-  longint                 r4_none[MAX_OFFSET+1];
+  longint                 by_offset     [MAX_OFFSET+1] [MAX_LATENCY+1];
+  longint                 r4_other      [MAX_OFFSET+1];
+  longint                 r4_none       [MAX_OFFSET+1];
   longint                 jumps_matched;
 
   function new(virtual rks_tb_fe_if fe_vif, virtual rks_tb_trace_if trace_vif, rks_tb_cfg cfg,
@@ -47,15 +47,15 @@ class rks_tb_older;
     for (int p = 0; p < MAX_PREG; p++) alu0_write[p] = -1;
   endfunction
 
-  function void sample();
-    rn1_sum_t                          rename;
-    wb_t           [NUM_WB_TRACE-1:0]  wb;
-    logic          [COMMIT_WIDTH-1:0]  cmt_valid;
-    commit_trace_t [COMMIT_WIDTH-1:0]  cmt;
-    redirect_t                         redirect;
-    longint                            now;
-    int                                t;
-    int                                r;
+  function void sample ();
+    rn1_sum_t                         rename;
+    wb_t           [NUM_WB_TRACE-1:0] wb;
+    logic          [COMMIT_WIDTH-1:0] cmt_valid;
+    commit_trace_t [COMMIT_WIDTH-1:0] cmt;
+    redirect_t                        redirect;
+    longint                           now;
+    int                               t;
+    int                               r;
 
     if (!enabled()) return;
     now = log.cycle;
@@ -85,8 +85,9 @@ class rks_tb_older;
     cmt_valid = trace_vif.cb.cmt_valid;
     cmt = trace_vif.cb.cmt;
     for (int s = 0; s < COMMIT_WIDTH; s++) begin
-      if (cmt_valid[s] && !cmt[s].trap && cmt[s].dst_valid && cmt[s].rclass == RC_INT &&
-          is_jalr(cmt[s].pc)) begin
+      if (cmt_valid[s] && !cmt[s].trap && cmt[s].dst_valid && cmt[s].rclass == RC_INT && is_jalr(
+              cmt[s].pc
+          )) begin
         match_jump(int'(cmt[s].tid), alu0_write[int'(cmt[s].preg)]);
       end
     end
@@ -108,8 +109,27 @@ class rks_tb_older;
   static function bit is_jalr(bit [63:0] pc);
     int rvc, insn, uclass, op, word, size, usign, rm, src1, src2, src3, dst, imm_valid, imm;
     int exc_valid, exc_cause, serialize, ckpt_req;
-    if (tb_dpi_fetch(pc, rvc, insn, uclass, op, word, size, usign, rm, src1, src2, src3, dst,
-                     imm_valid, imm, exc_valid, exc_cause, serialize, ckpt_req) == 0) begin
+    if (tb_dpi_fetch(
+            pc,
+            rvc,
+            insn,
+            uclass,
+            op,
+            word,
+            size,
+            usign,
+            rm,
+            src1,
+            src2,
+            src3,
+            dst,
+            imm_valid,
+            imm,
+            exc_valid,
+            exc_cause,
+            serialize,
+            ckpt_req
+        ) == 0) begin
       return 1'b0;
     end
     return uclass == int'(UC_JALR);
@@ -137,7 +157,7 @@ class rks_tb_older;
   // branch or jump of the thread in its squash cycle R + 1, so no older jump
   // resolves in R + 3, and one that was ready then resolves in R + 4.
   function void report();
-    string text;
+    string  text;
     longint reached;
     longint late;
     longint held_cycle;
@@ -146,7 +166,7 @@ class rks_tb_older;
     for (int i = 0; i < redirect_cycle.size(); i++) held_cycle += longint'(older_offset[i] == 3);
     for (int i = 0; i < redirect_cycle.size(); i++) begin
       if (latency[i] < 0 || !on_time[i]) continue;
-      by_offset[older_offset[i]][latency[i] < MAX_LATENCY ? latency[i] : MAX_LATENCY]++;
+      by_offset[older_offset[i]][latency[i]<MAX_LATENCY?latency[i] : MAX_LATENCY]++;
       if (r4_tid[i] < 0) r4_none[older_offset[i]]++;
       else if (r4_tid[i] != redirect_tid[i]) r4_other[older_offset[i]]++;
     end
@@ -155,12 +175,16 @@ class rks_tb_older;
     for (int d = 0; d <= MAX_OFFSET; d++) begin
       text = "";
       for (int l = 0; l <= MAX_LATENCY; l++) begin
-        if (by_offset[d][l] != 0) text = {text, $sformatf(" %0d%s x%0d", l, either(l == MAX_LATENCY, "+", ""), by_offset[d][l])};
+        if (by_offset[d][l] != 0)
+          text = {
+            text, $sformatf(" %0d%s x%0d", l, either(l == MAX_LATENCY, "+", ""), by_offset[d][l])
+          };
       end
       if (text == "") continue;
-      $display("INFO: older jumps: %s: recovery latency%s; RN1 in R + 4 by another thread x%0d, by none x%0d",
-               either(d == 0, "no older jump resolving", $sformatf("older jump resolving in R + %0d", d)),
-               text, r4_other[d], r4_none[d]);
+      $display(
+          "INFO: older jumps: %s: recovery latency%s; RN1 in R + 4 by another thread x%0d, by none x%0d",
+          either(d == 0, "no older jump resolving", $sformatf("older jump resolving in R + %0d", d)
+          ), text, r4_other[d], r4_none[d]);
     end
     reached = 0;
     late = 0;
@@ -168,15 +192,16 @@ class rks_tb_older;
       reached += by_offset[4][l];
       if (l > 4) late += by_offset[4][l];
     end
-    $display("INFO: target: %0d older jumps resolving in R + 3, required none",
-             held_cycle);
-    $display("INFO: target: %0d recoveries with an older jump resolving correctly in R + 4, %0d of them renamed after R + 4, required at least %0d",
-             reached, late, cfg.min_older_jumps);
+    $display("INFO: target: %0d older jumps resolving in R + 3, required none", held_cycle);
+    $display(
+        "INFO: target: %0d recoveries with an older jump resolving correctly in R + 4, %0d of them renamed after R + 4, required at least %0d",
+        reached, late, cfg.min_older_jumps);
     if (held_cycle != 0) begin
       log.error("an older jump resolved in R + 3, so ALU0 selected it in the squash cycle");
     end
     if (reached < cfg.min_older_jumps) begin
-      log.error("too few recoveries with an older jump resolving in R + 4, so the test did not reach its state");
+      log.error(
+          "too few recoveries with an older jump resolving in R + 4, so the test did not reach its state");
     end
   endfunction
 endclass

@@ -6,44 +6,103 @@ package rks_tb_pkg;
   import rks_pkg::*;
 
   // Reference model, ELF loader and decoder in C
-  import "DPI-C" function void tb_dpi_program(input int tid, input string path);
+  import "DPI-C" function void tb_dpi_program(
+    input int tid,
+    input string path
+  );
   import "DPI-C" function int tb_dpi_reset(input int has_fp);
-  import "DPI-C" function void tb_dpi_image(input int tid, output longint entry,
-                                            output longint halt, output longint cold_start,
-                                            output longint cold_end);
-  import "DPI-C" function int tb_dpi_mem_ok(input longint addr, input int bytes);
-  import "DPI-C" function longint tb_dpi_mem_read(input longint addr, input int bytes);
-  import "DPI-C" function void tb_dpi_mem_write(input longint addr, input int bytes,
-                                                input longint value);
+  import "DPI-C" function void tb_dpi_image(
+    input int tid,
+    output longint entry,
+    output longint halt,
+    output longint cold_start,
+    output longint cold_end
+  );
+  import "DPI-C" function int tb_dpi_mem_ok(
+    input longint addr,
+    input int bytes
+  );
+  import "DPI-C" function longint tb_dpi_mem_read(
+    input longint addr,
+    input int bytes
+  );
+  import "DPI-C" function void tb_dpi_mem_write(
+    input longint addr,
+    input int bytes,
+    input longint value
+  );
   import "DPI-C" function int tb_dpi_is_clint(input longint addr);
-  import "DPI-C" function int tb_dpi_fetch(input longint pc, output int rvc, output int insn,
-                                           output int uclass, output int op, output int word,
-                                           output int size, output int usign, output int rm,
-                                           output int src1, output int src2, output int src3,
-                                           output int dst, output int imm_valid,
-                                           output int imm, output int exc_valid,
-                                           output int exc_cause, output int serialize,
-                                           output int ckpt_req);
-  import "DPI-C" function void tb_dpi_step(input int tid, output longint pc, output int insn,
-                                           output int uclass, output int trap,
-                                           output longint cause, output int rd,
-                                           output longint rd_value, output int rd_volatile,
-                                           output int store, output longint store_addr,
-                                           output int store_size, output longint store_data,
-                                           output int done, output longint tohost_value,
-                                           output int frd_valid, output int frd,
-                                           output longint frd_value, output int fflags,
-                                           output int fp_op, output int fp_rm);
+  import "DPI-C" function int tb_dpi_fetch(
+    input longint pc,
+    output int rvc,
+    output int insn,
+    output int uclass,
+    output int op,
+    output int word,
+    output int size,
+    output int usign,
+    output int rm,
+    output int src1,
+    output int src2,
+    output int src3,
+    output int dst,
+    output int imm_valid,
+    output int imm,
+    output int exc_valid,
+    output int exc_cause,
+    output int serialize,
+    output int ckpt_req
+  );
+  import "DPI-C" function void tb_dpi_step(
+    input int tid,
+    output longint pc,
+    output int insn,
+    output int uclass,
+    output int trap,
+    output longint cause,
+    output int rd,
+    output longint rd_value,
+    output int rd_volatile,
+    output int store,
+    output longint store_addr,
+    output int store_size,
+    output longint store_data,
+    output int done,
+    output longint tohost_value,
+    output int frd_valid,
+    output int frd,
+    output longint frd_value,
+    output int fflags,
+    output int fp_op,
+    output int fp_rm
+  );
   import "DPI-C" function longint tb_dpi_pc(input int tid);
-  import "DPI-C" function int tb_dpi_irq_enabled(input int tid, input int code);
-  import "DPI-C" function void tb_dpi_interrupt(input int tid, input int code);
-  import "DPI-C" function void tb_dpi_set_x(input int tid, input int rd, input longint value);
+  import "DPI-C" function int tb_dpi_irq_enabled(
+    input int tid,
+    input int code
+  );
+  import "DPI-C" function void tb_dpi_interrupt(
+    input int tid,
+    input int code
+  );
+  import "DPI-C" function void tb_dpi_set_x(
+    input int tid,
+    input int rd,
+    input longint value
+  );
 
   // FP arithmetic in C
-  import "DPI-C" function int rks_fpu_dpi(input int op, input int dbl, input int rm,
-                                          input int word, input int usign, input longint a,
-                                          input longint b, input longint c,
-                                          output longint result);
+  import "DPI-C" function int rks_fpu_dpi(
+    input int op,
+    input int dbl,
+    input int rm,
+    input int word,
+    input int usign,
+    input longint a,
+    input longint b,
+    input longint c,
+    output longint result
+  );
   import "DPI-C" function int tb_dpi_fpu_uses_rm(input int op);
 
   // Register map
@@ -77,7 +136,7 @@ package rks_tb_pkg;
   // Admission state of rks_disp by RN0 cycle, written by the probe in tb_top
   // for the idle cycles of the rename trace and read by the rename-loss check
   localparam int ADMIT_PROBE_RING = 16384;
-  string  admit_probe_text[ADMIT_PROBE_RING];
+  string admit_probe_text[ADMIT_PROBE_RING];
   longint admit_probe_cycle[ADMIT_PROBE_RING];
 
   function automatic string admit_probe(longint cycle);

@@ -31,37 +31,37 @@ module rks_tb_probe
     tmask_t                                  pick_hot;
     tmask_t                                  restore_wait;
     tmask_t                                  resolving;
-    tid_t     [NUM_THREADS-1:0]              prio;
+    tid_t [NUM_THREADS-1:0]                  prio;
     logic                                    rn1_return;
     rb_need_t [NUM_THREADS-1:0]              need;
-    port_e    [NUM_THREADS-1:0]              port;
-    count_t   [NUM_THREADS-1:0]              count;
+    port_e [NUM_THREADS-1:0]                 port;
+    count_t [NUM_THREADS-1:0]                count;
     tmask_t                                  fit;
     tmask_t                                  rob_room;
     tmask_t                                  lq_room;
     tmask_t                                  sq_room;
-    count_t   [NUM_THREADS-1:0]              int_limit;
-    count_t   [NUM_THREADS-1:0]              fp_limit;
-    logic     [PREG_CNT_W-1:0]               int_free;
-    logic     [NUM_THREADS-1:0][PREG_CNT_W-1:0] int_occ;
-    logic     [NUM_THREADS-1:0][NUM_IQ-1:0]  iq_room;
-    held_t    [NUM_IQ-1:0][NUM_THREADS-1:0]  held;
-    held_t    [NUM_IQ-1:0]                   total;
-    held_t    [NUM_IQ-1:0][NUM_THREADS-1:0]  base;
-    left_t    [NUM_IQ-1:0]                   spare;
-    held_t    [NUM_THREADS-1:0][NUM_IQ-1:0]  deficit;
-    held_t    [NUM_THREADS-1:0][NUM_IQ-1:0]  raise;
-    logic     [NUM_THREADS-1:0][NUM_IQ-1:0]  cut;
-    logic     [NUM_THREADS-1:0][NUM_IQ-1:0][7:0] hold;
-    left_t    [NUM_IQ-1:0]                   raise_cost;
-    tmask_t   [NUM_IQ-1:0]                   raise_cand;
-    count_t   [NUM_IQ-1:0]                   pick_beyond;
-    count_t   [NUM_THREADS-1:0][NUM_IQ-1:0]  grp_iq;
+    count_t [NUM_THREADS-1:0]                int_limit;
+    count_t [NUM_THREADS-1:0]                fp_limit;
+    logic [PREG_CNT_W-1:0]                   int_free;
+    logic [NUM_THREADS-1:0][PREG_CNT_W-1:0]  int_occ;
+    logic [NUM_THREADS-1:0][NUM_IQ-1:0]      iq_room;
+    held_t [NUM_IQ-1:0][NUM_THREADS-1:0]     held;
+    held_t [NUM_IQ-1:0]                      total;
+    held_t [NUM_IQ-1:0][NUM_THREADS-1:0]     base;
+    left_t [NUM_IQ-1:0]                      spare;
+    held_t [NUM_THREADS-1:0][NUM_IQ-1:0]     deficit;
+    held_t [NUM_THREADS-1:0][NUM_IQ-1:0]     raise;
+    logic [NUM_THREADS-1:0][NUM_IQ-1:0]      cut;
+    logic [NUM_THREADS-1:0][NUM_IQ-1:0][7:0] hold;
+    left_t [NUM_IQ-1:0]                      raise_cost;
+    tmask_t [NUM_IQ-1:0]                     raise_cand;
+    count_t [NUM_IQ-1:0]                     pick_beyond;
+    count_t [NUM_THREADS-1:0][NUM_IQ-1:0]    grp_iq;
     logic                                    capped;
-    held_t    [NUM_IQ-1:0]                   cap;
+    held_t [NUM_IQ-1:0]                      cap;
   } sample_t;
 
-  sample_t ring[Depth];
+  sample_t ring      [Depth];
   sample_t now;
   longint  cycle;
   bit      enabled;
@@ -77,7 +77,7 @@ module rks_tb_probe
     void'($value$plusargs("admit_probe_from=%d", show_from));
     void'($value$plusargs("admit_probe_to=%d", show_to));
     enabled = on != 0;
-    cycle = 0;
+    cycle   = 0;
   end
 
   // Copy the admission state of the cycle that ends at this edge
@@ -153,8 +153,7 @@ module rks_tb_probe
     int    value;
     text = "";
     for (int u = 0; u < NUM_THREADS; u++) begin
-      value = what == 0 ? int'(s.held[q][u]) : what == 1 ? int'(s.raise[u][q]) :
-              int'(s.hold[u][q]);
+      value = what == 0 ? int'(s.held[q][u]) : what == 1 ? int'(s.raise[u][q]) : int'(s.hold[u][q]);
       if (u != 0) text = {text, "/"};
       text = {text, $sformatf("%0d", value)};
     end
@@ -176,10 +175,31 @@ module rks_tb_probe
     string text;
     text = "";
     for (int q = 0; q < NUM_IQ; q++) begin
-      text = {text, $sformatf("; %s held %s free %0d raises %s holds %s cut %b granted %s",
-                              queue_name(q), per_thread(s, q, 0),
-                              int'(IQ_SIZE) - int'(s.total[q]), per_thread(s, q, 1),
-                              per_thread(s, q, 2), cut_mask(s, q), grant(s, q))};
+      text = {
+        text,
+        $sformatf(
+            "; %s held %s free %0d raises %s holds %s cut %b granted %s",
+            queue_name(
+                q
+            ),
+            per_thread(
+                s, q, 0
+            ),
+            int'(IQ_SIZE) - int'(s.total[q]),
+            per_thread(
+                s, q, 1
+            ),
+            per_thread(
+                s, q, 2
+            ),
+            cut_mask(
+                s, q
+            ),
+            grant(
+                s, q
+            )
+        )
+      };
     end
     return text;
   endfunction
@@ -246,10 +266,29 @@ module rks_tb_probe
     end
     note = "";
     if (unpicked != 0) note = ", room formed without the discarded pick";
-    return $sformatf("%s room, %s (held %s, free %0d; in the cycle before raises %s, holds %s, granted %s%s; room %0d, %0d without the raises of others)",
-                     queue_name(q), cause, per_thread(s, q, 0),
-                     int'(IQ_SIZE) - int'(s.total[q]), per_thread(b, q, 1),
-                     per_thread(b, q, 2), grant(b, q), note, shared, shared_plain);
+    return $sformatf(
+        "%s room, %s (held %s, free %0d; in the cycle before raises %s, holds %s, granted %s%s; room %0d, %0d without the raises of others)",
+        queue_name(
+            q
+        ),
+        cause,
+        per_thread(
+            s, q, 0
+        ),
+        int'(IQ_SIZE) - int'(s.total[q]),
+        per_thread(
+            b, q, 1
+        ),
+        per_thread(
+            b, q, 2
+        ),
+        grant(
+            b, q
+        ),
+        note,
+        shared,
+        shared_plain
+    );
   endfunction
 
   function automatic string registers(sample_t s);
@@ -303,8 +342,9 @@ module rks_tb_probe
     end
     text = "no pick";
     if (picked >= 0) text = $sformatf("pick thread %0d x%0d", picked, int'(s.count[picked]));
-    text = {text, $sformatf(", restore marks %b, resolving %b, order", s.restore_wait,
-                            s.resolving)};
+    text = {
+      text, $sformatf(", restore marks %b, resolving %b, order", s.restore_wait, s.resolving)
+    };
     for (int i = 0; i < NUM_THREADS; i++) text = {text, $sformatf(" %0d", s.prio[i])};
     if (s.drain) text = {text, ", drain"};
     if (s.rn1_return) text = {text, ", RN1 group discarded"};
@@ -313,8 +353,18 @@ module rks_tb_probe
       target = "";
       if (s.need[t].int_dst) target = " with an integer destination";
       if (q != NoQueue) target = {target, " for ", queue_name(q)};
-      text = {text, $sformatf("; thread %0d (head %s%s): %s", t, s.need[t].steer.name(), target,
-                              thread_state(s, b, t, picked))};
+      text = {
+        text,
+        $sformatf(
+            "; thread %0d (head %s%s): %s",
+            t,
+            s.need[t].steer.name(),
+            target,
+            thread_state(
+                s, b, t, picked
+            )
+        )
+      };
     end
     if (detail) text = {text, queues(s)};
     return text;
@@ -330,14 +380,14 @@ module rks_tb_probe
     if (!rst_ni) begin
       cycle = 0;
     end else if (enabled) begin
-      ring[int'(cycle % Depth)] = now;
+      ring[int'(cycle%Depth)] = now;
       trace = tb_top.u_dut.rename_trace_o;
       p = cycle - 2;
       shown = p >= show_from && p <= show_to;
       if (p >= 1 && (!(trace.valid && trace.count != '0) || shown)) begin
-        text = describe(ring[int'(p % Depth)], ring[int'((p - 1) % Depth)], shown);
-        admit_probe_text[int'(p % ADMIT_PROBE_RING)] = text;
-        admit_probe_cycle[int'(p % ADMIT_PROBE_RING)] = p;
+        text = describe(ring[int'(p%Depth)], ring[int'((p-1)%Depth)], shown);
+        admit_probe_text[int'(p%ADMIT_PROBE_RING)] = text;
+        admit_probe_cycle[int'(p%ADMIT_PROBE_RING)] = p;
         if (shown) begin
           $display("INFO: admission probe: RN0 cycle %0d: %s", p, text);
         end

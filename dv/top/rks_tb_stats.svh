@@ -1,31 +1,31 @@
 // Rakvere-SMT recovery statistics
 
 class rks_tb_stats;
-  rks_tb_cfg   cfg;
-  rks_tb_log   log;
-  rks_tb_fe    fe;
-  rks_tb_flow  flow;
+  rks_tb_cfg         cfg;
+  rks_tb_log         log;
+  rks_tb_fe          fe;
+  rks_tb_flow        flow;
 
   // Recovery under way, per thread
-  longint      redirect_cycle[NUM_THREADS];
-  bit          redirect_pending[NUM_THREADS];
-  bit          presented_on_time[NUM_THREADS];
-  bit [63:0]   redirect_pc[NUM_THREADS];
-  int          buffered_prev[NUM_THREADS];
-  int          credit_now[NUM_THREADS];
-  longint      flushed_at[NUM_THREADS];
-  bit [63:0]   walk_targets[NUM_THREADS][$];
+  longint            redirect_cycle     [NUM_THREADS];
+  bit                redirect_pending   [NUM_THREADS];
+  bit                presented_on_time  [NUM_THREADS];
+  bit         [63:0] redirect_pc        [NUM_THREADS];
+  int                buffered_prev      [NUM_THREADS];
+  int                credit_now         [NUM_THREADS];
+  longint            flushed_at         [NUM_THREADS];
+  bit         [63:0] walk_targets       [NUM_THREADS] [$];
 
   // Figures over the whole run, kept across a reset
-  longint      mispredicts;
-  longint      latency_hist[16];
-  int          latency_hist_over;
-  longint      recoveries_fe_late;
-  longint      waiting_cycles[2];
-  longint      idle_cycles[2];
-  longint      idle_by_offset[8];
-  longint      redirects_by_cause[8];
-  longint      walks;
+  longint            mispredicts;
+  longint            latency_hist       [         16];
+  int                latency_hist_over;
+  longint            recoveries_fe_late;
+  longint            waiting_cycles     [          2];
+  longint            idle_cycles        [          2];
+  longint            idle_by_offset     [          8];
+  longint            redirects_by_cause [          8];
+  longint            walks;
 
   function new(rks_tb_cfg cfg, rks_tb_log log);
     this.cfg = cfg;
@@ -91,8 +91,9 @@ class rks_tb_stats;
         end
         if (presented_on_time[t]) begin
           if (latency > 4 && latency_hist_over++ < 5) begin
-            $display("INFO: cycle %0d: thread %0d renamed its correct path %0d cycles after the mispredict resolved (redirect to 0x%0h)",
-                     log.cycle, t, latency, redirect_pc[t]);
+            $display(
+                "INFO: cycle %0d: thread %0d renamed its correct path %0d cycles after the mispredict resolved (redirect to 0x%0h)",
+                log.cycle, t, latency, redirect_pc[t]);
           end
           if (latency <= 4 || !flow.defer_register_check(t, latency)) count_latency(latency);
         end else begin
@@ -140,7 +141,7 @@ class rks_tb_stats;
   endfunction
 
   function void count_latency(int latency);
-    latency_hist[latency < 15 ? latency : 15]++;
+    latency_hist[latency<15?latency : 15]++;
   endfunction
 
   function int recoveries_over(int limit);
@@ -154,8 +155,7 @@ class rks_tb_stats;
              redirects_by_cause[RDR_MISPREDICT], redirects_by_cause[RDR_TRAP],
              redirects_by_cause[RDR_TRAP_RET], redirects_by_cause[RDR_FENCE_I],
              redirects_by_cause[RDR_REFETCH]);
-    $display("INFO: walks: %0d mispredicts of uops presented without a checkpoint request",
-             walks);
+    $display("INFO: walks: %0d mispredicts of uops presented without a checkpoint request", walks);
   endfunction
 
   function void report_recovery();
@@ -169,20 +169,23 @@ class rks_tb_stats;
     text = "INFO: mispredict recovery, resolution to first correct-path rename:";
     for (int i = 0; i < 16; i++) begin
       if (latency_hist[i] != 0) begin
-        text = {text, $sformatf(" %0d%s cycles x%0d", i, either(i == 15, "+", ""),
-                                latency_hist[i])};
+        text = {
+          text, $sformatf(" %0d%s cycles x%0d", i, either(i == 15, "+", ""), latency_hist[i])
+        };
       end
       measured += latency_hist[i];
       on_target += i <= 4 ? latency_hist[i] : 0;
     end
     $display("%s", text);
-    $display("INFO: %0d of %0d recoveries within 4 cycles, %0d not measured because the front end had no uop or credit in the cycle after the redirect",
-             on_target, measured, recoveries_fe_late);
-    $display("INFO: RN0 cycles without a pick while another thread had uops buffered: %.1f%% of %0d in the cycles R + 1 to R + 3, %.1f%% of %0d otherwise",
-             waiting_cycles[1] != 0 ? 100.0 * real'(idle_cycles[1]) / real'(waiting_cycles[1]) : 0.0,
-             waiting_cycles[1],
-             waiting_cycles[0] != 0 ? 100.0 * real'(idle_cycles[0]) / real'(waiting_cycles[0]) : 0.0,
-             waiting_cycles[0]);
+    $display(
+        "INFO: %0d of %0d recoveries within 4 cycles, %0d not measured because the front end had no uop or credit in the cycle after the redirect",
+        on_target, measured, recoveries_fe_late);
+    $display(
+        "INFO: RN0 cycles without a pick while another thread had uops buffered: %.1f%% of %0d in the cycles R + 1 to R + 3, %.1f%% of %0d otherwise",
+        waiting_cycles[1] != 0 ? 100.0 * real'(idle_cycles[1]) / real'(waiting_cycles[1]) : 0.0,
+        waiting_cycles[1],
+        waiting_cycles[0] != 0 ? 100.0 * real'(idle_cycles[0]) / real'(waiting_cycles[0]) : 0.0,
+        waiting_cycles[0]);
     text = "INFO: of those without a pick in the cycles R + 1 to R + 3, by RN0 cycle after the resolution R:";
     for (int i = 1; i < 8; i++) begin
       if (idle_by_offset[i] != 0) text = {text, $sformatf(" R + %0d x%0d", i, idle_by_offset[i])};

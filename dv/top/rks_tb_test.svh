@@ -3,28 +3,59 @@
 // Run every thread's program to its end with every check on
 class rks_tb_test;
   rks_tb_env env;
-  string     name;
-  int        watchdog;
-  longint    max_cycles;
-  longint    idle_cycles;
-  bit        finished;
-  bit        timed_out;
-  bit        failed;
-  int        free_every;
-  int        min_walks;
+  string name;
+  int watchdog;
+  longint max_cycles;
+  longint idle_cycles;
+  bit finished;
+  bit timed_out;
+  bit failed;
+  int free_every;
+  int min_walks;
 
   // Plusargs that only some test classes read
-  static string test_knobs[$] = '{"target_ipc", "thread_en", "thread_en_addr", "reset_at",
-                                  "apb_after_reset", "park_at", "unpark_at", "park_mask",
-                                  "target_recovery", "icount_off", "ctrl_addr", "ctrl_value",
-                                  "ctrl", "window", "th_o", "th_ih", "susp_watch",
-                                  "min_coincidences", "progress_check", "poll", "poll_every",
-                                  "free_sample", "loss_check", "min_recoveries",
-                                  "two_pending", "min_pending", "min_late_older",
-                                  "aside_no_register", "fp_chain_extra",
-                                  "fp_chain_extra_three", "min_pairs", "min_starved_mispredicts",
-                                  "min_reserve_full", "wait_thread", "wait_bound",
-                                  "min_four_lent", "load_wait_bound", "min_pending_waiting"};
+  static
+  string
+  test_knobs[$] = '{
+      "target_ipc",
+      "thread_en",
+      "thread_en_addr",
+      "reset_at",
+      "apb_after_reset",
+      "park_at",
+      "unpark_at",
+      "park_mask",
+      "target_recovery",
+      "icount_off",
+      "ctrl_addr",
+      "ctrl_value",
+      "ctrl",
+      "window",
+      "th_o",
+      "th_ih",
+      "susp_watch",
+      "min_coincidences",
+      "progress_check",
+      "poll",
+      "poll_every",
+      "free_sample",
+      "loss_check",
+      "min_recoveries",
+      "two_pending",
+      "min_pending",
+      "min_late_older",
+      "aside_no_register",
+      "fp_chain_extra",
+      "fp_chain_extra_three",
+      "min_pairs",
+      "min_starved_mispredicts",
+      "min_reserve_full",
+      "wait_thread",
+      "wait_bound",
+      "min_four_lent",
+      "load_wait_bound",
+      "min_pending_waiting"
+  };
 
   function new(rks_tb_env env);
     this.env = env;
@@ -90,8 +121,8 @@ class rks_tb_test;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     min_walks = plusarg_int("min_walks", 0);
     check_knobs();
-    $display("INFO: test %s, %0d threads, %s build, %s test", name, NUM_THREADS,
-             either(HAS_FP, "full", "management"), kind());
+    $display("INFO: test %s, %0d threads, %s build, %s test", name, NUM_THREADS, either(
+             HAS_FP, "full", "management"), kind());
 
     // Reset from random state, then run until every program ended
     env.start();
@@ -137,8 +168,7 @@ class rks_tb_test;
   function void check_progress();
     if (env.watch.status_due()) env.apb.read(REG_STATUS);
     if (env.cycle > 0 && env.cycle % 20000 == 0) begin
-      $display("INFO: cycle %0d, %0d cycles since the last commit", env.cycle,
-               env.since_commit());
+      $display("INFO: cycle %0d, %0d cycles since the last commit", env.cycle, env.since_commit());
     end
     if (env.done()) begin
       idle_cycles++;
@@ -151,12 +181,12 @@ class rks_tb_test;
     if (env.reset_cycles == 0 && env.since_commit() > watchdog && !env.done()) begin
       $display("ERROR: cycle %0d: no commit for %0d cycles", env.cycle, watchdog);
       timed_out = 1'b1;
-      finished = 1'b1;
+      finished  = 1'b1;
     end
     if (env.cycle >= max_cycles) begin
       $display("ERROR: cycle %0d: cycle limit reached", env.cycle);
       timed_out = 1'b1;
-      finished = 1'b1;
+      finished  = 1'b1;
     end
     if (env.errors() > MAX_ERRORS) finished = 1'b1;
   endfunction
@@ -328,10 +358,12 @@ class rks_tb_test_recovery extends rks_tb_test;
 
     // Check that the state under test was reached, from rks_alloc's count
     if (min_starved_mispredicts >= 0) begin
-      $display("INFO: target: %0d mispredicts resolved by a starved thread in the cycle of its demotion, required at least %0d",
-               unit_starved_mispredicts, min_starved_mispredicts);
+      $display(
+          "INFO: target: %0d mispredicts resolved by a starved thread in the cycle of its demotion, required at least %0d",
+          unit_starved_mispredicts, min_starved_mispredicts);
       if (unit_starved_mispredicts < min_starved_mispredicts) begin
-        $display("ERROR: too few mispredicts of a starved thread, so the test did not reach its state");
+        $display(
+            "ERROR: too few mispredicts of a starved thread, so the test did not reach its state");
         failed = 1'b1;
       end
     end
@@ -376,8 +408,8 @@ class rks_tb_test_policy extends rks_tb_test;
     configure_free_sample();
     env.cfg.window = window > 0 ? window : WINDOW_RESET;
     env.cfg.susp_watch = plusarg_int("susp_watch", 0);
-    env.cfg.progress_bound = plusarg_int("progress_check", 0) != 0 ?
-                             WINDOW_MAX + PROGRESS_BOUND : 0;
+    env.cfg.progress_bound = plusarg_int("progress_check", 0) != 0 ? WINDOW_MAX + PROGRESS_BOUND :
+        0;
     env.apb.status_quiet = env.cfg.susp_watch != 0;
 
     // Calibrate the window count, then set the policy registers in the first window
@@ -389,7 +421,8 @@ class rks_tb_test_policy extends rks_tb_test;
   endfunction
 
   virtual function void at_cycle();
-    if (poll_addr >= 0 && env.cycle > 0 && env.cycle % poll_every == 0) env.apb.read(12'(poll_addr));
+    if (poll_addr >= 0 && env.cycle > 0 && env.cycle % poll_every == 0)
+      env.apb.read(12'(poll_addr));
     sample_free();
   endfunction
 
@@ -400,10 +433,12 @@ class rks_tb_test_policy extends rks_tb_test;
 
     // Check that the state under test was reached, from rks_disp's count
     if (min_reserve_full >= 0) begin
-      $display("INFO: target: %0d cycles with a raised queue reserve and its queue full, required at least %0d",
-               unit_reserve_full_cycles, min_reserve_full);
+      $display(
+          "INFO: target: %0d cycles with a raised queue reserve and its queue full, required at least %0d",
+          unit_reserve_full_cycles, min_reserve_full);
       if (unit_reserve_full_cycles < min_reserve_full) begin
-        $display("ERROR: too few cycles with a raised reserve meeting a full queue, so the test did not reach its state");
+        $display(
+            "ERROR: too few cycles with a raised reserve meeting a full queue, so the test did not reach its state");
         failed = 1'b1;
       end
     end
@@ -411,10 +446,12 @@ class rks_tb_test_policy extends rks_tb_test;
     last_before = env.watch.coincidences(-1);
     decision = env.watch.coincidences(4);
     first = env.watch.coincidences(5);
-    $display("INFO: target: %0d suspensions, mispredicts of the suspended thread resolved at the window boundary that suspends it:",
-             env.watch.suspension_count());
-    $display("INFO: target: %0d in the last cycle before, %0d in the decision cycle, %0d in the first suspended cycle, required at least %0d",
-             last_before, decision, first, min_coincidences);
+    $display(
+        "INFO: target: %0d suspensions, mispredicts of the suspended thread resolved at the window boundary that suspends it:",
+        env.watch.suspension_count());
+    $display(
+        "INFO: target: %0d in the last cycle before, %0d in the decision cycle, %0d in the first suspended cycle, required at least %0d",
+        last_before, decision, first, min_coincidences);
     if (last_before < min_coincidences || decision < min_coincidences || first < min_coincidences) begin
       $display("ERROR: too few coincidences of mispredict, window boundary and suspension");
       failed = 1'b1;
@@ -480,28 +517,46 @@ class rks_tb_test_fp_chain extends rks_tb_test;
         expected = latency + extra[c];
         pairs = 0;
         on_figure = 0;
-        text = $sformatf("INFO: measure: %s producers (latency %0d), consumers with %s FP sources: request-to-request distance:",
-                         producer_name(p), latency, either(c == rks_tb_fp::CHAIN_THREE_SOURCES, "three", "at most two"));
+        text = $sformatf(
+            "INFO: measure: %s producers (latency %0d), consumers with %s FP sources: request-to-request distance:",
+            producer_name(
+                p
+            ),
+            latency,
+            either(
+                c == rks_tb_fp::CHAIN_THREE_SOURCES, "three", "at most two"
+            )
+        );
         for (int d = 0; d < rks_tb_fp::FP_DISTANCE; d++) begin
           if (env.fp.chain_distance[p][c][d] == 0) continue;
           pairs += env.fp.chain_distance[p][c][d];
           if (d == expected) on_figure += env.fp.chain_distance[p][c][d];
-          text = {text, $sformatf(" %0d%s x%0d", d, either(d == rks_tb_fp::FP_DISTANCE - 1, "+", ""),
-                                  env.fp.chain_distance[p][c][d])};
+          text = {
+            text,
+            $sformatf(
+                " %0d%s x%0d",
+                d,
+                either(
+                    d == rks_tb_fp::FP_DISTANCE - 1, "+", ""
+                ),
+                env.fp.chain_distance[p][c][d]
+            )
+          };
         end
         if (pairs == 0 && !required(p, c)) continue;
         $display("%s", text);
-        $display("INFO: target: %s producers, %s FP sources: %0d of %0d dependent pairs at %0d cycles (latency %0d plus %0d), required all%s",
-                 producer_name(p), either(c == rks_tb_fp::CHAIN_THREE_SOURCES, "three", "at most two"),
-                 on_figure, pairs, expected, latency, extra[c],
-                 required(p, c) ? $sformatf(" and at least %0d", min_pairs) : "");
+        $display(
+            "INFO: target: %s producers, %s FP sources: %0d of %0d dependent pairs at %0d cycles (latency %0d plus %0d), required all%s",
+            producer_name(p), either(c == rks_tb_fp::CHAIN_THREE_SOURCES, "three", "at most two"),
+            on_figure, pairs, expected, latency, extra[c], required(p, c) ? $sformatf
+            (" and at least %0d", min_pairs) : "");
         if (required(p, c) && pairs < min_pairs) begin
           $display("ERROR: %s producers: %0d dependent pairs measured, fewer than %0d",
                    producer_name(p), pairs, min_pairs);
           failed = 1'b1;
         end else if (on_figure != pairs) begin
-          $display("ERROR: %s producers: %0d dependent pairs not at %0d cycles",
-                   producer_name(p), pairs - on_figure, expected);
+          $display("ERROR: %s producers: %0d dependent pairs not at %0d cycles", producer_name(p),
+                   pairs - on_figure, expected);
           failed = 1'b1;
         end
       end
@@ -525,9 +580,9 @@ class rks_tb_test_loans extends rks_tb_test;
   longint together;
   longint four_lent;
   longint unconfirmed;
-  int     source_count[$];
-  int     confirmed[$];
-  int     waiting[NUM_THREADS][ROB_SIZE][$];
+  int     source_count  [          $];
+  int     confirmed     [          $];
+  int     waiting       [NUM_THREADS] [ROB_SIZE][$];
 
   function new(rks_tb_env env);
     super.new(env);
@@ -558,8 +613,27 @@ class rks_tb_test_loans extends rks_tb_test;
   static function int sources(bit [63:0] pc, int role);
     int rvc, insn, uclass, op, word, size, usign, rm;
     int src1, src2, src3, dst, imm_valid, imm, exc_valid, exc_cause, serialize, ckpt_req;
-    if (tb_dpi_fetch(pc, rvc, insn, uclass, op, word, size, usign, rm, src1, src2, src3, dst,
-                     imm_valid, imm, exc_valid, exc_cause, serialize, ckpt_req) == 0) begin
+    if (tb_dpi_fetch(
+            pc,
+            rvc,
+            insn,
+            uclass,
+            op,
+            word,
+            size,
+            usign,
+            rm,
+            src1,
+            src2,
+            src3,
+            dst,
+            imm_valid,
+            imm,
+            exc_valid,
+            exc_cause,
+            serialize,
+            ckpt_req
+        ) == 0) begin
       return 0;
     end
     case (role)
@@ -571,7 +645,7 @@ class rks_tb_test_loans extends rks_tb_test;
   endfunction
 
   function void wait_for(int id, int t, int robid, int role);
-    waiting[t][robid % ROB_SIZE].push_back(id * ROLES + role);
+    waiting[t][robid%ROB_SIZE].push_back(id * ROLES + role);
   endfunction
 
   // Read the ports of the cycle that the models are about to sample
@@ -580,11 +654,11 @@ class rks_tb_test_loans extends rks_tb_test;
     load_req_t                        ld_req;
     logic                             st_valid;
     store_req_t                       st_req;
-    logic          [1:0]              fp_valid;
-    fp_req_t       [1:0]              fp_req;
+    logic          [             1:0] fp_valid;
+    fp_req_t       [             1:0] fp_req;
     logic          [COMMIT_WIDTH-1:0] cmt_valid;
     commit_trace_t [COMMIT_WIDTH-1:0] cmt;
-    redirect_t     [NUM_THREADS-1:0]  redirect;
+    redirect_t     [ NUM_THREADS-1:0] redirect;
     int                               id;
     int                               t;
     int                               robid;
@@ -592,11 +666,11 @@ class rks_tb_test_loans extends rks_tb_test;
 
     if (env.reset_cycles > 0) return;
     ld_valid = env.lsu_vif.cb.ld_valid;
-    ld_req = env.lsu_vif.cb.ld_req;
+    ld_req   = env.lsu_vif.cb.ld_req;
     st_valid = env.lsu_vif.cb.st_valid;
-    st_req = env.lsu_vif.cb.st_req;
+    st_req   = env.lsu_vif.cb.st_req;
     fp_valid = env.fp_vif.cb.fp_valid;
-    fp_req = env.fp_vif.cb.fp_req;
+    fp_req   = env.fp_vif.cb.fp_req;
 
     // Note an AMO, a store part and an FP1 uop with an integer source issued together
     if (ld_valid && ld_req.amo && ld_req.amo_op != AMO_LR && st_valid && fp_valid[1] &&
@@ -642,12 +716,15 @@ class rks_tb_test_loans extends rks_tb_test;
     for (int u = 0; u < NUM_THREADS; u++) begin
       for (int r = 0; r < ROB_SIZE; r++) unconfirmed += waiting[u][r].size();
     end
-    $display("INFO: measure: %0d cycles issued an AMO, a store part and an FP1 uop with an integer source together, %0d uops of them not confirmed at commit",
-             together, unconfirmed);
-    $display("INFO: target: %0d cycles with four integer sources on the load, store and FP1 ports, required at least %0d",
-             four_lent, min_four_lent);
+    $display(
+        "INFO: measure: %0d cycles issued an AMO, a store part and an FP1 uop with an integer source together, %0d uops of them not confirmed at commit",
+        together, unconfirmed);
+    $display(
+        "INFO: target: %0d cycles with four integer sources on the load, store and FP1 ports, required at least %0d",
+        four_lent, min_four_lent);
     if (four_lent < min_four_lent) begin
-      $display("ERROR: too few cycles with four integer read ports lent, so the test did not reach its state");
+      $display(
+          "ERROR: too few cycles with four integer read ports lent, so the test did not reach its state");
       failed = 1'b1;
     end
   endfunction
@@ -682,7 +759,7 @@ class rks_tb_test_wait extends rks_tb_test_policy;
   virtual function void configure();
     super.configure();
     wait_thread = plusarg_int("wait_thread", -1);
-    wait_bound = plusarg_int("wait_bound", -1);
+    wait_bound  = plusarg_int("wait_bound", -1);
     if (wait_thread < 0 || wait_thread >= NUM_THREADS || wait_bound <= 0) begin
       $display("ERROR: the wait test needs +wait_thread and +wait_bound");
       failed = 1'b1;
@@ -702,7 +779,7 @@ class rks_tb_test_wait extends rks_tb_test_policy;
     now = env.log.cycle;
 
     // Count the cycles in which ALU2 writes an integer register
-    wb = env.trace_vif.cb.wb_trace;
+    wb  = env.trace_vif.cb.wb_trace;
     if (wb[2].valid) alu2_writes++;
 
     // Time each commit of the thread against its previous one
@@ -734,11 +811,13 @@ class rks_tb_test_wait extends rks_tb_test_policy;
     end
     text = "";
     for (int t = 0; t < env.cfg.threads; t++) begin
-      if (t != wait_thread && env.sb.done[t]) text = {text, $sformatf(" %0d", env.sb.done_cycle[t])};
+      if (t != wait_thread && env.sb.done[t])
+        text = {text, $sformatf(" %0d", env.sb.done_cycle[t])};
     end
-    $display("INFO: measure: thread %0d: longest commit gap %0d cycles, from cycle %0d to %0d, ALU2 wrote in %0d of them; thread %0d ended at cycle %0d, the other threads at%s",
-             wait_thread, longest_gap, gap_from, gap_from + longest_gap, gap_alu2, wait_thread,
-             env.sb.done_cycle[wait_thread], text);
+    $display(
+        "INFO: measure: thread %0d: longest commit gap %0d cycles, from cycle %0d to %0d, ALU2 wrote in %0d of them; thread %0d ended at cycle %0d, the other threads at%s",
+        wait_thread, longest_gap, gap_from, gap_from + longest_gap, gap_alu2, wait_thread,
+        env.sb.done_cycle[wait_thread], text);
     $display("INFO: target: thread %0d longest commit gap %0d cycles, bound %0d", wait_thread,
              longest_gap, wait_bound);
     if (longest_gap > wait_bound) begin
@@ -760,9 +839,9 @@ class rks_tb_test_fill_hold extends rks_tb_test;
 
   int     load_wait_bound;
   int     min_pending_waiting;
-  longint traced_cycle[NUM_THREADS][LQ_PER_THREAD];
-  bit     waiting[NUM_THREADS][LQ_PER_THREAD];
-  int     lq_tail[NUM_THREADS];
+  longint traced_cycle        [NUM_THREADS] [LQ_PER_THREAD];
+  bit     waiting             [NUM_THREADS] [LQ_PER_THREAD];
+  int     lq_tail             [NUM_THREADS];
   longint run;
   longint run_low;
   longint counted;
@@ -834,7 +913,7 @@ class rks_tb_test_fill_hold extends rks_tb_test;
     // Judge the select cycle that this cycle's load issue shows
     ld_valid = env.lsu_vif.cb.ld_valid;
     ld_req = env.lsu_vif.cb.ld_req;
-    pending = env.lsu.pending_at[int'(s % RSP_PIPE)];
+    pending = env.lsu.pending_at[int'(s%RSP_PIPE)];
     if (s > 0 && load_waiting(s)) begin
       waiting_cycles++;
       pending_waiting += longint'(pending);
@@ -864,24 +943,26 @@ class rks_tb_test_fill_hold extends rks_tb_test;
     if (counted == longint'(load_wait_bound) + 1 && !pending) begin
       over_bound++;
       if (over_bound <= 5) begin
-        $display("INFO: cycle %0d: a load has waited for its select in more than %0d cycles with ld_fill_pending_i low",
-                 s, load_wait_bound);
+        $display(
+            "INFO: cycle %0d: a load has waited for its select in more than %0d cycles with ld_fill_pending_i low",
+            s, load_wait_bound);
       end
     end
 
     // Follow each load from its LQ entry
     if (ld_valid) begin
-      t = int'(ld_req.tid);
+      t   = int'(ld_req.tid);
       idx = int'(ld_req.lq_idx);
       if (waiting[t][idx] && !ld_req.amo) begin
-        if (earliest < 0 || s - traced_cycle[t][idx] < earliest) earliest = s - traced_cycle[t][idx];
+        if (earliest < 0 || s - traced_cycle[t][idx] < earliest)
+          earliest = s - traced_cycle[t][idx];
         loads_issued++;
       end
       waiting[t][idx] = 1'b0;
     end
     squash = env.lsu_vif.cb.lsu_squash;
     if (squash.valid && !squash.lq_none) begin
-      t = int'(squash.tid);
+      t   = int'(squash.tid);
       idx = int'(squash.lq_tail);
       while (idx != lq_tail[t]) begin
         waiting[t][idx] = 1'b0;
@@ -901,24 +982,31 @@ class rks_tb_test_fill_hold extends rks_tb_test;
   endfunction
 
   virtual function void judge();
-    $display("INFO: measure: fill hold: period %0d, phase %0d after the last load select, %0d hold cycles, %0d fills arrived in them",
-             env.cfg.fill_hold_period, env.cfg.fill_hold_phase, env.lsu.hold_cycles,
-             env.lsu.hold_arrivals);
-    $display("INFO: measure: %0d loads followed, earliest select %0d cycles after the rename trace, %0d select cycles with a load waiting",
-             loads_issued, earliest, waiting_cycles);
-    $display("INFO: measure: longest run of select cycles with a load waiting and none selected: %0d in all (ending at cycle %0d), %0d with ld_fill_pending_i low since its last high cycle",
-             longest, longest_at, longest_low);
-    $display("INFO: target: %0d select cycles with ld_fill_pending_i high while a load waited, required at least %0d",
-             pending_waiting, min_pending_waiting);
-    $display("INFO: target: longest load wait %0d cycles with ld_fill_pending_i low (ending at cycle %0d), bound %0d; %0d waits over the bound",
-             longest_counted, longest_counted_at, load_wait_bound, over_bound);
+    $display(
+        "INFO: measure: fill hold: period %0d, phase %0d after the last load select, %0d hold cycles, %0d fills arrived in them",
+        env.cfg.fill_hold_period, env.cfg.fill_hold_phase, env.lsu.hold_cycles,
+        env.lsu.hold_arrivals);
+    $display(
+        "INFO: measure: %0d loads followed, earliest select %0d cycles after the rename trace, %0d select cycles with a load waiting",
+        loads_issued, earliest, waiting_cycles);
+    $display(
+        "INFO: measure: longest run of select cycles with a load waiting and none selected: %0d in all (ending at cycle %0d), %0d with ld_fill_pending_i low since its last high cycle",
+        longest, longest_at, longest_low);
+    $display(
+        "INFO: target: %0d select cycles with ld_fill_pending_i high while a load waited, required at least %0d",
+        pending_waiting, min_pending_waiting);
+    $display(
+        "INFO: target: longest load wait %0d cycles with ld_fill_pending_i low (ending at cycle %0d), bound %0d; %0d waits over the bound",
+        longest_counted, longest_counted_at, load_wait_bound, over_bound);
     if (pending_waiting < min_pending_waiting) begin
-      $display("ERROR: too few cycles with fill pending while a load waited, so the test did not reach its state");
+      $display(
+          "ERROR: too few cycles with fill pending while a load waited, so the test did not reach its state");
       failed = 1'b1;
     end
     if (longest_counted > load_wait_bound) begin
-      $display("ERROR: a load waited in %0d cycles with ld_fill_pending_i low for its select, more than the bound of %0d",
-               longest_counted, load_wait_bound);
+      $display(
+          "ERROR: a load waited in %0d cycles with ld_fill_pending_i low for its select, more than the bound of %0d",
+          longest_counted, load_wait_bound);
       failed = 1'b1;
     end
   endfunction
@@ -934,10 +1022,10 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
   rks_tb_test_wait       wait_test;
   rks_tb_test_fill_hold  fill_hold;
 `ifdef RKS_FP
-  rks_tb_test_fp_chain   fp_chain;
-  rks_tb_test_loans      loans;
+  rks_tb_test_fp_chain fp_chain;
+  rks_tb_test_loans    loans;
 `endif
-  rks_tb_test            run;
+  rks_tb_test run;
   case (kind)
     "throughput": begin
       throughput = new(env);
@@ -968,7 +1056,7 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
       return fill_hold;
     end
 `ifdef RKS_FP
-    "fp_chain": begin
+"fp_chain": begin
       fp_chain = new(env);
       return fp_chain;
     end

@@ -19,25 +19,25 @@ class rks_tb_watch;
   rks_tb_scoreboard sb;
 
   // Rename progress of threads with buffered uops
-  longint           progress_gap[NUM_THREADS];
-  longint           progress_max[NUM_THREADS];
+  longint           progress_gap    [NUM_THREADS];
+  longint           progress_max    [NUM_THREADS];
 
   // Suspensions, in the block's cycle count
   bit               calibrated;
   longint           offset;
-  longint           renames[NUM_THREADS][RENAME_RING];
-  int               rename_head[NUM_THREADS];
-  longint           mispredicts[NUM_THREADS][MISPREDICT_RING];
-  int               mispredict_head[NUM_THREADS];
+  longint           renames         [NUM_THREADS] [    RENAME_RING];
+  int               rename_head     [NUM_THREADS];
+  longint           mispredicts     [NUM_THREADS] [MISPREDICT_RING];
+  int               mispredict_head [NUM_THREADS];
   longint           last_window;
   int               last_tid;
-  longint           block_from[NUM_THREADS];
-  longint           block_to[NUM_THREADS];
-  longint           resume_after[NUM_THREADS];
-  longint           suspensions[NUM_THREADS];
+  longint           block_from      [NUM_THREADS];
+  longint           block_to        [NUM_THREADS];
+  longint           resume_after    [NUM_THREADS];
+  longint           suspensions     [NUM_THREADS];
   longint           windows_read;
   longint           windows_missed;
-  longint           coincide[NUM_THREADS][COINCIDE_SPAN];
+  longint           coincide        [NUM_THREADS] [  COINCIDE_SPAN];
   longint           last_before_max;
   longint           first_after_min;
   longint           first_after_max;
@@ -122,8 +122,14 @@ class rks_tb_watch;
     end
     if (valid && t < cfg.threads) begin
       if (last_window == window - 1 && last_tid == t) begin
-        log.error($sformatf("thread %0d suspended in two windows in a row (windows starting at block cycles %0d and %0d)",
-                            t, window_start(window - 1), start));
+        log.error($sformatf(
+                  "thread %0d suspended in two windows in a row (windows starting at block cycles %0d and %0d)",
+                  t,
+                  window_start(
+                      window - 1
+                  ),
+                  start
+                  ));
       end
       suspensions[t]++;
 
@@ -133,18 +139,22 @@ class rks_tb_watch;
         if (redirect <= 0) continue;
         distance = redirect - 1 + offset - start;
         if (distance >= COINCIDE_FIRST && distance <= COINCIDE_LAST) begin
-          coincide[t][distance - COINCIDE_FIRST]++;
+          coincide[t][distance-COINCIDE_FIRST]++;
         end
       end
 
       // Renames of the thread already seen inside its suspension, and the last one before it
       from = start + SUSP_FIRST + PRIO_DELAY + PICK_TO_TRACE;
-      to = start + cfg.window + SUSP_FIRST - 1 + PRIO_DELAY + PICK_TO_TRACE;
+      to   = start + cfg.window + SUSP_FIRST - 1 + PRIO_DELAY + PICK_TO_TRACE;
       for (int i = 0; i < RENAME_RING; i++) begin
         r = renames[t][i];
         if (r >= from && r <= block) begin
-          log.error($sformatf("thread %0d renamed at block cycle %0d, inside its suspension in the window starting at %0d",
-                              t, r, start));
+          log.error($sformatf(
+                    "thread %0d renamed at block cycle %0d, inside its suspension in the window starting at %0d",
+                    t,
+                    r,
+                    start
+                    ));
         end else if (r >= start - 16 && r < from && r - start > last_before_max) begin
           last_before_max = r - start;
         end
@@ -179,8 +189,8 @@ class rks_tb_watch;
     if (addr == REG_CYCLE_LO && !calibrated) begin
       offset = longint'(data) - setup;
       calibrated = 1'b1;
-      $display("INFO: suspension watch: block cycle = model cycle %s%0d",
-               either(offset >= 0, "+", ""), offset);
+      $display("INFO: suspension watch: block cycle = model cycle %s%0d", either(offset >= 0, "+",
+                                                                                 ""), offset);
     end else if (addr == REG_STATUS) begin
       if (!calibrated) begin
         log.error("STATUS read before the cycle counter was read");
@@ -209,8 +219,9 @@ class rks_tb_watch;
       end
       if (progress_gap[t] > progress_max[t]) progress_max[t] = progress_gap[t];
       if (cfg.progress_bound > 0 && progress_gap[t] == cfg.progress_bound + 1) begin
-        log.error($sformatf("thread %0d had uops buffered for %0d cycles without a rename", t,
-                            cfg.progress_bound));
+        log.error(
+            $sformatf(
+            "thread %0d had uops buffered for %0d cycles without a rename", t, cfg.progress_bound));
       end
     end
     if (!renamed || cfg.susp_watch == 0 || !calibrated || tid >= cfg.threads) return;
@@ -220,8 +231,13 @@ class rks_tb_watch;
     renames[tid][rename_head[tid]] = block;
     rename_head[tid] = (rename_head[tid] + 1) % RENAME_RING;
     if (block >= block_from[tid] && block <= block_to[tid]) begin
-      log.error($sformatf("thread %0d renamed at block cycle %0d, inside its suspension %0d to %0d",
-                          tid, block, block_from[tid], block_to[tid]));
+      log.error($sformatf(
+                "thread %0d renamed at block cycle %0d, inside its suspension %0d to %0d",
+                tid,
+                block,
+                block_from[tid],
+                block_to[tid]
+                ));
     end
     if (resume_after[tid] >= 0 && block > block_to[tid]) begin
       distance = block - (block_to[tid] - (SUSP_FIRST - 1 + PRIO_DELAY + PICK_TO_TRACE));
@@ -243,7 +259,7 @@ class rks_tb_watch;
   function int coincidences(int distance);
     int n = 0;
     if (distance < COINCIDE_FIRST || distance > COINCIDE_LAST) return 0;
-    for (int t = 0; t < cfg.threads; t++) n += int'(coincide[t][distance - COINCIDE_FIRST]);
+    for (int t = 0; t < cfg.threads; t++) n += int'(coincide[t][distance-COINCIDE_FIRST]);
     return n;
   endfunction
 
@@ -264,8 +280,12 @@ class rks_tb_watch;
         $display("INFO: measure: thread %0d: %0d commits in %0d cycles from cycle %0d", t,
                  sb.measure_commits[t], cfg.measure_cycles, cfg.measure_from);
         if (sb.done[t] && sb.done_cycle[t] < stop) begin
-          log.error($sformatf("thread %0d ended at cycle %0d, before the measurement ended at %0d",
-                              t, sb.done_cycle[t], stop));
+          log.error($sformatf(
+                    "thread %0d ended at cycle %0d, before the measurement ended at %0d",
+                    t,
+                    sb.done_cycle[t],
+                    stop
+                    ));
         end
       end
       if (log.cycle < stop) begin
@@ -276,10 +296,11 @@ class rks_tb_watch;
       if (free_samples == 0) begin
         log.error("no FREE read completed in the measurement interval");
       end else begin
-        $display("INFO: measure: free list at the reserve limit (at most %0d free) in %0d of %0d samples, %.1f%%, mean %.1f free",
-                 4 * cfg.threads, free_at_limit, free_samples,
-                 100.0 * real'(free_at_limit) / real'(free_samples),
-                 real'(free_sum) / real'(free_samples));
+        $display(
+            "INFO: measure: free list at the reserve limit (at most %0d free) in %0d of %0d samples, %.1f%%, mean %.1f free",
+            4 * cfg.threads, free_at_limit, free_samples,
+            100.0 * real'(free_at_limit) / real'(free_samples),
+            real'(free_sum) / real'(free_samples));
       end
     end
     if (cfg.progress_bound > 0) begin
@@ -294,8 +315,11 @@ class rks_tb_watch;
       log.error("suspension watch: no cycle counter or STATUS read completed");
       return;
     end
-    text = $sformatf("INFO: suspension: %0d windows read, %0d missed, suspensions per thread",
-                     windows_read, windows_missed);
+    text = $sformatf(
+        "INFO: suspension: %0d windows read, %0d missed, suspensions per thread",
+        windows_read,
+        windows_missed
+    );
     for (int t = 0; t < cfg.threads; t++) text = {text, $sformatf(" %0d", suspensions[t])};
     $display("%s", text);
     if (last_before_max != 64'sh8000_0000_0000_0000) begin
@@ -303,8 +327,9 @@ class rks_tb_watch;
                last_before_max);
     end
     if (resumes != 0) begin
-      $display("INFO: suspension: first rename after a suspension at window cycle %0d to %0d of the next window (%0d resumes)",
-               first_after_min, first_after_max, resumes);
+      $display(
+          "INFO: suspension: first rename after a suspension at window cycle %0d to %0d of the next window (%0d resumes)",
+          first_after_min, first_after_max, resumes);
     end
     text = "INFO: coincidence: mispredicts of the suspended thread resolved in window cycle N of the window that suspends it:";
     for (int k = 0; k < COINCIDE_SPAN; k++) begin
