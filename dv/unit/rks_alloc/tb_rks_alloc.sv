@@ -16,23 +16,23 @@ module tb_rks_alloc;
     OCC_FIXED
   } occ_mode_e;
 
-  logic                                     clk;
-  logic                                     rst_n;
-  cfg_t                                     cfg;
-  tmask_t                                   active;
-  logic   [NUM_THREADS-1:0][PREG_CNT_W-1:0] int_occ;
-  logic   [NUM_THREADS-1:0][  ICOUNT_W-1:0] icount;
-  tmask_t                                   elig;
-  pick_t                                    pick;
-  issue_t                                   alu0_rr;
-  br_res_t                                  br_res;
-  tid_t   [NUM_THREADS-1:0]                 prio;
-  tmask_t                                   resolving;
-  tmask_t                                   susp;
-  logic   [NUM_THREADS-1:0][     ACC_W-1:0] acc_last;
-  logic   [NUM_THREADS-1:0][          31:0] susp_count;
-  logic                                     susp_valid;
-  tid_t                                     susp_tid;
+  logic                                      clk;
+  logic                                      rst_n;
+  cfg_t                                      cfg;
+  tmask_t                                    active;
+  logic    [NUM_THREADS-1:0][PREG_CNT_W-1:0] int_occ;
+  logic    [NUM_THREADS-1:0][  ICOUNT_W-1:0] icount;
+  tmask_t                                    elig;
+  pick_t                                     pick;
+  issue_t                                    alu0_rr;
+  br_res_t                                   br_res;
+  tid_t    [NUM_THREADS-1:0]                 prio;
+  tmask_t                                    resolving;
+  tmask_t                                    susp;
+  logic    [NUM_THREADS-1:0][     ACC_W-1:0] acc_last;
+  logic    [NUM_THREADS-1:0][          31:0] susp_count;
+  logic                                      susp_valid;
+  tid_t                                      susp_tid;
 
   rks_alloc u_dut (
       .clk_i       (clk),
@@ -59,7 +59,7 @@ module tb_rks_alloc;
   longint      cycles;
   occ_mode_e   occ_mode;
   int unsigned dominant;
-  int unsigned fixed_occ      [NUM_THREADS];
+  int unsigned fixed_occ        [NUM_THREADS];
   int unsigned icount_range;
   int unsigned starve_victim;
   bit          starve_test;
@@ -159,7 +159,7 @@ module tb_rks_alloc;
     br_res.tid        = tid_t'($urandom_range(NUM_THREADS - 1));
     br_res.mispredict = $urandom_range(1);
 
-    resolving_tid = NUM_THREADS;
+    resolving_tid     = NUM_THREADS;
     if (alu0_rr.valid && (alu0_rr.uclass != UC_ALU)) begin
       resolving_tid = alu0_rr.tid;
       resolving_seen++;
@@ -195,8 +195,7 @@ module tb_rks_alloc;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (resolving[t] != model.resolving[t]) begin
-        fail($sformatf("resolving_o[%0d] is %0b, model %0b", t, resolving[t],
-                       model.resolving[t]));
+        fail($sformatf("resolving_o[%0d] is %0b, model %0b", t, resolving[t], model.resolving[t]));
       end
     end
     order_checks++;
@@ -348,32 +347,32 @@ module tb_rks_alloc;
     void'($value$plusargs("seed=%d", seed_value));
     $display("INFO: seed %0d", seed_value);
     void'($urandom(seed_value));
-    errors         = 0;
-    order_checks   = 0;
-    starve_wins    = 0;
-    starve_cycles  = 0;
-    starve_test    = 0;
+    errors           = 0;
+    order_checks     = 0;
+    starve_wins      = 0;
+    starve_cycles    = 0;
+    starve_test      = 0;
     starve_resolving = 0;
-    resolving_seen = 0;
-    pending        = 0;
-    model          = new();
-    rst_n          = 1'b0;
-    cfg            = '0;
-    cfg.susp_en    = 1'b1;
-    cfg.icount_en  = 1'b1;
-    cfg.thread_en  = '1;
-    cfg.window     = WINDOW_W'(WINDOW_RESET);
-    cfg.th_o       = 8'(TH_O_RESET);
-    cfg.th_ih      = 8'(TH_IH_RESET);
-    active         = '1;
-    int_occ        = '0;
-    icount         = '0;
-    elig           = '0;
-    pick           = '0;
-    alu0_rr        = '0;
-    occ_mode       = OCC_RANDOM;
-    dominant       = 0;
-    icount_range   = 3;
+    resolving_seen   = 0;
+    pending          = 0;
+    model            = new();
+    rst_n            = 1'b0;
+    cfg              = '0;
+    cfg.susp_en      = 1'b1;
+    cfg.icount_en    = 1'b1;
+    cfg.thread_en    = '1;
+    cfg.window       = WINDOW_W'(WINDOW_RESET);
+    cfg.th_o         = 8'(TH_O_RESET);
+    cfg.th_ih        = 8'(TH_IH_RESET);
+    active           = '1;
+    int_occ          = '0;
+    icount           = '0;
+    elig             = '0;
+    pick             = '0;
+    alu0_rr          = '0;
+    occ_mode         = OCC_RANDOM;
+    dominant         = 0;
+    icount_range     = 3;
     repeat (3) @(posedge clk);
     #2;
     rst_n = 1'b1;

@@ -177,7 +177,7 @@ package tb_rks_alloc_model;
         end else if (elig[t] && (starve[t] < STARVE_LIMIT)) begin
           starve[t]++;
         end
-        starved[t] = cfg.icount_en && active[t] && (starve[t] >= STARVE_LIMIT);
+        starved[t]   = cfg.icount_en && active[t] && (starve[t] >= STARVE_LIMIT);
         resolving[t] = demoted[t] && active[t];
       end
       if (pick_valid) begin

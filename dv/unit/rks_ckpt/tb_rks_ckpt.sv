@@ -38,17 +38,17 @@ module tb_rks_ckpt;
   tmask_t                         restore_mask;
 
   rks_ckpt dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .avail_o  (avail),
-      .next_id_o(next_id),
-      .take_i   (take),
-      .alloc_i  (alloc),
-      .br_ex_i  (br_ex),
-      .br_res_i (br_res),
-      .squash_i (squash),
-      .walk_i   (walk),
-      .restore_o(restore),
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .avail_o       (avail),
+      .next_id_o     (next_id),
+      .take_i        (take),
+      .alloc_i       (alloc),
+      .br_ex_i       (br_ex),
+      .br_res_i      (br_res),
+      .squash_i      (squash),
+      .walk_i        (walk),
+      .restore_o     (restore),
       .restore_mask_o(restore_mask)
   );
 
@@ -240,15 +240,16 @@ module tb_rks_ckpt;
   function automatic void choose_resolution();
     next_res_tid = -1;
     if (force_res_tid >= 0) begin
-      next_res_tid = force_res_tid;
+      next_res_tid   = force_res_tid;
       next_res_index = force_res_index;
-      next_res_misp = force_res_misp;
-      force_res_tid = -1;
+      next_res_misp  = force_res_misp;
+      force_res_tid  = -1;
     end else if (draining) begin
       for (int t = 0; t < NUM_THREADS && next_res_tid < 0; t++) begin
         foreach (uops[t][j]) begin
-          if (uops[t][j].branch && !uops[t][j].resolved && !thread_busy(t) &&
-              uops[t][j].renamed != cycle) begin
+          if (uops[t][j].branch && !uops[t][j].resolved && !thread_busy(
+                  t
+              ) && uops[t][j].renamed != cycle) begin
             next_res_tid   = t;
             next_res_index = j;
             next_res_misp  = 1'b0;
@@ -359,9 +360,16 @@ module tb_rks_ckpt;
       uops[res_tid][res_index].resolved = 1'b1;
       if (res_misp) begin
         squash_tid = res_tid;
-        squash = squash_make((b.ckpt >= 0) ? SQ_RESTORE : SQ_WALK, tid_t'(res_tid), 1'b0,
-                             robid_t'(robid_of(res_tid, b.robid + 1)),
-                             robid_t'(head_robid(res_tid)));
+        squash = squash_make(
+            (b.ckpt >= 0) ? SQ_RESTORE : SQ_WALK,
+            tid_t'(res_tid),
+            1'b0,
+            robid_t'(robid_of(
+                res_tid, b.robid + 1
+            )),
+            robid_t'(head_robid(
+                res_tid))
+        );
         if (b.ckpt >= 0) begin
           restore_id = b.ckpt;
           restore_index = res_index;
@@ -545,8 +553,9 @@ module tb_rks_ckpt;
     // Check the restore mask, then the restore against the model, and apply it
     #1;
     if (restore_mask != ((restore_id >= 0) ? (tmask_t'(1) << res_tid) : tmask_t'(0))) begin
-      fail($sformatf("restore mask %b, restoring thread %0d", restore_mask,
-                     (restore_id >= 0) ? res_tid : -1));
+      fail($sformatf(
+           "restore mask %b, restoring thread %0d", restore_mask, (restore_id >= 0) ? res_tid : -1
+           ));
     end
     if (restore_id >= 0) begin
       check_restore(restore_id, res_tid, restore_index);

@@ -72,8 +72,7 @@ package tb_rks_free_model;
       int k;
       for (int u = 0; u < NUM_THREADS; u++) begin
         int held = occ[u] + occ_freed_last[u];
-        if (u != t && active[u] && held < int'(RESERVE_REGS))
-          spare -= int'(RESERVE_REGS) - held;
+        if (u != t && active[u] && held < int'(RESERVE_REGS)) spare -= int'(RESERVE_REGS) - held;
       end
       k = spare;
       if (k > unpromised) k = unpromised;

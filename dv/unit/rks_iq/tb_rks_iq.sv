@@ -325,7 +325,9 @@ module tb_rks_iq;
         entry_c e;
         e = model.entries[i];
         if (e.uop.tid == plan_restore.uop.tid && e.uop.robid == plan_restore.uop.robid &&
-            model.raw_request(e, 0, in)) begin
+            model.raw_request(
+                e, 0, in
+            )) begin
           t = int'(e.uop.tid);
           in.squash = squash_make(SQ_RESTORE, tid_t'(t), 1'b0, plan_first, head_of(t));
           plan_restore = null;
@@ -343,7 +345,7 @@ module tb_rks_iq;
       t = $urandom_range(0, NUM_THREADS - 1);
       in.fp_csr[t].off = $urandom_range(0, 9) == 0;
       in.fp_csr[t].frm = ($urandom_range(0, 7) == 0) ? 3'($urandom_range(5, 7)) :
-                                                       3'($urandom_range(0, 4));
+          3'($urandom_range(0, 4));
     end
 
     // Dispatch group of one thread, within queue room and ROB window
@@ -440,7 +442,7 @@ module tb_rks_iq;
         end
       end
     end
-    in.shadow_free  = offer;
+    in.shadow_free = offer;
     if (fill_hold) begin
       in.fill_pending = 1'b1;
     end else if (fill_on_loan) begin
@@ -508,8 +510,11 @@ module tb_rks_iq;
     open_in = in;
     open_in.restore_mask = '0;
     foreach (model.entries[i]) begin
-      if (model.raw_request(model.entries[i], 0, open_in) &&
-          !model.raw_request(model.entries[i], 0, in)) begin
+      if (model.raw_request(
+              model.entries[i], 0, open_in
+          ) && !model.raw_request(
+              model.entries[i], 0, in
+          )) begin
         n_br_held++;
       end
     end
@@ -527,8 +532,9 @@ module tb_rks_iq;
                        iss[p].uclass !== e.uclass || iss[p].pdst !== e.pdst ||
                        iss[p].psrc1 !== e.psrc1 || iss[p].psrc2 !== e.psrc2 ||
                        iss[p].store_data !== e.store_data || iss[p].ldvec !== e.ldvec ||
-                       !rd_match(iss[p].rd, e.rd) ||
-                       iss[p].lq_idx !== e.lq_idx || iss[p].imm !== e.imm))) begin
+                       !rd_match(
+              iss[p].rd, e.rd
+          ) || iss[p].lq_idx !== e.lq_idx || iss[p].imm !== e.imm))) begin
         fail($sformatf("iss_o[%0d] %s, expected %s", p, fmt_iss(iss[p]), fmt_iss(e)));
       end
     end
@@ -570,8 +576,7 @@ module tb_rks_iq;
     // Check the ALU hold flops against the loan model
     for (int a = 0; a < NUM_ALU; a++) begin
       if (dut.u_read.hold_q[a] !== model.arb.hold[a]) begin
-        fail($sformatf("hold_q[%0d] %b, expected %b", a, dut.u_read.hold_q[a],
-                       model.arb.hold[a]));
+        fail($sformatf("hold_q[%0d] %b, expected %b", a, dut.u_read.hold_q[a], model.arb.hold[a]));
       end
       if (model.arb.hold[a]) n_hold++;
     end
@@ -620,7 +625,7 @@ module tb_rks_iq;
         u.uop = in.ds_uop[k];
         u.ds_cycle = cycle;
         u.done = (u.uop.uclass == UC_NOP) || u.uop.exc_valid ||
-                 fp_illegal(u.uop, in.fp_csr[u.uop.tid]);
+            fp_illegal(u.uop, in.fp_csr[u.uop.tid]);
         if (u.uop.uclass != UC_NOP && !u.uop.exc_valid && fp_illegal(u.uop, in.fp_csr[u.uop.tid]))
           n_fp_illegal++;
         u.deferred = u.uop.pdst.valid && (u.uop.uclass inside {UC_LOAD, UC_AMO, UC_FP_FMA,
@@ -1067,8 +1072,8 @@ module tb_rks_iq;
   task automatic case_alu2_gated_wait();
     localparam int ChainLength = 4;
     localparam int PassMax = 2;
-    pr_t     chain [2][ChainLength];
-    pr_t     load  [8];
+    pr_t     chain  [2] [ChainLength];
+    pr_t     load   [8];
     pr_t     a;
     tb_uop_c ua;
     longint  waited;
@@ -1077,8 +1082,8 @@ module tb_rks_iq;
     for (int c = 0; c < 2; c++) begin
       for (int k = 0; k < ChainLength; k++) begin
         chain[c][k] = alloc_reg(RC_INT);
-        plan_uops.push_back(plain(UC_MUL, PORT_ALU2, (k == 0) ? ready_reg() : chain[c][k-1], '0,
-                                  chain[c][k]));
+        plan_uops.push_back(
+            plain(UC_MUL, PORT_ALU2, (k == 0) ? ready_reg() : chain[c][k-1], '0, chain[c][k]));
       end
       dispatch(tid_t'(c + 1));
     end
@@ -1109,8 +1114,9 @@ module tb_rks_iq;
       fail("gated ALU2 uop was not selected");
     end else begin
       waited = ua.first_issue - ua.ds_cycle;
-      $display("INFO: gated ALU2 uop reached RR %0d cycles after DS, passed over %0d times for a lent port (bound %0d)",
-               waited, passed, PassMax);
+      $display(
+          "INFO: gated ALU2 uop reached RR %0d cycles after DS, passed over %0d times for a lent port (bound %0d)",
+          waited, passed, PassMax);
       if (passed > PassMax) fail("gated ALU2 uop passed over too often for a lent port");
     end
     drain();
@@ -1124,7 +1130,7 @@ module tb_rks_iq;
     localparam int Chains = 3;
     // DS, four refusals, the select and RR
     localparam int WaitMax = 6;
-    pr_t     chain [Chains][ChainLength];
+    pr_t     chain  [Chains][ChainLength];
     pr_t     a;
     tb_uop_c ua;
     longint  waited;
@@ -1132,8 +1138,8 @@ module tb_rks_iq;
     for (int c = 0; c < Chains; c++) begin
       for (int k = 0; k < ChainLength; k++) begin
         chain[c][k] = alloc_reg(RC_INT);
-        plan_uops.push_back(plain(UC_MUL, PORT_ALU2, (k == 0) ? ready_reg() : chain[c][k-1], '0,
-                                  chain[c][k]));
+        plan_uops.push_back(
+            plain(UC_MUL, PORT_ALU2, (k == 0) ? ready_reg() : chain[c][k-1], '0, chain[c][k]));
       end
       dispatch(tid_t'((c + 1) % NUM_THREADS));
     end
@@ -1159,7 +1165,7 @@ module tb_rks_iq;
   task automatic case_port_contention();
     pr_t     d;
     pr_t     f;
-    pr_t     dst[8];
+    pr_t     dst       [8];
     rn_uop_t u;
     int      busy_lent;
     if (!HAS_FP) return;
@@ -1219,8 +1225,8 @@ module tb_rks_iq;
     if (own_alu) plan_uops.push_back(plain(UC_ALU, PORT_ALU0, m2, '0, z));
     plan_uops.push_back(plain(UC_ALU, PORT_ALU1, m2, '0, y));
     dispatch(0);
-    n  = open[0].size();
-    ub = open[0][n-(own_alu ? 3 : 2)];
+    n = open[0].size();
+    ub = open[0][n-(own_alu?3 : 2)];
     uz = own_alu ? open[0][n-2] : null;
     plan_restore = ub;
     plan_first = open[0][n-1].uop.robid;
@@ -1237,11 +1243,18 @@ module tb_rks_iq;
       fail("restore case: a uop was not selected");
     end else if (own_alu && !(uz.first_issue + 1 == ub.first_issue &&
                               ub.first_issue + 1 == ux.first_issue)) begin
-      fail($sformatf("restore case: RR cycles own ALU %0d, branch %0d, other %0d, expected consecutive",
-                     uz.first_issue, ub.first_issue, ux.first_issue));
+      fail($sformatf(
+           "restore case: RR cycles own ALU %0d, branch %0d, other %0d, expected consecutive",
+           uz.first_issue,
+           ub.first_issue,
+           ux.first_issue
+           ));
     end else if (!own_alu && ux.first_issue + 1 != ub.first_issue) begin
-      fail($sformatf("restore case: RR cycles other %0d, branch %0d, expected the branch next",
-                     ux.first_issue, ub.first_issue));
+      fail($sformatf(
+           "restore case: RR cycles other %0d, branch %0d, expected the branch next",
+           ux.first_issue,
+           ub.first_issue
+           ));
     end
     drain();
   endtask
@@ -1256,9 +1269,9 @@ module tb_rks_iq;
     localparam int Cycles = 200;
     localparam int AluWaiting = 3;
     localparam int OtherWaiting = 2;
-    port_e   others  [$];
-    tb_uop_c loads   [$];
-    int      waiting [NUM_PORTS];
+    port_e   others     [        $];
+    tb_uop_c loads      [        $];
+    int      waiting    [NUM_PORTS];
     int      refused;
     int      next_other;
     int      longest;
@@ -1302,7 +1315,7 @@ module tb_rks_iq;
         end
       end
       for (int k = 0; k < others.size() && plan_uops.size() < RENAME_WIDTH; k++) begin
-        port_e p = others[(next_other + k) % others.size()];
+        port_e p = others[(next_other+k)%others.size()];
         if (t == 0 || waiting[int'(p)] >= OtherWaiting) continue;
         if (p == PORT_STORE) begin
           plan_uops.push_back(plain(UC_STORE, p, ready_reg(), ready_reg(), '0));
@@ -1322,7 +1335,7 @@ module tb_rks_iq;
       if (in.fill_pending) refused++;
     end
     fill_on_loan = 1'b0;
-    hold_fp_csr  = 1'b0;
+    hold_fp_csr = 1'b0;
 
     longest = 0;
     foreach (loads[k]) begin
@@ -1410,8 +1423,9 @@ module tb_rks_iq;
       fail("fill-hold case: uops missing");
     end else begin
       waited = up.first_issue - up.ds_cycle;
-      $display("INFO: FP1 uop reached RR %0d cycles after DS (bound %0d), load %0d cycles after the input fell, load port kept %0d cycles",
-               waited, FpWaitMax, ul.first_issue - hold_end, kept);
+      $display(
+          "INFO: FP1 uop reached RR %0d cycles after DS (bound %0d), load %0d cycles after the input fell, load port kept %0d cycles",
+          waited, FpWaitMax, ul.first_issue - hold_end, kept);
       if (kept == 0) fail("fill-hold case: the refused load did not keep the load port first");
       if (up.issues == 0 || waited > FpWaitMax) begin
         fail("fill-hold case: the FP1 uop waited past its bound beside a kept load port");
@@ -1465,7 +1479,7 @@ module tb_rks_iq;
 
     // Squash all of thread 1 and lower the input
     plan_squash = squash_make(SQ_TRAP, tid_t'(1), 1'b1, ul.uop.robid, head_of(1));
-    fill_hold = 1'b0;
+    fill_hold   = 1'b0;
     step();
     cleared = -1;
     for (int i = 0; i < Watch; i++) begin
@@ -1569,19 +1583,23 @@ module tb_rks_iq;
     $display("INFO: %0d cycles, selects ALU0 %0d ALU1 %0d ALU2 %0d LOAD %0d STORE %0d", cycle,
              n_sel[0], n_sel[1], n_sel[2], n_sel[3], n_sel[4]);
     if (HAS_FP) $display("INFO: selects FP0 %0d FP1 %0d", n_sel[NUM_PORTS-2], n_sel[NUM_PORTS-1]);
-    $display("INFO: %0d speculative selects, %0d parts passed over, %0d squashes, %0d store data parts",
-             n_spec_sel, model.n_passed, n_squash, n_store_data_first);
-    $display("INFO: %0d selects of killed entries, %0d cycles with a busy ALU port lent, %0d ALU uops passed over",
-             n_killed_sel, model.arb.n_busy_lent, model.n_alu_passed);
-    $display("INFO: %0d ALU port cycles held, %0d selects dropped by a cancel, %0d cycles with a single-cycle ALU2 uop waiting",
-             n_hold, n_cancel_sel, n_short_wait);
+    $display(
+        "INFO: %0d speculative selects, %0d parts passed over, %0d squashes, %0d store data parts",
+        n_spec_sel, model.n_passed, n_squash, n_store_data_first);
+    $display(
+        "INFO: %0d selects of killed entries, %0d cycles with a busy ALU port lent, %0d ALU uops passed over",
+        n_killed_sel, model.arb.n_busy_lent, model.n_alu_passed);
+    $display(
+        "INFO: %0d ALU port cycles held, %0d selects dropped by a cancel, %0d cycles with a single-cycle ALU2 uop waiting",
+        n_hold, n_cancel_sel, n_short_wait);
     $display("INFO: %0d parts selected in the cycle that clears their last bit, %0d dropped there",
              n_early_sel, n_early_drop);
     $display("INFO: %0d branch and jump requests held in restore cycles", n_br_held);
     for (int k = 0; k < NUM_WAIT_KINDS; k++) begin
       $display("INFO: oldest ready %s part unselected at most %0d cycles in a row (bound %0d)",
                WAIT_NAME[k], model.max_wait[k], WAIT_BOUND[k]);
-      if (model.max_wait[k] > WAIT_BOUND[k]) fail($sformatf("%s wait exceeds its bound", WAIT_NAME[k]));
+      if (model.max_wait[k] > WAIT_BOUND[k])
+        fail($sformatf("%s wait exceeds its bound", WAIT_NAME[k]));
     end
     $display("INFO: at most %0d cycles in a row passed over (bound %0d), ALU uops %0d (bound 2)",
              model.max_passed, RR_REFUSE_MAX, model.max_alu_passed);

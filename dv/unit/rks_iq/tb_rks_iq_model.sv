@@ -72,16 +72,16 @@ package tb_rks_iq_model;
   } out_t;
 
   class entry_c;
-    longint  seq;
+    longint seq;
     rn_uop_t uop;
-    bit      rdy [3];
-    ldvec_t  vec [3];
-    part_e   a;
-    part_e   b;
-    longint  early[3];  // cycle of the ALU, multiply, divide or load wakeup
-    int      passed;    // cycles in a row passed over for its read ports
-    int      passed_total;
-    int      ready_wait;  // cycles in a row the oldest ready part, not selected
+    bit rdy[3];
+    ldvec_t vec[3];
+    part_e a;
+    part_e b;
+    longint early[3];  // cycle of the ALU, multiply, divide or load wakeup
+    int passed;  // cycles in a row passed over for its read ports
+    int passed_total;
+    int ready_wait;  // cycles in a row the oldest ready part, not selected
   endclass
 
   // Delayed wakeup of a multiply, divide or load
@@ -104,49 +104,49 @@ package tb_rks_iq_model;
   } leave_t;
 
   class iq_model_c;
-    entry_c   entries             [        $];
-    pending_c pend                [        $];
-    longint   next_seq;
-    longint   cycle;
-    bit       alu2_claim[longint];
-    bit       fp1_claim[longint];
-    longint   div_free_at;
-    longint   fpdiv_free_at;
-    issue_t   iss_reg             [NUM_PORTS];
-    int       release_reg         [   NUM_IQ] [NUM_THREADS];
-    leave_t   left                [        $];
-    arb_model arb;
-    int       max_passed;
-    int       max_alu_passed;
-    int       n_passed;
-    int       n_alu_passed;
-    bit       short_wait;
-    int       max_wait            [NUM_WAIT_KINDS];
+    entry_c        entries             [             $];
+    pending_c      pend                [             $];
+    longint        next_seq;
+    longint        cycle;
+    bit            alu2_claim[longint];
+    bit            fp1_claim[longint];
+    longint        div_free_at;
+    longint        fpdiv_free_at;
+    issue_t        iss_reg             [     NUM_PORTS];
+    int            release_reg         [        NUM_IQ] [NUM_THREADS];
+    leave_t        left                [             $];
+    arb_model      arb;
+    int            max_passed;
+    int            max_alu_passed;
+    int            n_passed;
+    int            n_alu_passed;
+    bit            short_wait;
+    int            max_wait            [NUM_WAIT_KINDS];
 
     // Shadow slot resolving in this cycle: the allocation of three cycles
     // before, unless a squash killed its load since
-    ldvec_t   resolving;
-    shadow_alloc_t alloc_hist      [        2];
+    ldvec_t        resolving;
+    shadow_alloc_t alloc_hist          [             2];
     shadow_alloc_t alloc_now;
 
     // Selection of the current cycle
-    entry_c   sel                 [NUM_PORTS];
-    bit       sel_b               [NUM_PORTS];
-    ldvec_t   sel_vec             [NUM_PORTS];
-    bit       sel_drop            [NUM_PORTS];
-    bit       sel_early           [NUM_PORTS];
-    wakeup_t  wake                [ NUM_WAKE];
-    entry_c   oldest              [NUM_PORTS];
-    bit       sel_need            [NUM_PORTS] [3];
-    rd_port_t sel_rd              [NUM_PORTS] [3];
-    int       dem_int             [  NUM_REQ];
-    int       dem_fp              [  NUM_REQ];
-    bit       busy                [NUM_IQ_INT_RD];
-    bit       alu_wait            [      NUM_ALU];
+    entry_c        sel                 [     NUM_PORTS];
+    bit            sel_b               [     NUM_PORTS];
+    ldvec_t        sel_vec             [     NUM_PORTS];
+    bit            sel_drop            [     NUM_PORTS];
+    bit            sel_early           [     NUM_PORTS];
+    wakeup_t       wake                [      NUM_WAKE];
+    entry_c        oldest              [     NUM_PORTS];
+    bit            sel_need            [     NUM_PORTS] [          3];
+    rd_port_t      sel_rd              [     NUM_PORTS] [          3];
+    int            dem_int             [       NUM_REQ];
+    int            dem_fp              [       NUM_REQ];
+    bit            busy                [ NUM_IQ_INT_RD];
+    bit            alu_wait            [       NUM_ALU];
     // The load port's select would take a load if fill-pending were low
-    bit       load_found;
+    bit            load_found;
     // ROB heads of the cycle before, -1 after reset
-    int       last_head           [NUM_THREADS];
+    int            last_head           [   NUM_THREADS];
 
     // Wait counts run across resets
     function new();
@@ -308,7 +308,8 @@ package tb_rks_iq_model;
           if (!sel_need[p][s]) continue;
           sel_rd[p][s].valid = 1'b1;
           if (p < NUM_ALU) sel_rd[p][s].idx = 3'(2 * p + s);
-          else if (src(sel[p].uop, s).rclass == RC_INT) sel_rd[p][s].idx = 3'(arb.int_port(p - NUM_ALU, ri++));
+          else if (src(sel[p].uop, s).rclass == RC_INT)
+            sel_rd[p][s].idx = 3'(arb.int_port(p - NUM_ALU, ri++));
           else sel_rd[p][s].idx = 3'(arb.fp_port(p - NUM_ALU, rf++));
         end
       end
@@ -341,8 +342,15 @@ package tb_rks_iq_model;
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
-        if (is_alu_port(e.uop.port) && raw_request(e, 0, in) && !fits(e, 0) &&
-            !squash_hit(in.squash, e.uop.tid, e.uop.robid)) begin
+        if (is_alu_port(
+                e.uop.port
+            ) && raw_request(
+                e, 0, in
+            ) && !fits(
+                e, 0
+            ) && !squash_hit(
+                in.squash, e.uop.tid, e.uop.robid
+            )) begin
           alu_wait[p] = 1'b1;
         end
         for (int part = 0; part < 2; part++) begin
@@ -383,7 +391,8 @@ package tb_rks_iq_model;
       // The ROB-head match is registered, so it uses the head of the cycle before
       if (e.uop.serialize && int'(e.uop.robid) != last_head[e.uop.tid]) return 1'b0;
       if (no_gates) begin
-        if (e.uop.port == PORT_LOAD) foreach (entries[j]) if (store_blocks(e, entries[j])) return 1'b0;
+        if (e.uop.port == PORT_LOAD)
+          foreach (entries[j]) if (store_blocks(e, entries[j])) return 1'b0;
         return 1'b1;
       end
       // A restoring thread's branches and jumps wait for one cycle
@@ -404,7 +413,10 @@ package tb_rks_iq_model;
             foreach (entries[j]) begin
               if (entries[j] == e) break;
               if (entries[j].uop.port == PORT_FP1 && entries[j].uop.uclass == UC_FP_DIV &&
-                  raw_request(entries[j], 0, in, 1'b1)) return 1'b0;
+                  raw_request(
+                      entries[j], 0, in, 1'b1
+                  ))
+                return 1'b0;
             end
           end
         end
@@ -601,8 +613,9 @@ package tb_rks_iq_model;
           bit         live = !squash_hit(in.squash, e.uop.tid, e.uop.robid);
           if (ready && live && is_short(e)) short_ready = 1'b1;
           foreach (entries[j]) begin
-            if (entries[j].uop.port == e.uop.port && entries[j].seq < e.seq &&
-                raw_request(entries[j], 0, in, 1'b1)) begin
+            if (entries[j].uop.port == e.uop.port && entries[j].seq < e.seq && raw_request(
+                    entries[j], 0, in, 1'b1
+                )) begin
               oldest = 1'b0;
             end
           end
@@ -612,13 +625,16 @@ package tb_rks_iq_model;
             // a load those in which it fits and fill-pending refuses it
             bit paused = arb.unserved ||
                 (arb.fill_recent() && e.uop.port != PORT_LOAD) ||
-                (e.uop.port == PORT_LOAD && in.fill_pending && fits(e, 0));
+                (e.uop.port == PORT_LOAD && in.fill_pending && fits(
+                e, 0
+            ));
             if (is_alu_port(e.uop.port) || !paused) e.ready_wait++;
             if (e.ready_wait > max_wait[k]) max_wait[k] = e.ready_wait;
             if (e.ready_wait == WAIT_BOUND[k] + 1) begin
-              $display("INFO: model: cycle %0d %s part t%0d rob%0d unselected %0d cycles, hold %b%b%b short %b victim %0d first %0d",
-                       cycle, WAIT_NAME[k], e.uop.tid, e.uop.robid, e.ready_wait, arb.hold[0],
-                       arb.hold[1], arb.hold[2], short_wait, arb.victim, arb.first);
+              $display(
+                  "INFO: model: cycle %0d %s part t%0d rob%0d unselected %0d cycles, hold %b%b%b short %b victim %0d first %0d",
+                  cycle, WAIT_NAME[k], e.uop.tid, e.uop.robid, e.ready_wait, arb.hold[0],
+                  arb.hold[1], arb.hold[2], short_wait, arb.victim, arb.first);
             end
           end else begin
             e.ready_wait = 0;
@@ -729,8 +745,11 @@ package tb_rks_iq_model;
         rn_uop_t u = in.ds_uop[k];
         entry_c  e;
         if (!u.valid || u.uclass == UC_NOP) continue;
-        if (u.exc_valid || fp_illegal(u, in.fp_csr[u.tid]) ||
-            squash_hit(in.squash, u.tid, u.robid)) begin
+        if (u.exc_valid || fp_illegal(
+                u, in.fp_csr[u.tid]
+            ) || squash_hit(
+                in.squash, u.tid, u.robid
+            )) begin
           freed[queue_of(u.port)][u.tid]++;
           continue;
         end

@@ -16,12 +16,12 @@ package tb_rks_read_arb;
   class arb_model;
     int first;
     int victim;
-    bit loan_int   [NUM_REQ][NUM_IQ_INT_RD];
-    bit loan_fp    [NUM_REQ][ NUM_IQ_FP_RD];
+    bit loan_int    [      NUM_REQ] [NUM_IQ_INT_RD];
+    bit loan_fp     [      NUM_REQ] [ NUM_IQ_FP_RD];
     int n_busy_lent;
-    bit hold       [NUM_ALU];
+    bit hold        [      NUM_ALU];
     // Integer ports that no ALU uop can request next cycle, set before decide()
-    bit idle       [NUM_IQ_INT_RD];
+    bit idle        [NUM_IQ_INT_RD];
     // The first port of the current loans got none of its integer demand
     bit unserved;
     // A fitting load was refused by fill-pending and no load was selected
@@ -30,7 +30,7 @@ package tb_rks_read_arb;
     // The current loans ranked the load port first for that reason
     bit kept;
     // fill-pending of the last five cycles, most recent first
-    bit fill_hist[5];
+    bit fill_hist   [            5];
 
     function new();
       first       = 0;
@@ -120,14 +120,14 @@ package tb_rks_read_arb;
                                    bit busy[NUM_IQ_INT_RD], bit alu2_hold = 1'b0);
       int f;
       int f_int;
-      int rank      [NUM_REQ];
-      int int_rank  [NUM_REQ];
+      int rank      [      NUM_REQ];
+      int int_rank  [      NUM_REQ];
       int free_rank [NUM_IQ_INT_RD];
       bit free      [NUM_IQ_INT_RD];
       int n_free;
       int v;
       int fp_total;
-      int fp_granted[NUM_REQ];
+      int fp_granted[      NUM_REQ];
       bit f_served;
       foreach (loan_int[q, j]) loan_int[q][j] = 1'b0;
       foreach (loan_fp[q, j]) loan_fp[q][j] = 1'b0;
@@ -145,7 +145,7 @@ package tb_rks_read_arb;
         int_rank[q] = rank[q];
         if (kept) int_rank[q] = (q == LOAD_REQ) ? -1 : rank[q];
       end
-      f_int = kept ? LOAD_REQ : f;
+      f_int  = kept ? LOAD_REQ : f;
 
       // Free ports are numbered idle ones first, each group in the free order
       n_free = 0;

@@ -781,10 +781,10 @@ module tb_rks_prf;
   // does not fit its loan is not selected and waits, and its sources set the
   // demand for the next cycle's loans.
   task automatic give_read_ports();
-    bit need    [NUM_PORTS][3];
-    int dem_int [NUM_REQ];
-    int dem_fp  [NUM_REQ];
-    bit busy    [NUM_IQ_INT_RD];
+    bit need   [    NUM_PORTS] [3];
+    int dem_int[      NUM_REQ];
+    int dem_fp [      NUM_REQ];
+    bit busy   [NUM_IQ_INT_RD];
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int j = 0; j < 3; j++) need[p][j] = (next_rr[p] != null) && port_need(next_rr[p], j);
@@ -816,9 +816,9 @@ module tb_rks_prf;
       p = NUM_ALU + q;
       u = next_rr[p];
       if (u == null) continue;
-      s[0] = u.iss.psrc1;
-      s[1] = u.iss.psrc2;
-      s[2] = u.iss.psrc3;
+      s[0]  = u.iss.psrc1;
+      s[1]  = u.iss.psrc2;
+      s[2]  = u.iss.psrc3;
       n_int = 0;
       n_fp  = 0;
       for (int j = 0; j < 3; j++) begin
@@ -844,8 +844,13 @@ module tb_rks_prf;
       u.refusals++;
       if (u.refusals > max_refusals) max_refusals = u.refusals;
       if (!u.killed && (u.refusals > RR_REFUSE_MAX)) begin
-        fail($sformatf("uop %0d on port %0d passed over %0d times, bound %0d", u.id, p,
-                       u.refusals, RR_REFUSE_MAX));
+        fail($sformatf(
+             "uop %0d on port %0d passed over %0d times, bound %0d",
+             u.id,
+             p,
+             u.refusals,
+             RR_REFUSE_MAX
+             ));
       end
       unreserve(u);
       u.retried = 1'b1;
@@ -858,7 +863,7 @@ module tb_rks_prf;
       int p;
       p = NUM_ALU + q;
       dem_int[q] = 0;
-      dem_fp[q]  = 0;
+      dem_fp[q] = 0;
       foreach (retry[p][i]) begin
         tb_uop u;
         pr_t   s [3];
@@ -866,9 +871,9 @@ module tb_rks_prf;
         int    n_fp;
         u = retry[p][i];
         if (u.killed) continue;
-        s[0] = u.iss.psrc1;
-        s[1] = u.iss.psrc2;
-        s[2] = u.iss.psrc3;
+        s[0]  = u.iss.psrc1;
+        s[1]  = u.iss.psrc2;
+        s[2]  = u.iss.psrc3;
         n_int = 0;
         n_fp  = 0;
         for (int j = 0; j < 3; j++) begin
@@ -922,9 +927,24 @@ module tb_rks_prf;
     if (!enable || !chance(3)) return s;
     // The first killed entry follows a branch, so it is never the head
     t = urand(NUM_THREADS);
-    return squash_make(squash_kind_e'(urand(3)), tid_t'(t), chance(25) || (thread_span(t) == 0),
-                       robid_t'((int'(thread_head(t)) + 1 + urand(thread_span(t))) &
-                                (PART_SIZE - 1)), thread_head(t));
+    return squash_make(
+        squash_kind_e'(urand(
+            3
+        )),
+        tid_t'(t),
+        chance(
+            25
+        ) || (thread_span(
+            t
+        ) == 0),
+        robid_t'((int'(thread_head(
+            t
+        )) + 1 + urand(
+            thread_span(t)
+        )) & (PART_SIZE - 1)),
+        thread_head(
+            t)
+    );
   endfunction
 
   function automatic void apply_squash(squash_t s);
@@ -1453,11 +1473,11 @@ module tb_rks_prf;
       vm.set_owner(u.dst_key, u.id, hit ? u.sel + 8 : NEVER, hit ? u.sel + 9 : NEVER,
                    hit ? u.sel + 9 : NEVER, u.data, hit);
     end else if (hit) begin
-      vm.set_owner(u.dst_key, u.id, u.sel + 8, u.sel + 8, u.sel + 8,
-                   load_value(u.iss.pdst.rclass, u.iss.size, u.data), 1'b1);
+      vm.set_owner(u.dst_key, u.id, u.sel + 8, u.sel + 8, u.sel + 8, load_value(
+                   u.iss.pdst.rclass, u.iss.size, u.data), 1'b1);
     end else if (u.outcome != OUT_MISS) begin
-      vm.set_owner(u.dst_key, u.id, u.sel + 8, NEVER, NEVER,
-                   load_value(u.iss.pdst.rclass, u.iss.size, u.data), 1'b1);
+      vm.set_owner(u.dst_key, u.id, u.sel + 8, NEVER, NEVER, load_value(
+                   u.iss.pdst.rclass, u.iss.size, u.data), 1'b1);
     end
   endfunction
 
@@ -1633,9 +1653,9 @@ module tb_rks_prf;
         if (u.iss.rm == 3'd7) cnt_frm_dyn++;
         if ((fp_req[p].tid != u.iss.tid) || (fp_req[p].robid != u.iss.robid) ||
             (fp_req[p].op != fp_op_e'(u.iss.op)) || (fp_req[p].dbl != u.iss.word) ||
-            (fp_req[p].rm != fp_rm(u.iss.rm, fp_csr_prev[u.iss.tid].frm)) ||
-            (fp_req[p].pdst != u.iss.pdst) ||
-            (fp_req[p].word != (u.iss.size == MEM_W))) begin
+            (fp_req[p].rm != fp_rm(
+                u.iss.rm, fp_csr_prev[u.iss.tid].frm
+            )) || (fp_req[p].pdst != u.iss.pdst) || (fp_req[p].word != (u.iss.size == MEM_W))) begin
           fail($sformatf("FP%0d request fields differ", p));
         end
         if (!opnd_ok(u.iss.psrc1, fp_req[p].a, cyc - 1, "FP a", msg)) fail(msg);
@@ -1734,16 +1754,15 @@ module tb_rks_prf;
       bit exc;
       exc = lrsp.exc_valid;
       if ((lrsp.kind != LD_MISS) || exc) begin
-        push_wb(cyc + 1, (lu.iss.pdst.rclass == RC_FP) ? TR_LOAD_FP : TR_LOAD_INT, lu,
-                load_value(lu.iss.pdst.rclass, lu.iss.size, lrsp.data),
-                1'b1, 0, (lu.amo || (lrsp.kind == LD_FILL)) ? 0 : -1, exc, lrsp.exc_cause,
-                lrsp.tval);
+        push_wb(cyc + 1, (lu.iss.pdst.rclass == RC_FP) ? TR_LOAD_FP : TR_LOAD_INT, lu, load_value(
+                lu.iss.pdst.rclass, lu.iss.size, lrsp.data), 1'b1, 0,
+                (lu.amo || (lrsp.kind == LD_FILL)) ? 0 : -1, exc, lrsp.exc_cause, lrsp.tval);
         lu.finished = 1'b1;
         if (lrsp.kind == LD_FILL) begin
           cnt_fills++;
           if (lu.dst_key >= 0)
-            vm.set_owner(lu.dst_key, lu.id, cyc + 1, cyc + 2, cyc + 2,
-                         load_value(lu.iss.pdst.rclass, lu.iss.size, lu.data), 1'b1);
+            vm.set_owner(lu.dst_key, lu.id, cyc + 1, cyc + 2, cyc + 2, load_value(
+                         lu.iss.pdst.rclass, lu.iss.size, lu.data), 1'b1);
         end
       end
     end
@@ -2151,8 +2170,9 @@ module tb_rks_prf;
 
     $display("INFO %0d operands checked, level-1 matches %0d, level-2 matches %0d",
              cnt_checked_opnd, cnt_byp1, cnt_byp2);
-    $display("INFO %0d parts passed over, at most %0d in a row (bound %0d), %0d waiting parts selected",
-             cnt_refused, max_refusals, RR_REFUSE_MAX, cnt_retry_grants);
+    $display(
+        "INFO %0d parts passed over, at most %0d in a row (bound %0d), %0d waiting parts selected",
+        cnt_refused, max_refusals, RR_REFUSE_MAX, cnt_retry_grants);
     $display("INFO %0d ALU selects skipped for a lent port, %0d FP requests with the dynamic mode",
              cnt_throttle, cnt_frm_dyn);
     $display("INFO %0d ALU read ports left idle by a source sure to come from the bypass",

@@ -139,13 +139,13 @@ module tb_rks_replay;
     cycle++;
     held_clear  = ld_clear;
     held_cancel = ld_cancel;
-    alloc_id   = -1;
-    alloc_slot = -1;
-    rsp_id     = -1;
-    rsp_kind   = RSP_HIT;
+    alloc_id    = -1;
+    alloc_slot  = -1;
+    rsp_id      = -1;
+    rsp_kind    = RSP_HIT;
 
     // Squash of this cycle
-    sq         = '0;
+    sq          = '0;
     if (plan_squash) begin
       sq = plan_sq;
     end else if (inflight.size() > 0 && $urandom_range(0, 999) < p_squash) begin

@@ -179,60 +179,60 @@ module tb_rks_rob;
   longint         trace_to;
   int             errors;
   int             next_id;
-  uop_t           rob_q               [ NT] [$];
-  witem_t         wlist               [ NT] [$];
-  int             killed_unrel        [ NT];
-  bit             m_trapwalk          [ NT];
-  robid_t         m_head              [ NT];
-  robid_t         m_tail              [ NT];
-  robid_t         m_stop              [ NT];
-  int             exp_rel_sq          [ NT];
+  uop_t           rob_q                  [ NT] [$];
+  witem_t         wlist                  [ NT] [$];
+  int             killed_unrel           [ NT];
+  bit             m_trapwalk             [ NT];
+  robid_t         m_head                 [ NT];
+  robid_t         m_tail                 [ NT];
+  robid_t         m_stop                 [ NT];
+  int             exp_rel_sq             [ NT];
   tmask_t         m_active;
   tmask_t         cfg_prev_target;
-  int_map_t       spec_int            [ NT];
-  int_map_t       cmt_int             [ NT];
-  fp_map_t        spec_fp             [ NT];
-  fp_map_t        cmt_fp              [ NT];
-  bit             free_int            [NPI];
-  bit             free_fp             [NPF];
-  int_map_t       snap_int            [int];
-  fp_map_t        snap_fp             [int];
+  int_map_t       spec_int               [ NT];
+  int_map_t       cmt_int                [ NT];
+  fp_map_t        spec_fp                [ NT];
+  fp_map_t        cmt_fp                 [ NT];
+  bit             free_int               [NPI];
+  bit             free_fp                [NPF];
+  int_map_t       snap_int               [int];
+  fp_map_t        snap_fp                [int];
 
-  bit             c_mie               [ NT];
-  bit             c_mpie              [ NT];
-  logic     [1:0] c_fs                [ NT];
-  xlen_t          c_mtvec             [ NT];
-  xlen_t          c_mepc              [ NT];
-  xlen_t          c_mcause            [ NT];
-  xlen_t          c_mtval             [ NT];
-  xlen_t          c_mscratch          [ NT];
-  logic     [2:0] c_irqen             [ NT];
-  logic     [4:0] c_fflags            [ NT];
-  logic     [2:0] c_frm               [ NT];
-  xlen_t          c_minstret          [ NT];
-  xlen_t          mcyc_val            [ NT];
-  longint         mcyc_at             [ NT];
-  logic     [2:0] irq_prev            [ NT];
+  bit             c_mie                  [ NT];
+  bit             c_mpie                 [ NT];
+  logic     [1:0] c_fs                   [ NT];
+  xlen_t          c_mtvec                [ NT];
+  xlen_t          c_mepc                 [ NT];
+  xlen_t          c_mcause               [ NT];
+  xlen_t          c_mtval                [ NT];
+  xlen_t          c_mscratch             [ NT];
+  logic     [2:0] c_irqen                [ NT];
+  logic     [4:0] c_fflags               [ NT];
+  logic     [2:0] c_frm                  [ NT];
+  xlen_t          c_minstret             [ NT];
+  xlen_t          mcyc_val               [ NT];
+  longint         mcyc_at                [ NT];
+  logic     [2:0] irq_prev               [ NT];
 
-  int             outst               [ NT];
-  longint         drain_due           [ NT] [$];
-  xlen_t          next_pc             [ NT];
-  int             credits             [ NT];
+  int             outst                  [ NT];
+  longint         drain_due              [ NT] [$];
+  xlen_t          next_pc                [ NT];
+  int             credits                [ NT];
   tid_t           last_tid;
 
   bit             adm_valid;
   tid_t           adm_tid;
-  uop_t           adm_uops            [  $];
+  uop_t           adm_uops               [  $];
   bit             ds_valid;
   tid_t           ds_tid;
-  int             ds_ids              [  $];
+  int             ds_ids                 [  $];
 
-  int             pred_offer          [ NT];
+  int             pred_offer             [ NT];
   trap_e          pred_trap;
   tid_t           pred_tid;
   uop_t           pred_head;
   logic     [5:0] pred_cause;
-  int             last_commit         [ NT];
+  int             last_commit            [ NT];
 
   // Per-phase stimulus knobs, in percent
   int             p_branch;
@@ -246,8 +246,8 @@ module tb_rks_rob;
   int             branch_delay;
   bit             admit_en;
   bit             directed;
-  int             script              [  $];
-  int             dir_hits            [  3];
+  int             script                 [  $];
+  int             dir_hits               [  3];
   bit             in_reset;
 
   // Scenario counters
@@ -255,8 +255,8 @@ module tb_rks_rob;
   int             cov_walk_extend;
   int             cov_trap_in_walk;
   int             cov_mp_and_trap;
-  int             cov_sq_ds           [  3];
-  int             cov_sq_rn1          [  3];
+  int             cov_sq_ds              [  3];
+  int             cov_sq_rn1             [  3];
   int             cov_trap_ds;
   int             cov_trap_rn1;
   int             cov_fence_wait;
@@ -265,7 +265,7 @@ module tb_rks_rob;
   int             cov_repartition;
   int             cov_park_busy;
   int             cov_reset;
-  int             cov_traps           [  6];
+  int             cov_traps              [  6];
   int             cov_commits;
   int             cov_walk_slots;
   int             cov_full_commit;
@@ -1063,8 +1063,8 @@ module tb_rks_rob;
       fail($sformatf("squash %p, expected %p", squash, exp_sq));
     end
     if (squash_thread != (tmask_t'(exp_sq.valid) << exp_sq.tid)) begin
-      fail($sformatf("squash thread mask %b, expected squash of thread %0d", squash_thread,
-                     exp_sq.tid));
+      fail($sformatf(
+           "squash thread mask %b, expected squash of thread %0d", squash_thread, exp_sq.tid));
     end
     for (int t = 0; t < NT; t++) begin
       if (redirect[t] != exp_rd[t])
@@ -1567,7 +1567,7 @@ module tb_rks_rob;
   function automatic bit fp_illegal_at_ds(int t, uop_t u);
     bit fp;
     bit rm_bad;
-    fp     = (u.kind == K_FP) || (u.dst_valid && (u.rclass == RC_FP));
+    fp = (u.kind == K_FP) || (u.dst_valid && (u.rclass == RC_FP));
     rm_bad = (u.kind == K_FP) && (u.fop == FP_ADD) &&
              ((u.rm == 3'd5) || (u.rm == 3'd6) || ((u.rm == 3'd7) && (c_frm[t] > 3'd4)));
     return fp && ((c_fs[t] == 2'b00) || rm_bad);
@@ -1759,8 +1759,14 @@ module tb_rks_rob;
   task automatic check_fp_csr();
     for (int t = 0; t < NT; t++) begin
       if ((fp_csr[t].off !== (c_fs[t] == 2'b00)) || (fp_csr[t].frm !== c_frm[t])) begin
-        fail($sformatf("thread %0d fp_csr_o off %0d frm %0d, expected FS %0d frm %0d", t,
-                       fp_csr[t].off, fp_csr[t].frm, c_fs[t], c_frm[t]));
+        fail($sformatf(
+             "thread %0d fp_csr_o off %0d frm %0d, expected FS %0d frm %0d",
+             t,
+             fp_csr[t].off,
+             fp_csr[t].frm,
+             c_fs[t],
+             c_frm[t]
+             ));
       end
     end
   endtask
