@@ -7,37 +7,40 @@ class rks_tb_env;
   virtual rks_tb_apb_if   apb_vif;
   virtual rks_tb_trace_if trace_vif;
 `ifdef RKS_FP
-  virtual rks_tb_fp_if    fp_vif;
+  virtual rks_tb_fp_if fp_vif;
 `endif
 
-  rks_tb_cfg              cfg;
-  rks_tb_rng              rng;
-  rks_tb_log              log;
-  rks_tb_fe               fe;
-  rks_tb_lsu              lsu;
+  rks_tb_cfg cfg;
+  rks_tb_rng rng;
+  rks_tb_log log;
+  rks_tb_fe  fe;
+  rks_tb_lsu lsu;
 `ifdef RKS_FP
-  rks_tb_fp               fp;
+  rks_tb_fp fp;
 `endif
-  rks_tb_apb              apb;
-  rks_tb_scoreboard       sb;
-  rks_tb_flow             flow;
-  rks_tb_watch            watch;
-  rks_tb_stats            stats;
-  rks_tb_older            older;
+  rks_tb_apb        apb;
+  rks_tb_scoreboard sb;
+  rks_tb_flow       flow;
+  rks_tb_watch      watch;
+  rks_tb_stats      stats;
+  rks_tb_older      older;
 
   // Run control in testbench cycles, which go on counting across a reset
-  longint                 cycle;
-  int                     reset_cycles;
-  bit                     rst_n;
-  int                     port_errors;
+  longint           cycle;
+  int               reset_cycles;
+  bit               rst_n;
+  int               port_errors;
 
+  // Keep the FP port argument on lines of its own, which the formatter would join
+  // verilog_format: off
   function new(virtual rks_tb_sys_if sys, virtual rks_tb_fe_if fe_vif,
                virtual rks_tb_lsu_if lsu_vif, virtual rks_tb_apb_if apb_vif,
+               virtual rks_tb_trace_if trace_vif
 `ifdef RKS_FP
-               virtual rks_tb_trace_if trace_vif, virtual rks_tb_fp_if fp_vif);
-`else
-               virtual rks_tb_trace_if trace_vif);
+               , virtual rks_tb_fp_if fp_vif
 `endif
+               );
+  // verilog_format: on
     this.sys = sys;
     this.fe_vif = fe_vif;
     this.lsu_vif = lsu_vif;
@@ -136,13 +139,13 @@ class rks_tb_env;
   endfunction
 
   // Hand the outputs of a cycle to the models, in a fixed order
-  function void sample();
-    redirect_t     redirect;
-    rn1_sum_t      rename;
-    wb_t           [NUM_WB_TRACE-1:0] wb;
-    logic          [COMMIT_WIDTH-1:0] cmt_valid;
-    commit_trace_t [COMMIT_WIDTH-1:0] cmt;
-    logic          [NUM_THREADS-1:0][2:0] release_count;
+  function void sample ();
+    redirect_t                             redirect;
+    rn1_sum_t                              rename;
+    wb_t           [NUM_WB_TRACE-1:0]      wb;
+    logic          [COMMIT_WIDTH-1:0]      cmt_valid;
+    commit_trace_t [COMMIT_WIDTH-1:0]      cmt;
+    logic          [ NUM_THREADS-1:0][2:0] release_count;
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       stats.credit(t, int'(fe_vif.cb.dec_credit[t]));
@@ -254,7 +257,7 @@ class rks_tb_env;
       end
       reset_cycles--;
     end else begin
-      sample();
+      sample ();
       cycle_end();
       drive();
       cycle++;
@@ -299,8 +302,11 @@ class rks_tb_env;
              lsu.misses_sent, lsu.fills_sent, lsu.releases, lsu.violations);
     lsu.report_fill_pending();
     if (lsu.gap_violations != 0) begin
-      log.error($sformatf("%0d times the load port stayed busy for %0d cycles after fill pending",
-                          lsu.gap_violations, cfg.fill_gap));
+      log.error($sformatf(
+                "%0d times the load port stayed busy for %0d cycles after fill pending",
+                lsu.gap_violations,
+                cfg.fill_gap
+                ));
     end
     stats.report_recovery();
     older.report();
