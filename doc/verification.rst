@@ -1958,12 +1958,11 @@ netlist is compiled at ``-O0``, because gcc takes about five times as long at
 Yosys run takes up to 1.2 GB. Add ``--rtl --check top`` to run the same test on
 the RTL of the layout build.
 
-The checks of this revision ran on the netlist of the layout build
-synthesized from its final RTL, one step at a time with
-``dv/gate/run_gate.py --synth --check``, not as one ``make gate`` call, and
-all three passed. Verilator took 494 s and 6.9 GB to build ``gate_two`` around
-the flattened netlist. The figures below are from one earlier run on an
-eight-core machine shared with other jobs, with ``JOBS=2``:
+``make gate`` passed as one call on the netlist of the layout build
+synthesized from the RTL of this revision (517,213 cells in 29 netlists, the
+repeated parts of a unit counted once per instance), with ``JOBS=2`` on two
+cores of an eight-core machine that was running layout on the other six. It
+took 35.6 minutes, and no process went above 6.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1971,26 +1970,27 @@ eight-core machine shared with other jobs, with ``JOBS=2``:
    * - Step
      - Wall time
      - Peak memory
-   * - Flattening, 535,401 cells in 27 files
-     - 1,074 s
-     - 1.2 GB per Yosys run
-   * - Verilator
-     - 1,195 s
-     - 7.1 GB
-   * - C++ compile, 250 MB in 306 files
-     - 1,599 s
-     - 0.6 GB per compile job
-   * - ``gate_two``
-     - 417 s
-     - 48 MB
+   * - Cell functions, 74 cell types, 1,806 checks
+     - under 1 minute
+     - not recorded
    * - Reset check, Icarus compile
-     - 259 s
-     - 5.6 GB
-   * - Reset check, Icarus run
-     - 149 s
+     - 121 s
+     - 5.3 GB
+   * - Reset check, Icarus run, 232 checks
+     - 58 s
      - 2.0 GB
-
-The three steps took about 80 minutes in all, and Verilator peaked at 7.1 GB.
+   * - Flattening, 384,720 cells in 29 files
+     - 366 s
+     - 0.5 GB per Yosys run
+   * - Verilator
+     - 595 s
+     - 6.4 GB
+   * - C++ compile at ``-O0``
+     - 764 s
+     - 0.9 GB per compile job
+   * - ``gate_two``, 20,712 commits compared in 38,591 cycles
+     - 211 s
+     - 48 MB
 
 Limitations
 ~~~~~~~~~~~

@@ -136,7 +136,7 @@ timing of every unit and the layout of every unit and part.
 | rks_alloc with its counters: at most 3% of the four-thread build's cell area | 0.36% (652.3 of 182,738.5 um2), linked | `make synth` |
 | Full-size design synthesized and timed at 400 MHz on ASAP7, no negative setup or hold slack | setup met with the 250 ps wire allowance: +276.9 ps full, +440.4 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | `make pnr`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met (known issue): rks_ckpt and rks_replay pass flat and three hardened parts pass; rks_disp, rks_free, rks_alloc and rks_regs passed before this revision; rks_rob, rks_exu, rks_rename, rks_iq and rks_prf were not laid out to the end | `make pnr` |
-| Netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | `gate_two` matched at every commit (20,712 commits in 38,591 cycles); 232 reset checks passed on the layout build's netlist of this revision's RTL (516,310 cells) | `make gate` |
+| Netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | one `make gate` call passed on the layout build's netlist of this revision's RTL (517,213 cells): `gate_two` matched at every commit (20,712 commits in 38,591 cycles), 232 reset checks, 1,806 cell-function checks | `make gate` |
 | Coverage: 90% of the RTL's lines and branches, and the test plan's cover points | over both builds, 100% of lines (767 of 767), 99.3% of branches (1,205 of 1,213); 176 of 176 cover-group bins and all 30 RTL cover properties | `make coverage` |
 | Formal at two threads and 48 registers, a bounded proof stating its depth | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit; bounded: ownership depth 7 (8 in `make formal-deep`), free conservation 6, free count 4, checkpoint counts 4, ROB commit 8, walk frees 7, replay rule 14, progress 88 (136 in `make formal-deep`) | `make formal` |
 | 30 mutants killed or proved equivalent, at most two waived | 29 killed, M34 waived (deliberate test bugs, each on a copy) | `make mutants` |
@@ -177,8 +177,8 @@ timing of every unit and the layout of every unit and part.
 - No interrupt is taken while a serializing uop (ecall among them) is at the head, so the interrupt boundary can differ from Spike's. The reference model accepts the design's boundary after checking that the interrupt was pending and enabled, and the formal ROB and ownership jobs hold `irq_i` low, so this wait is checked in simulation only.
 - The rks_ckpt unit bench fails when run by hand in the formal build, because its nested-restore case needs a larger ROB partition than the formal build's eight entries.
 - Mutant M34 (the divider) survives and is waived: eqy compares `result_o` in every cycle, which shows the changed quotient and remainder registers while `valid_o` is low, so it was not proved equivalent. Five rows are killed by RTL assertions rather than by a testbench compare.
-- The top-level testbench classes are not Verible-formatted.
-- The gate-level checks of this revision ran one step at a time, not as one `make gate` call. They run without delays, Verilator has two states, and `gate_two` is one program pair on one seed.
+- Four RTL files (`rks_disp_lsq.sv`, `rks_iq.sv`, `rks_iq_queue.sv`, `rks_pkg.sv`) differ from Verible's output in the alignment of a few lines, because they were edited by hand after formatting. They were left, because this revision changes no RTL.
+- The gate-level checks run without delays, Verilator has two states, and `gate_two` is one program pair on one seed.
 
 Verification, section Results, subsection Open issues, and the Design review
 rows named above give the detail. Layout is detailed in Microarchitecture,
