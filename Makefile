@@ -138,11 +138,11 @@ formal-deep:
 
 # Decoder table and reference model against Spike
 spike:
-	@python3 dv/top/run.py --stage spike --jobs $(JOBS)
+	@python3 dv/top/run.py --stage spike --jobs $(JOBS) --out $(BUILD)/top
 
 # Spike check, then the top-level tests of both builds
 top:
-	@python3 dv/top/run.py --jobs $(JOBS) $(if $(COVERAGE),--coverage --out $(COV_DIR)/top)
+	@python3 dv/top/run.py --jobs $(JOBS) $(if $(COVERAGE),--coverage --out $(COV_DIR)/top,--out $(BUILD)/top)
 
 # Runs that repeat a measurement of make test, outside CI: every seed of the
 # suspension mixes that make test measures on its first seed, the same mixes at
@@ -163,4 +163,4 @@ pnr:
 	@syn/pnr.sh
 
 gate:
-	@python3 dv/gate/run_gate.py --jobs $(JOBS)
+	@python3 dv/gate/run_gate.py --jobs $(JOBS) --out $(BUILD)/gate
