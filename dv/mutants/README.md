@@ -108,16 +108,22 @@ waived rows.
 A test without plusargs needs no baseline run when `make test` passed the whole bench after the
 last change of its sources (its `sim.f` files, the files of its `dv/unit` folder, `rtl/*.svh` and
 the Makefile). `--baseline` names the folders of those runs, and `make mutants` passes
-`build/unit` and `build/cov/unit`. The unit's first row then runs alone before its others, so
-that its build fills the compiler cache for them. The units start with the largest benches.
+`build/unit` and `build/cov/unit`. When that run was a coverage build, the compiler cache
+already holds the objects of the bench, and every row of the unit starts at once. Otherwise the
+unit's first row runs alone before its others, so that its build fills the cache for them. The
+rows of the units with the largest benches start first, so that the run does not end on a long
+build.
 
-Rows run side by side, `-j` at a time (the core count by default), and each compiles in one job.
-When ccache is installed, the Makefile passes it to Verilator's build as `OBJCACHE`, and every
-row shares one cache (`build/ccache` for `make mutants`). A row then takes the objects of the files
-that its fault leaves unchanged from the cache, which the baseline or the unit's first row has
-filled, and compiles only the rest (3 of the 20 files of the `rks_alloc` bench for M01). Without
-ccache, every row compiles its whole bench. The unit benches other than `rks_exu` and `rks_iq`
-are compiled with `-O0`, because their compile, not their run, takes most of a row's time.
+Rows run side by side, each in a job slot. Under `make -jN`, as `make mutants` runs it, the rows
+take make's job slots, and a row's C++ compile takes any slot that is free, so the last rows to
+run use the cores that the others have left. Run by hand, the script runs `-j` rows at a time
+(the core count by default), and each compiles in one job. When ccache is installed, the Makefile
+passes it to Verilator's build as `OBJCACHE`, and every row shares one cache (`build/ccache` for
+`make mutants`). A row then takes the objects of the files that its fault leaves unchanged from
+the cache, which the test stage, the baseline or the unit's first row has filled, and compiles
+only the rest (4 of the 28 compiles of the `rks_alloc` bench for M01 in a trial). Without ccache, every row
+compiles its whole bench. The unit benches other than `rks_exu` and `rks_iq` are compiled with
+`-O0`, because their compile, not their run, takes most of a row's time.
 
 | Verdict | Meaning | Fails the run |
 | --- | --- | --- |
