@@ -1020,6 +1020,28 @@ def write_coverage_list(out, tests, passed, narrowed):
                 handle.write(f"{job.name}_{job.build} {test.label} {verdict}\n")
 
 
+def reference_checks(images, ref, decode_test, out):
+    """Decoder table, FP arithmetic and reference model against Spike; returns the counts."""
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    result = run([decode_test])
+    say(result.stdout.strip() or "FAIL: decoder check printed nothing")
+    tally(counts, "decoder", result.returncode == 0)
+
+    say("INFO: FP arithmetic against Spike")
+    result = SLOTS.call(run, [sys.executable, os.path.join(TOP, "fpu_check.py"), "--out",
+                              os.path.join(out, "fpu")])
+    lines = result.stdout.strip().splitlines()
+    say("\n".join(line for line in lines if not line.startswith("INFO")) or
+        "FAIL: FP arithmetic check printed nothing")
+    tally(counts, "fpu", result.returncode == 0 and bool(lines) and lines[-1].startswith("PASS"))
+
+    say("INFO: reference model against Spike")
+    passed, failed = spike_checks(images, ref, os.path.join(out, "prog"), range(4))
+    counts["passed"] += passed
+    counts["failed"] += failed
+    return counts
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--stage", choices=["spike", "all"], default="all")
@@ -1069,31 +1091,17 @@ def main():
     passed = {}
     tests = []
     unbuilt = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=SLOTS.jobs + len(builds) + 1) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=SLOTS.jobs + len(builds) + 2) as pool:
         # Build the testbenches while the model is checked against Spike
         building = {pool.submit(build_tb, build, library, args.out, args.top, args.link,
                                 args.reuse, args.coverage): build for build in builds}
         runners = [pool.submit(run_queue, queue, images, args.out, args.coverage, passed)
                    for _ in range(SLOTS.jobs)]
 
-        if not args.sweep:
-            result = run([decode_test])
-            say(result.stdout.strip() or "FAIL: decoder check printed nothing")
-            tally(counts, "decoder", result.returncode == 0)
-
-            say("INFO: FP arithmetic against Spike")
-            result = SLOTS.call(run, [sys.executable, os.path.join(TOP, "fpu_check.py"), "--out",
-                                      os.path.join(args.out, "fpu")])
-            lines = result.stdout.strip().splitlines()
-            say("\n".join(line for line in lines if not line.startswith("INFO")) or
-                "FAIL: FP arithmetic check printed nothing")
-            tally(counts, "fpu", result.returncode == 0 and bool(lines) and
-                  lines[-1].startswith("PASS"))
-
-            say("INFO: reference model against Spike")
-            p, f = spike_checks(images, ref, os.path.join(args.out, "prog"), range(4))
-            counts["passed"] += p
-            counts["failed"] += f
+        # Check the decoder, the FP arithmetic and the reference model against Spike beside
+        # the builds, so that the runs of a built testbench need not wait for them
+        checking = None if args.sweep else \
+            pool.submit(reference_checks, images, ref, decode_test, args.out)
 
         # Queue the runs of a build, longest first, as soon as its testbench is built
         for future in concurrent.futures.as_completed(building):
@@ -1108,6 +1116,9 @@ def main():
                 for job in test.runs:
                     queue.put(expected_length(job), (binary, job))
         queue.close()
+        if checking:
+            for key, value in checking.result().items():
+                counts[key] += value
         for runner in runners:
             runner.result()
 
