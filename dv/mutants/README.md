@@ -121,9 +121,9 @@ run use the cores that the others have left. Run by hand, the script runs `-j` r
 passes it to Verilator's build as `OBJCACHE`, and every row shares one cache (`build/ccache` for
 `make mutants`). A row then takes the objects of the files that its fault leaves unchanged from
 the cache, which the test stage, the baseline or the unit's first row has filled, and compiles
-only the rest (4 of the 28 compiles of the `rks_alloc` bench for M01 in a trial). Without ccache, every row
-compiles its whole bench. The unit benches other than `rks_exu` and `rks_iq` are compiled with
-`-O0`, because their compile, not their run, takes most of a row's time.
+only the rest (4 of the 28 compiles of the `rks_alloc` bench for M01 in a trial). Without
+ccache, every row compiles its whole bench. The unit benches other than `rks_exu` and `rks_iq`
+are compiled with `-O0`, because their compile, not their run, takes most of a row's time.
 
 | Verdict | Meaning | Fails the run |
 | --- | --- | --- |
