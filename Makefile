@@ -21,6 +21,13 @@ VL_TEST_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-s
 UNITS_OPTIMIZED := rks_exu rks_iq
 UNIT_CFLAGS     := -std=c++17
 UNIT_OPT         = OPT_FAST=$(if $(filter $*,$(UNITS_OPTIMIZED)),-O1,-O0)
+
+# Verilate the rks_iq bench without Verilator's gate pass. The bench's tasks are
+# inlined at every call, and on that code the pass takes about 6 of the 7 CPU
+# minutes of the Verilation and leaves the C++ the same size. Without it the bench
+# prints the same lines and writes the same coverage data.
+UNITS_NO_GATE   := rks_iq
+UNIT_VL_FLAGS    = $(if $(filter $*,$(UNITS_NO_GATE)),-fno-gate)
 VL_MAKE_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 # COVERAGE=1 builds every testbench with line and user coverage under $(COV_DIR)
@@ -70,7 +77,7 @@ elab: tools-check
 unit-%: tools-check FORCE
 	@echo "unit: building $*$(if $(COVERAGE), with coverage)"
 	@mkdir -p $(UNIT_DIR)
-	@$(VERILATOR) $(VL_TEST_FLAGS) -CFLAGS "$(UNIT_CFLAGS)" $(if $(COVERAGE),$(VL_COV_FLAGS)) \
+	@$(VERILATOR) $(VL_TEST_FLAGS) $(UNIT_VL_FLAGS) -CFLAGS "$(UNIT_CFLAGS)" $(if $(COVERAGE),$(VL_COV_FLAGS)) \
 	  --Mdir $(UNIT_DIR) -o Vtb \
 	  --top-module tb_$* -f dv/unit/$*/sim.f $(wildcard dv/unit/$*/*.c dv/unit/$*/*.cpp) \
 	  > $(UNIT_DIR)/build.log 2>&1 || { tail -40 $(UNIT_DIR)/build.log; echo "unit: $* failed"; exit 1; }
