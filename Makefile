@@ -151,9 +151,9 @@ spike:
 top:
 	@python3 dv/top/run.py --jobs $(JOBS) $(if $(COVERAGE),--coverage --out $(COV_DIR)/top,--out $(BUILD)/top)
 
-# Runs that repeat a measurement of make test, outside CI: every seed of the
-# suspension mixes that make test measures on its first seed, the same mixes at
-# the reset thresholds, and the suspension mixes that are not register-bound
+# Runs that repeat a measurement of make test, outside CI: the register-bound
+# suspension mixes on seeds 1 to 3, with suspension off, at TH_IH 103 and at the
+# reset thresholds
 sweep:
 	@python3 dv/top/run.py --jobs $(JOBS) --sweep --out $(BUILD)/sweep
 
