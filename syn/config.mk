@@ -86,6 +86,15 @@ export SKIP_LAST_GASP          = 1
 export HOLD_SLACK_MARGIN       = 10
 endif
 
+# A part hardened for its unit routes on M2 to M5 only, and global route can
+# end with a few overflowing edges there (3 of 328,000 in a rename map). Let
+# it go on, so that detailed route, whose violation count is the criterion,
+# resolves them.
+ifeq ($(RKS_BUILD),layout)
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+  -allow_congestion
+endif
+
 # A part hardened for its unit (RKS_MACRO=1, set by pnr.sh) keeps M6 and M7
 # free for the unit, which straps the part's M5 power grid from M6
 ifeq ($(RKS_MACRO),1)
