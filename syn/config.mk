@@ -86,20 +86,18 @@ export SKIP_LAST_GASP          = 1
 export HOLD_SLACK_MARGIN       = 10
 endif
 
-# A part hardened for its unit routes on M2 to M5 only, and global route can
-# end with a few overflowing edges there (3 of 328,000 in a rename map). Let
-# it go on, so that detailed route, whose violation count is the criterion,
-# resolves them.
-ifeq ($(RKS_BUILD),layout)
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
-  -allow_congestion
-endif
 
 # A part hardened for its unit (RKS_MACRO=1, set by pnr.sh) keeps M6 and M7
 # free for the unit, which straps the part's M5 power grid from M6
 ifeq ($(RKS_MACRO),1)
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
+endif
+
+# With M5 as its top layer, global route of a rename map left 3 overflowing
+# edges of 328,000 at the platform's 25% capacity adjustment and advised 20%
+ifeq ($(RKS_MACRO),1)
+export ROUTING_LAYER_ADJUSTMENT = 0.20
 endif
 
 # A unit laid out around its hardened parts (BLOCKS, set by pnr.sh), with room
