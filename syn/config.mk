@@ -94,10 +94,14 @@ export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
-# With M5 as its top layer, global route of a rename map left 3 overflowing
-# edges of 328,000 at the platform's 25% capacity adjustment and advised 20%
+# A part has M2 to M5 only and up to about 2,200 pins. At the unit's 45%
+# utilization, global route of a rename map left 3 overflowing edges of
+# 328,000 at the platform's 25% capacity adjustment, and a rename buffer had
+# more pins than places on its edge. A part therefore gets 40% and 20%.
 ifeq ($(RKS_MACRO),1)
+export CORE_UTILIZATION         = 40
 export ROUTING_LAYER_ADJUSTMENT = 0.20
+export FASTROUTE_TCL            = $(RKS_SYN_DIR)/pnr_fastroute.tcl
 endif
 
 # A unit laid out around its hardened parts (BLOCKS, set by pnr.sh), with room
