@@ -225,7 +225,7 @@ for line in "${planned_now[@]}"; do
       ;;
   esac
 done
-mapfile -t runs < <(printf '%s\n' "${runs[@]}" | sort -k1,1nr)
+mapfile -t runs < <(printf '%s\n' "${runs[@]}" | sed '/^$/d' | sort -k1,1nr)
 
 # Start the largest run that is ready whenever one of RKS_PNR_JOBS slots is
 # free. A unit around macros is ready when its parts are hardened, and is
