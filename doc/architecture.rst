@@ -2305,23 +2305,22 @@ maximum delay, and the reset input is timed as a data input.
 Layout results
 ^^^^^^^^^^^^^^
 
-The layout build synthesized from the RTL at the start of this revision, with
-rks_prf already in its slices, gave 533,868 cells (62,306 um2). Synthesized
-and linked from the RTL of this revision, it gave 516,310 cells
-(61,450.5 um2), with +560.2 ps of setup slack at the slow corner and -14.7 ps
-of hold slack at the fast corner (inputs into flops, 248 endpoints).
+The layout build synthesized and linked from the RTL of this revision (the RTL
+of revision ``d996543``, unchanged since) gave 517,213 cells (61,168.6 um2),
+with +560.2 ps of setup slack at the slow corner and -14.7 ps of hold slack at
+the fast corner (inputs into flops, 248 endpoints). The synthesis took 6
+minutes with four unit runs of two designs each, and every layout run took its
+port budgets from that link.
 
-The layout runs of this revision gave the figures below
-(``build/pnr/figures.txt``). Every unit and part took its port budgets from
-the link at the start of this revision (+560.2 ps setup at WC, -14.7 ps hold
-at BC before layout). rks_ckpt was laid out flat, and its two
-checkpoint-vector parts were also hardened alone as a check of the ``BLOCKS``
-flow, as was one map part of rks_rob. Slack is in picoseconds. The synthesis
-column gives the worst setup slack at WC of the synthesized netlist under the
-same budgets, before the floorplan step, and the lost column gives that slack
-less the slack after route, which is what wires and the clock tree cost. The
-runs shared an eight-core machine with simulations and synthesis (load
-average 13 to 20), each on one core.
+The runs below completed on that netlist. They ran on an eight-core machine
+that also ran ``make gate``, two-core CI runs and testbench builds: two slots
+of three threads on six cores at first, and from the small units on, runs of
+two threads on four cores. Slack is in picoseconds. The synthesis column gives
+the worst setup slack at WC of the synthesized netlist under the same budgets,
+before the floorplan step, and the lost column gives that slack less the slack
+after route, which is what wires and the clock tree cost. Minutes and GB are
+the summed wall time of the flow steps of the run and the largest peak memory
+of any step.
 
 .. list-table::
    :header-rows: 1
@@ -2339,101 +2338,136 @@ average 13 to 20), each on one core.
      - Unrouted
      - Synthesis setup
      - Lost
-     - Result
-   * - rks_ckpt, flat
-     - 20,765
-     - 2,780.9
-     - 47.8
-     - +375.4
+     - Minutes
+     - Peak GB
+   * - rks_exu, flat
+     - 46,186
+     - 5,588.0
+     - 46.2
+     - +449.4
      - 0.0
-     - +14.4
-     - +33.0
-     - +1,006.2
+     - +2.8
+     - +5.1
+     - +983.7
      - 0
      - 0
-     - +189.7
-     - -185.7
-     - pass
-   * - rks_replay, flat
-     - 805
-     - 95.8
-     - 49.7
-     - +1,005.4
+     - +771.7
+     - 322.3
+     - 87
+     - 12.4
+   * - rks_free, flat
+     - 6,668
+     - 737.5
+     - 47.9
+     - +71.5
      - 0.0
-     - +13.4
-     - +27.8
-     - +1,089.0
+     - +11.1
+     - +31.4
+     - +651.4
      - 0
      - 0
-     - +1,051.1
+     - +179.8
+     - 108.3
+     - 26
+     - 2.5
+   * - rks_disp, flat
+     - 4,879
+     - 537.1
+     - 48.3
+     - +362.6
+     - 0.0
+     - +10.4
+     - +29.0
+     - +792.6
+     - 0
+     - 0
+     - +422.7
+     - 60.1
+     - 19
+     - 3.6
+   * - rks_alloc, flat
+     - 3,603
+     - 430.8
+     - 49.6
+     - +1,011.1
+     - 0.0
+     - +9.3
+     - +20.8
+     - +1,087.8
+     - 0
+     - 0
+     - +1,013.5
+     - 2.4
+     - 8
+     - 1.8
+   * - rks_regs, flat
+     - 3,512
+     - 403.9
+     - 51.0
+     - +544.6
+     - 0.0
+     - +8.6
+     - +21.1
+     - +890.9
+     - 0
+     - 0
+     - +665.1
+     - 120.5
+     - 14
+     - 3.6
+   * - rks_rename part ``rks_rename_buffer_49317015`` (one instance)
+     - 11,732
+     - 1,370.3
+     - 50.9
+     - +389.3
+     - 0.0
+     - +14.9
+     - +36.3
+     - +910.7
+     - 0
+     - 0
+     - +803.2
+     - 413.9
+     - 24
+     - 3.8
+   * - rks_rename part ``rks_rename_buffer_942d87c3`` (one instance)
+     - 10,745
+     - 1,323.8
      - 45.7
-     - pass
-   * - rks_ckpt part ``rks_ckpt_vec_u_int_vec``
-     - 4,848
-     - 570.8
-     - 46.8
-     - +430.1
+     - +328.4
      - 0.0
-     - +12.1
-     - +25.2
-     - +955.1
+     - +10.7
+     - +26.5
+     - +866.5
      - 0
      - 0
-     - +554.4
-     - 124.3
-     - pass
-   * - rks_ckpt part ``rks_ckpt_vec_g_fp_u_fp_vec``
-     - 4,849
-     - 571.1
-     - 46.9
-     - +433.2
-     - 0.0
-     - +7.9
-     - +19.0
-     - +955.6
-     - 0
-     - 0
-     - +554.4
-     - 121.2
-     - pass
-   * - rks_rob part ``rks_rob_cmap_u_fp_cmap``
-     - 5,994
-     - 658.2
-     - 45.9
-     - +470.6
-     - 0.0
-     - +16.9
-     - +30.1
-     - +828.3
-     - 0
-     - 0
-     - +525.8
-     - 55.2
-     - pass
+     - +796.5
+     - 468.1
+     - 25
+     - 4.1
 
-The flat rks_ckpt gained slack in layout because repair after placement
-fixed the worst path of the synthesized netlist, so its lost figure is not a
-wire cost. Elsewhere wires and the clock tree cost 45.7 to 124.3 ps, inside
-the 250 ps that the linked synthesis keeps for them. None of the large units
-(rks_prf, rks_rob, rks_iq, rks_rename, rks_exu) has been routed, so the
-allowance is not checked against them. Detailed route took most of the
-memory, 5.7 GB on one thread for rks_ckpt, and most of the time: about
-15 minutes an iteration for a part of 4,800 cells on the loaded machine.
+Every row meets every criterion. rks_exu, laid out flat at 44,307 cells, is
+the first large unit routed here. Its detailed route took five iterations
+(9,429, 1,163 and 837 violations after the first three) and most of its 87
+minutes, and it peaked at 12.4 GB on three threads. rks_disp, rks_free,
+rks_alloc and rks_regs were laid out again on this netlist. rks_ckpt (flat,
++375.4 ps WC setup, +14.4 ps BC hold) and rks_replay (flat, +1,005.4 ps,
++13.4 ps) were laid out on an earlier netlist of the layout build. The RTL of
+rks_ckpt has not changed since, and rks_replay gained only assertions, which
+synthesis leaves out, so they were not run again. Wires and the clock tree
+cost rks_exu 322.3 ps and the two hardened rename buffers 413.9 and 468.1 ps,
+more than the 250 ps that the linked synthesis keeps for them, although every
+path still meets.
 
-The last layout runs before this revision passed every criterion on rks_disp
-(4,956 cells, +328.3 ps WC setup, +2.7 ps BC hold), rks_free (6,664 cells,
-+70.2 ps, +1.6 ps), rks_alloc (3,603 cells, +834.5 ps, +9.3 ps) and rks_regs
-(3,512 cells, +544.6 ps, +8.6 ps), on a layout build synthesized from the RTL
-before the rks_iq and rks_replay changes of that revision. Their RTL has not
-changed since, and they were not laid out again.
-
-``make pnr`` therefore does not pass. It was tried a second time with the
-hierarchical method. The three parts hardened alone (both checkpoint vectors
-of rks_ckpt and the FP committed map of rks_rob) are the first parts ever
-routed and abstracted here. rks_ckpt laid out around its two hardened parts
-got through placement, clock tree synthesis and global route with no
-overflow and was stopped in detailed route, so no hierarchical unit has been
-routed to the end. The units below were not laid out to the end.
+The first settings of the part runs failed: at the unit's 45% utilization a
+rename map ended global route with 3 overflowing edges of 328,000 on its four
+routing layers (M2 to M5), and the smaller rename buffer had 2,147 pins for
+2,140 places on its edge. A part now gets 40% utilization and a layer capacity
+adjustment of 20% (``syn/config.mk``), and both buffers passed with those
+settings, the failed ones after a rerun by hand. The two rename maps still did
+not converge in detailed route at 40%: one had 13,799, 7,145 and 6,261
+violations after its first three iterations (45 minutes, 5.1 GB on three
+threads) and was stopped.
 
 .. list-table::
    :header-rows: 1
@@ -2441,45 +2475,37 @@ routed to the end. The units below were not laid out to the end.
    * - Unit
      - Cells after synthesis
      - Plan
-     - Not laid out because
-   * - rks_ckpt, hierarchical
-     - 20,765
-     - two checkpoint-vector parts, both hardened
-     - unit around its macros through global route with no overflow,
-       stopped in detailed route
-   * - rks_rob
-     - 63,555
-     - hierarchical, entry part of 33,150 cells and two map parts
-     - entry part placed and globally routed, stopped in detailed route
-       (about three hours and 10 GB on one core); integer map part stopped
-       in route
-   * - rks_exu
-     - 44,307
-     - flat
-     - not started, about 13 GB and more than four hours on one core
+     - Furthest step
    * - rks_rename
-     - 85,968
-     - hierarchical, four map and buffer parts of 8,700 to 11,300 cells,
-       rest of the unit 46,129 cells
-     - not started
+     - 86,857
+     - hierarchical: two map parts of 11,302 and 11,197 cells, two buffer
+       parts of 9,703 and 8,651, rest of the unit 46,004
+     - both buffers hardened; both maps stopped in detailed route with
+       thousands of violations; the unit not started
+   * - rks_rob
+     - 59,228
+     - hierarchical: entry part of 33,150 cells, map parts of 5,576 and
+       4,199, rest of the unit 16,303
+     - entry part stopped in placement to rerun at the part settings, and not
+       rerun; the rest not started
    * - rks_iq
-     - 56,783
-     - hierarchical, four queue parts of 11,072 to 13,415 cells
-     - RTL final only at the end of this revision
+     - 58,130
+     - hierarchical: four queue parts of 12,182 to 12,519 cells, rest of the
+       unit 8,797
+     - not laid out to the end
    * - rks_prf
-     - 232,421
-     - hierarchical, 14 parts: four integer register-file slices of 22,205
-       to 22,506 cells, four FP slices of 15,351, four operand slices of
-       4,832, scoreboards of 24,596 and 24,824, rest of the unit 13,148
-     - not started
+     - 233,324
+     - hierarchical: five parts for 14 instances, an integer register-file
+       slice of 22,506 cells and an FP slice of 15,351 (four instances each),
+       an operand slice of 4,832 (four) and two scoreboards of 24,824 and
+       24,596, rest of the unit 13,148
+     - one scoreboard stopped at the start of detailed route, when the
+       machine ran out of memory; not laid out to the end
 
-Each large run takes more than four hours on one core of the shared machine.
-rks_prf is no longer refused by the run-size limit, since its register files
-and operand mux are built of 16-bit slices and all 14 of its parts are under
-25,000 cells. Every part is hardened in a run of its own, although the slices
-of one module are identical, because ``syn/blackbox.tcl`` names each part
-after its instance. Hardening one slice per module and placing it several
-times would cut rks_prf's part runs from 14 to 5.
+``make pnr`` therefore does not pass. No hierarchical unit has been routed
+around its macros yet. The run-size limit of 50,000 cells held for rks_exu
+(12.4 GB), and the rest of rks_rename (46,004 cells) is the largest run still
+to come.
 
 Gate-level checks
 ^^^^^^^^^^^^^^^^^
