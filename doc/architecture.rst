@@ -2121,13 +2121,13 @@ unit of ``RKS_UNITS`` is placed and routed alone, from the same
 ``syn/config.mk`` and ``syn/rks.sdc``. ``rks_top`` itself is only wiring
 between the units and is not laid out. `Layout results`_ gives the counts.
 
-One flow run must stay within about 18 GB and three hours on two cores, which
-is about 50,000 cells on ASAP7 (``RKS_PNR_MAX_CELLS``). Detailed route takes
-most of both. It peaked at 5.7 GB on one thread for rks_ckpt (19,000 cells),
-and on a loaded machine one iteration of it took about 15 minutes for a part
-of 4,800 cells. A unit within that size, counted with its parts, is laid out
+One flow run must stay within about 18 GB and three hours, which is about
+50,000 cells on ASAP7 (``RKS_PNR_MAX_CELLS``). Detailed route takes most of
+both. rks_exu (44,307 cells) took 87 minutes and peaked at 12.4 GB on three
+threads, and a part of about 10,000 cells takes about 25 minutes and 4 GB. A
+unit within that size, counted with its parts, is laid out
 flat. A larger unit is laid out hierarchically with the flow's ``BLOCKS``
-option. Each of its parts (the instances of ``RKS_PARTS`` that ``make synth``
+option. Each of its parts (the modules of ``RKS_PARTS`` that ``make synth``
 already splits off) is placed and routed alone up to M5, and the flow's
 abstract step writes its LEF abstract and one timing model per corner from the
 routed part. The unit is then laid out with its parts as macros, timed with

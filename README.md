@@ -116,7 +116,7 @@ integration, gives the job slots, the stage times and what runs outside CI.
 
 `make pnr` lays out the layout build, which is `rks_top` at reduced sizes
 (two threads, 72 integer and 72 FP registers, a 16-entry ROB), unit by unit,
-because even at those sizes it is far above 40,000 cells (516,310 synthesized
+because even at those sizes it is far above 40,000 cells (517,213 synthesized
 from the RTL of this revision). Microarchitecture, section Layout, says how.
 
 ## Results
@@ -135,7 +135,7 @@ timing of every unit and the layout of every unit and part.
 | Mispredict with a free checkpoint: first correct-path rename within four cycles of resolution, no rename cycle lost by other threads | 4 cycles in every recovery, ICOUNT on and off; 0 rename cycles lost and 0 undecided in every judged recovery of the `recovery_rename_loss*` and `review_starved_recovery*` tests | `make top` |
 | rks_alloc with its counters: at most 3% of the four-thread build's cell area | 0.36% (652.3 of 182,738.5 um2), linked | `make synth` |
 | Full-size design synthesized and timed at 400 MHz on ASAP7, no negative setup or hold slack | setup met with the 250 ps wire allowance: +276.9 ps full, +440.4 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
-| `make pnr`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met (known issue): rks_ckpt and rks_replay pass flat and three hardened parts pass; rks_disp, rks_free, rks_alloc and rks_regs passed before this revision; rks_rob, rks_exu, rks_rename, rks_iq and rks_prf were not laid out to the end | `make pnr` |
+| `make pnr`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met (known issue): rks_exu, rks_disp, rks_free, rks_alloc and rks_regs pass on this revision's netlist, rks_ckpt and rks_replay on an earlier one, and two rename buffers pass as hardened parts; rks_rob, rks_rename, rks_iq and rks_prf were not laid out to the end | `make pnr` |
 | Netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | one `make gate` call passed on the layout build's netlist of this revision's RTL (517,213 cells): `gate_two` matched at every commit (20,712 commits in 38,591 cycles), 232 reset checks, 1,806 cell-function checks | `make gate` |
 | Coverage: 90% of the RTL's lines and branches, and the test plan's cover points | over both builds, 100% of lines (767 of 767), 99.3% of branches (1,205 of 1,213); 176 of 176 cover-group bins and all 30 RTL cover properties | `make coverage` |
 | Formal at two threads and 48 registers, a bounded proof stating its depth | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit; bounded: ownership depth 7 (8 in `make formal-deep`), free conservation 6, free count 4, checkpoint counts 4, ROB commit 8, walk frees 7, replay rule 14, progress 88 (136 in `make formal-deep`) | `make formal` |
@@ -144,9 +144,10 @@ timing of every unit and the layout of every unit and part.
 
 ## Known issues
 
-- `make pnr` does not pass: rks_ckpt and rks_replay pass flat and three hardened parts pass, rks_disp, rks_free, rks_alloc and rks_regs passed before this revision, and rks_rob, rks_exu, rks_rename, rks_iq and rks_prf were not laid out to the end. Each large run takes more than four hours on one core of the shared machine.
+- `make pnr` does not pass: no hierarchical unit (rks_rob, rks_rename, rks_iq, rks_prf) has been routed around its macros. The rename maps do not converge in detailed route at 40% utilization (6,261 violations after three iterations), and the other parts were not run to the end.
+- Wires and the clock tree cost rks_exu 322.3 ps and two hardened rename buffers 413.9 and 468.1 ps of setup slack, more than the 250 ps the linked synthesis keeps for them. Every routed path still meets.
 - Hold is missed by 14.7 ps before layout in both builds, at top-level inputs that feed a flop directly. The SDC's minimum input delay is already below the library's fastest clock-to-output, so these are left to hold repair in layout.
-- The 250 ps setup allowance for wires is not checked against a layout of the whole block. Wires and the clock tree cost the laid-out parts and the flat rks_replay 45.7 to 124.3 ps (the flat rks_ckpt gained slack in repair), but none of the large units has been routed.
+- The 250 ps setup allowance for wires is not checked against a layout of the whole block, only unit by unit.
 - The unit runs of `make synth` miss setup on paths that pass through a unit with no flop, because each port gets half the cycle there. These paths meet in the linked run.
 - The CI time aims are missed: the test command took 24 minutes against 10 and the whole run 43 minutes against 30, on an eight-core machine shared with synthesis, layout and gate-level runs (13 minutes for the test command on an idle machine at an earlier revision). The two-core figures (56 minutes) are from an earlier revision, and `make formal` once took 21 minutes against the 15 to 20 meant for it.
 - Single-thread throughput of the management build is 2.65 commits a cycle against 3.5 (`alumem_target_mgmt` fails). Its 34-register shared pool is the main limit.
