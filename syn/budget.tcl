@@ -69,6 +69,8 @@ proc net_times {net} {
 file mkdir $out
 array set delays {}
 array set counts {}
+array set untimed {}
+array set side {}
 foreach inst [get_cells -hierarchical -filter "ref_name =~ rks_*"] {
   set cell [get_property $inst ref_name]
   set name [get_full_name $inst]
@@ -81,9 +83,12 @@ foreach inst [get_cells -hierarchical -filter "ref_name =~ rks_*"] {
     if {$port in $fixed} {
       continue
     }
+    set key [list $cell $port]
+    set side($key) [expr {[get_property $pin direction] eq "input" ? "from" : "to"}]
     set net [get_nets -quiet -of_objects $pin]
     if {$net eq ""} {
       incr open
+      lappend untimed($key) $name
       continue
     }
     lassign [net_times $net] arrival required
@@ -91,6 +96,7 @@ foreach inst [get_cells -hierarchical -filter "ref_name =~ rks_*"] {
       input {
         if {$arrival eq ""} {
           incr open
+          lappend untimed($key) $name
           continue
         }
         set kind input
@@ -100,6 +106,7 @@ foreach inst [get_cells -hierarchical -filter "ref_name =~ rks_*"] {
       output {
         if {$required eq ""} {
           incr open
+          lappend untimed($key) $name
           continue
         }
         set kind output
@@ -110,7 +117,6 @@ foreach inst [get_cells -hierarchical -filter "ref_name =~ rks_*"] {
         continue
       }
     }
-    set key [list $cell $port]
     if {![info exists delays($key)] || $delay > [lindex $delays($key) 1]} {
       set delays($key) [list $kind $delay]
     }
@@ -130,6 +136,15 @@ foreach cell [lsort [array names counts]] {
     lassign $delays($key) kind delay
     puts $file [format "set_%s_delay -max %.1f -clock clk {*}\$port_reference \[get_ports {%s}\]" \
       $kind $delay [lindex $key 1]]
+  }
+
+  # A port that no instance has on a timed path (an unused output, such as a
+  # count read only by assertions, or an input tied off) is not timed in the
+  # part either, because nothing in the block samples it
+  foreach key [lsort [array names untimed [list $cell *]]] {
+    if {[llength $untimed($key)] == [llength $counts($cell)] && ![info exists delays($key)]} {
+      puts $file [format "set_false_path -%s \[get_ports {%s}\]" $side($key) [lindex $key 1]]
+    }
   }
   close $file
 }
