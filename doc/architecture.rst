@@ -2160,8 +2160,11 @@ design, also on a path that passes through a unit with no flop on it (such as
 ``squash_i`` to ``pick_o`` in rks_disp or ``ex_opnd_i`` to ``br_ex_o`` in
 rks_exu), which half of the period on each side would leave with no time. A
 delay is capped at half of the period, because before layout a net that fans
-out to thousands of flops has no buffer tree. A port with no timed path, such
-as an unused bit, keeps half of the period.
+out to thousands of flops has no buffer tree. A port that no instance has on a
+timed path in the linked design, such as an output read only by assertions or
+an input tied to a constant, gets a false path in the run, because nothing in
+the block samples it. With half of the period there, as before, an issue queue
+failed setup by 658 ps at ``replay_o``, which only a cover property reads.
 
 The port delays of a layout run count from the clock at the unit's first flop
 by name (``-reference_pin``), so that after clock tree synthesis they follow
@@ -2312,7 +2315,9 @@ the fast corner (inputs into flops, 248 endpoints). The synthesis took 6
 minutes with four unit runs of two designs each, and every layout run took its
 port budgets from that link.
 
-The runs below completed on that netlist. They ran on an eight-core machine
+The runs below completed on that netlist. All but the issue queue took budgets
+that gave a port with no timed path half of the period, which is stricter than
+the false path that ``syn/budget.tcl`` now writes for it. They ran on an eight-core machine
 that also ran ``make gate``, two-core CI runs and testbench builds: two slots
 of three threads on six cores at first, and from the small units on, runs of
 two threads on four cores. Slack is in picoseconds. The synthesis column gives
