@@ -2302,7 +2302,9 @@ run fails when any misses one or did not finish, once all rows are printed.
      - Elapsed time and peak memory of every flow log
      - Reported only
 
-No timing exception is set. The SDC gives every data port a minimum and a
+The only timing exceptions are the false paths of a layout run's ports that
+have no timed path in the linked design (see the port budgets above). The SDC
+gives every data port a minimum and a
 maximum delay, and the reset input is timed as a data input.
 
 Layout results
