@@ -124,6 +124,8 @@ the cache, which the test stage, the baseline or the unit's first row has filled
 only the rest (4 of the 28 compiles of the `rks_alloc` bench for M01 in a trial). Without
 ccache, every row compiles its whole bench. The unit benches other than `rks_exu` and `rks_iq`
 are compiled with `-O0`, because their compile, not their run, takes most of a row's time.
+The `rks_iq` bench is Verilated without Verilator's gate pass (see the Makefile), because the
+pass took about 6 of the 7 CPU minutes of the Verilation that each of its rows repeats.
 
 | Verdict | Meaning | Fails the run |
 | --- | --- | --- |
