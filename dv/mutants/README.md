@@ -149,14 +149,11 @@ file as the top and proves each partition with SymbiYosys (smtbmc with bitwuzla,
 
 ## Results
 
-The 30 rows were last run on the RTL with the split rks_iq and the changed
-rks_rob, each against the unit bench in its `test` column, in four runs of
-`scripts/mutants.py run` on a shared machine. rks_iq and rks_rob ran first
-with two jobs. Their rks_iq baseline reached the wall-clock limit of 900 s
-while its bench compiled with an empty compiler cache, so it and the three
-rks_iq rows ran again alone with `--timeout 1800`, and the baseline then passed
-in 173 s. The other nine units ran in two runs of one job each. No single `make
-mutants` run covered all 30 rows. 29 rows were killed and M34 survived, was not
+The 30 rows were last run together, each against the unit bench in its `test`
+column, in the `make -j2 mutants` stage of one clean-copy run of `.ci/run`
+limited to two cores of a shared machine. Every baseline was the passing run of
+the test stage. The stage passed in 445 s with 876 CPU seconds, and its longest
+row (M43 of rks_iq) took 94 s. 29 rows were killed and M34 survived, was not
 proved equivalent by eqy and is waived (see below). The first failure that
 killed each row is listed.
 
