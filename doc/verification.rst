@@ -311,12 +311,19 @@ lines the report does not read.
 
 The mutant rows need their bench to pass on the real RTL first. When the
 bench passed in ``make test COVERAGE=1`` after its last source change, that
-run stands for the baseline, and the unit's first row runs alone before its
-others. Otherwise the bench is built and run once more as the baseline. The rows
-are built with the coverage flags of the test stage, so the compiler cache
-already holds every file that a fault leaves unchanged, and a row compiles
-only the files that its fault changes (19 of the 20 files of ``rks_regs``
-came from the cache in a trial).
+run stands for the baseline, and every row of the unit starts at once.
+Otherwise the bench is built and run once more as the baseline, and the unit's
+first row runs alone before its others. The rows are built with the coverage
+flags of the test stage, so the compiler cache already holds every file that a
+fault leaves unchanged, and a row compiles only the files that its fault
+changes (19 of the 20 files of ``rks_regs`` came from the cache in a trial).
+The units with the largest benches start first, each row takes a job slot of
+``make -j``, and a row's compile takes the slots that are free, so the last
+rows get the idle cores. The ``rks_iq`` bench is Verilated without Verilator's
+gate pass (``-fno-gate``), which took about 2,250 of the 2,440 CPU seconds of
+its Verilation and left the C++ the same. The bench prints the same lines and
+writes the same coverage data without it, and each ``rks_iq`` row now costs
+about 100 CPU seconds instead of 430.
 
 Run times
 ~~~~~~~~~
