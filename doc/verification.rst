@@ -332,49 +332,56 @@ The requirements aim at half an hour for the whole run with coverage, and the
 test command has an aim of ten minutes. A CI run must also end within 120
 minutes on a machine that may have only two cores.
 
-The figures below are from clean-copy runs of ``.ci/run`` with an empty HOME.
-The eight-core column is from a whole run of this revision's RTL and tests
-(before the last changes to the README, the documents and the known-failure
-list), on an eight-core machine shared with synthesis, layout, gate-level and
-simulation runs (load average 12 to 20 during the test stage). The two-core
-column is from the run of the revision before the last one, pinned to two
-cores (``taskset -c 0,1``) while every other job on the machine was kept off
-those cores, with more than 5 GB of memory free throughout. Its peak resident
-set was 1.6 GB. No two-core run of this revision was made. Its stages took
-6,163, 956 and 1,957 CPU seconds, so a two-core run is expected to take about
-75 minutes, inside the 120-minute limit.
+The figures below are from clean-copy runs of ``.ci/run`` with an empty HOME,
+limited to two cores with ``taskset`` (``nproc`` reads 2). The first column
+is from a run of this revision's RTL, tests and scripts, before the last
+changes to the documents and the layout scripts, which CI does not run. It ran
+on cores 6 and 7 of an eight-core machine that ran layout on four other cores
+and a second two-core CI run on the last two, and peaked at 1.7 GB. The second
+column is from a run of the CI changes of this revision alone (the testbench
+before Verible formatting, the same RTL), on cores 0 and 1 of the same
+machine, where other simulations ran during its first 35 minutes. No
+eight-core run of this revision was made, because layout held six of the
+cores throughout.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Aim
-     - Eight cores, measured
-     - Two cores, measured on an earlier revision
+     - Two cores, this revision
+     - Two cores, CI changes alone
    * - ``make -jN COVERAGE=1 lint elab test``
      - 10 minutes
-     - 24 minutes (1,423 s, 6,163 CPU s), 271 checks passed, 5 known
+     - 48 minutes (2,852 s, 5,563 CPU s), 271 checks passed, 5 known
        failures
-     - 42 minutes (2,508 s, 4,850 CPU s), 235 checks passed
+     - 55 minutes (3,301 s, 5,609 CPU s), 271 checks passed, 5 known
+       failures
    * - ``make coverage``
      - none of its own
-     - 4 s, passed
-     - 4 s
+     - 3 s, passed
+     - 3 s, passed
    * - ``make formal``
      - none of its own
-     - 5 minutes (301 s, 956 CPU s), passed
-     - 4 minutes (234 s, 453 CPU s)
+     - 8 minutes (471 s, 891 CPU s), passed
+     - 9 minutes (560 s, 1,072 CPU s), passed
    * - ``make mutants``
      - none of its own
-     - 14 minutes (842 s, 1,957 CPU s), 29 killed, M34 waived
-     - 10 minutes (598 s, 1,132 CPU s), 29 killed, M34 waived
+     - 19 minutes (1,140 s, 2,270 CPU s), 29 killed, M34 waived
+     - 7 minutes (445 s, 876 CPU s), 29 killed, M34 waived
    * - Whole run, ``.ci/run``
      - 30 minutes, coverage included
-     - 43 minutes (2,574 s), every stage passed
-     - 56 minutes (3,368 s), inside the 120-minute limit
+     - 75 minutes (4,471 s, 8,731 CPU s), every stage passed
+     - 72 minutes (4,321 s, 7,566 CPU s), every stage passed
 
-Both aims are missed on the shared machine: the test command took 24 minutes
-against 10, and the whole run 43 minutes against 30. On an idle eight-core
+Both runs end well inside the 120-minute limit on two cores. The difference
+in ``make mutants`` between them was not traced. The figures of the revision
+before, on eight cores shared with synthesis, layout and gate-level runs
+(load average 12 to 20), were: test command 24 minutes (1,423 s, 6,163 CPU s),
+``make formal`` 301 s (956 CPU s), ``make mutants`` 842 s (1,957 CPU s) and
+the whole run 43 minutes (2,574 s).
+
+The test command's aim of ten minutes is missed. On an idle eight-core
 machine the test command took 13 minutes at an earlier revision. That
 clean-copy run of ``.ci/run``, with nothing else running, passed every stage
 in 1,281 s (21 minutes), with 8,260 CPU seconds in all. The test stage took

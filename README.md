@@ -140,7 +140,7 @@ timing of every unit and the layout of every unit and part.
 | Coverage: 90% of the RTL's lines and branches, and the test plan's cover points | over both builds, 100% of lines (767 of 767), 99.3% of branches (1,205 of 1,213); 176 of 176 cover-group bins and all 30 RTL cover properties | `make coverage` |
 | Formal at two threads and 48 registers, a bounded proof stating its depth | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit; bounded: ownership depth 7 (8 in `make formal-deep`), free conservation 6, free count 4, checkpoint counts 4, ROB commit 8, walk frees 7, replay rule 14, progress 88 (136 in `make formal-deep`) | `make formal` |
 | 30 mutants killed or proved equivalent, at most two waived | 29 killed, M34 waived (deliberate test bugs, each on a copy) | `make mutants` |
-| CI whole run in half an hour | 43 minutes (2,574 s) on a shared eight-core machine, every stage passed (known issue) | `.ci/run` |
+| CI whole run in half an hour | two cores: 75 minutes (4,471 s, 8,731 CPU s), every stage passed, inside the 120-minute limit; no eight-core run of this revision (known issue) | `.ci/run` |
 
 ## Known issues
 
@@ -149,7 +149,7 @@ timing of every unit and the layout of every unit and part.
 - Hold is missed by 14.7 ps before layout in both builds, at top-level inputs that feed a flop directly. The SDC's minimum input delay is already below the library's fastest clock-to-output, so these are left to hold repair in layout.
 - The 250 ps setup allowance for wires is not checked against a layout of the whole block, only unit by unit.
 - The unit runs of `make synth` miss setup on paths that pass through a unit with no flop, because each port gets half the cycle there. These paths meet in the linked run.
-- The CI time aims are missed: the test command took 24 minutes against 10 and the whole run 43 minutes against 30, on an eight-core machine shared with synthesis, layout and gate-level runs (13 minutes for the test command on an idle machine at an earlier revision). The two-core figures (56 minutes) are from an earlier revision, and `make formal` once took 21 minutes against the 15 to 20 meant for it.
+- The CI time aims are not shown to be met: no eight-core run of this revision was made, because layout held six cores. On two cores the test command took 48 minutes against the ten-minute aim and the whole run 75 minutes (8,731 CPU s), inside the 120-minute limit. The last eight-core run, of the revision before on a shared machine, took 43 minutes.
 - Single-thread throughput of the management build is 2.65 commits a cycle against 3.5 (`alumem_target_mgmt` fails). Its 34-register shared pool is the main limit.
 - `susp_bound_one` fails (-0.2%): beside one chase the three other threads already keep the three ALUs busy, so suspending the chase gains nothing.
 - `susp_gain_chase`, `susp_gain_three` and `susp_gain_mixed` fail (+1.3%, +1.3%, +2.5%, harmonic lower). These mixes are not register-bound, so no thread is suspended in most windows.
