@@ -2317,9 +2317,9 @@ the fast corner (inputs into flops, 248 endpoints). The synthesis took 6
 minutes with four unit runs of two designs each, and every layout run took its
 port budgets from that link.
 
-The runs below completed on that netlist. All but the issue queue took budgets
-that gave a port with no timed path half of the period, which is stricter than
-the false path that ``syn/budget.tcl`` now writes for it. They ran on an eight-core machine
+The runs below completed on that netlist. They took budgets that gave a port
+with no timed path half of the period, which is stricter than the false path
+that ``syn/budget.tcl`` now writes for it. They ran on an eight-core machine
 that also ran ``make gate``, two-core CI runs and testbench builds: two slots
 of three threads on six cores at first, and from the small units on, runs of
 two threads on four cores. Slack is in picoseconds. The synthesis column gives
@@ -2471,10 +2471,36 @@ rename map ended global route with 3 overflowing edges of 328,000 on its four
 routing layers (M2 to M5), and the smaller rename buffer had 2,147 pins for
 2,140 places on its edge. A part now gets 40% utilization and a layer capacity
 adjustment of 20% (``syn/config.mk``), and both buffers passed with those
-settings, the failed ones after a rerun by hand. The two rename maps still did
-not converge in detailed route at 40%: one had 13,799, 7,145 and 6,261
-violations after its first three iterations (45 minutes, 5.1 GB on three
-threads) and was stopped.
+settings, the failed ones after a rerun by hand. Four part runs were stopped
+in detailed route, the first on three threads and the other three on two
+threads each, sharing four cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Settings
+     - Violations after each iteration
+     - Detailed route so far
+   * - ``rks_rename_map_671cc057``
+     - 40% utilization
+     - 13,799, 7,145, 6,261
+     - 45 minutes, 5.1 GB
+   * - ``rks_rename_map_6c7dde9b``
+     - 30% utilization
+     - 12,595, 5,827
+     - 23 minutes, 5.1 GB
+   * - ``rks_prf_regfile_slice_c61d12eb`` (four instances)
+     - 40% utilization
+     - 11,915, 2,484
+     - 23 minutes, 7.2 GB
+   * - ``rks_iq_queue_ebd7fa99``, with the false paths above
+     - 40% utilization
+     - 5,628, 1,191
+     - 12 minutes, 4.9 GB
+
+The synthesized netlist of that issue queue had +894.9 ps of setup slack at WC
+under its new budgets, against -658.0 ps under the old ones.
 
 .. list-table::
    :header-rows: 1
@@ -2487,8 +2513,8 @@ threads) and was stopped.
      - 86,857
      - hierarchical: two map parts of 11,302 and 11,197 cells, two buffer
        parts of 9,703 and 8,651, rest of the unit 46,004
-     - both buffers hardened; both maps stopped in detailed route with
-       thousands of violations; the unit not started
+     - both buffers hardened; both maps stopped in detailed route; the unit
+       not started
    * - rks_rob
      - 59,228
      - hierarchical: entry part of 33,150 cells, map parts of 5,576 and
@@ -2499,7 +2525,8 @@ threads) and was stopped.
      - 58,130
      - hierarchical: four queue parts of 12,182 to 12,519 cells, rest of the
        unit 8,797
-     - not laid out to the end
+     - one queue stopped in detailed route; the others and the unit not
+       started
    * - rks_prf
      - 233,324
      - hierarchical: five parts for 14 instances, an integer register-file
@@ -2507,7 +2534,8 @@ threads) and was stopped.
        an operand slice of 4,832 (four) and two scoreboards of 24,824 and
        24,596, rest of the unit 13,148
      - one scoreboard stopped at the start of detailed route, when the
-       machine ran out of memory; not laid out to the end
+       machine ran short of memory, and the integer slice stopped in detailed
+       route; the other parts and the unit not started
 
 ``make pnr`` therefore does not pass. No hierarchical unit has been routed
 around its macros yet. The run-size limit of 50,000 cells held for rks_exu
