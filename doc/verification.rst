@@ -1934,7 +1934,7 @@ read must complete with ``0x524B0102`` and no error within those cycles. At leas
 (load and store requests, commit and writeback traces, APB read data) must
 still be unknown in reset, to show that the run did start from unknown state.
 The check counts 232 comparisons, and all of them passed on the netlist of
-this revision's RTL (516,310 cells). A copy of the netlist with the asynchronous
+this revision's RTL (517,213 cells, the earlier netlist of the same RTL had 516,310). A copy of the netlist with the asynchronous
 reset of the ``pready_o`` flop tied off, a deliberate test fault, fails the
 check before the first clock edge and passes every later one.
 
