@@ -2470,8 +2470,9 @@ The first settings of the part runs failed: at the unit's 45% utilization a
 rename map ended global route with 3 overflowing edges of 328,000 on its four
 routing layers (M2 to M5), and the smaller rename buffer had 2,147 pins for
 2,140 places on its edge. A part now gets 40% utilization and a layer capacity
-adjustment of 20% (``syn/config.mk``), and both buffers passed with those
-settings, the failed ones after a rerun by hand. Four part runs were stopped
+adjustment of 20% (``syn/config.mk``). ``rks_rename_buffer_49317015`` had
+passed at the first settings, and ``rks_rename_buffer_942d87c3`` passed when
+it was run again by hand at the new ones. Four part runs were stopped
 in detailed route, the first on three threads and the other three on two
 threads each, sharing four cores:
 
