@@ -199,8 +199,6 @@ layout() {
     return 1
   fi
 }
-export -f flow
-export root out syn cores budgets corner FLOW_HOME
 
 # Every flow run of the plan, longest chain first: each part of a unit laid
 # out around macros (once, however many instances use it) ranks by its own
