@@ -84,7 +84,8 @@ foreach inst [get_cells -hierarchical -filter "ref_name =~ rks_*"] {
       continue
     }
     set key [list $cell $port]
-    set side($key) [expr {[get_property $pin direction] eq "input" ? "from" : "to"}]
+    set direction [get_property $pin direction]
+    set side($key) [expr {$direction eq "input" ? "from" : "to"}]
     set net [get_nets -quiet -of_objects $pin]
     if {$net eq ""} {
       incr open
@@ -92,7 +93,7 @@ foreach inst [get_cells -hierarchical -filter "ref_name =~ rks_*"] {
       continue
     }
     lassign [net_times $net] arrival required
-    switch [get_property $pin direction] {
+    switch $direction {
       input {
         if {$arrival eq ""} {
           incr open

@@ -8,7 +8,8 @@ set -euo pipefail
 # flat with its parts. A larger unit has each of its parts laid out once and
 # hardened, and is then laid out around them as macros. A run above that size
 # is refused. The runs of all units share RKS_PNR_JOBS slots (2 unless set) on
-# NUM_CORES cores each (3 unless set), the longest chain of runs first. RKS_PNR_SYN names a synthesis folder to read the unit netlists from
+# NUM_CORES cores each (3 unless set), the longest chain of runs first.
+# RKS_PNR_SYN names a synthesis folder to read the unit netlists from
 # instead of build/syn, and then nothing is synthesized. RKS_PNR_DIR moves the
 # output from build/pnr. A second run resumes every unit and part after its
 # last completed step. RKS_PNR_PARTS_ONLY=1 hardens the parts of the

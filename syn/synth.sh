@@ -163,20 +163,19 @@ for design in "$top" "${parts[@]}"; do
   measure "$design"
 done
 [ "$(wc -l <"$out/problems.txt")" = $(( ${#parts[@]} + 1 )) ] || fail "a check report has no problem count"
+# Sum a column of a file, each line weighted by another column when one is
+# named (the instance count of designs.txt)
 sum() {
-  awk -v column="$2" '{ n += $column } END { if (column == 3) printf "%.6f\n", n; else printf "%d\n", n }' "$1"
-}
-# Sum a column of designs.txt over every instance
-total() {
-  awk -v column="$1" '{ n += $column * $7 } END { if (column == 3) printf "%.6f\n", n; else printf "%d\n", n }' \
-    "$out/designs.txt"
+  awk -v column="$2" -v weight="${3:-0}" '
+    { n += $column * (weight ? $weight : 1) }
+    END { if (column == 3) printf "%.6f\n", n; else printf "%d\n", n }' "$1"
 }
 figure synth_peak_mb "$(awk '$6 > n { n = $6 } END { print n + 0 }' "$out/designs.txt")"
 figure parts "${#parts[@]}"
-figure total_cells "$(total 2)"
-figure total_area_um2 "$(total 3)"
-figure flops "$(total 4)"
-figure latches "$(total 5)"
+figure total_cells "$(sum "$out/designs.txt" 2 7)"
+figure total_area_um2 "$(sum "$out/designs.txt" 3 7)"
+figure flops "$(sum "$out/designs.txt" 4 7)"
+figure latches "$(sum "$out/designs.txt" 5 7)"
 figure check_problems "$(sum "$out/problems.txt" 1)"
 figure logic_loops "$(sum "$out/loops.txt" 1)"
 figure memories "$(sum "$out/memories.txt" 1)"
