@@ -127,10 +127,8 @@ module rks_alloc
   logic [ProdW-1:0] prod_o_d;
   logic [ProdW-1:0] prod_ih_q;
   logic [ProdW-1:0] prod_ih_d;
-  logic [ACC_W-1:0] max_q;
-  logic [ACC_W-1:0] max_d;
-  tid_t             max_tid_q;
-  tid_t             max_tid_d;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] beats_q;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] beats_d;
 
   always_comb begin
     wpool_d      = wpool_q;
@@ -138,8 +136,7 @@ module rks_alloc
     th_ih_bits_d = th_ih_bits_q;
     prod_o_d     = prod_o_q;
     prod_ih_d    = prod_ih_q;
-    max_d        = max_q;
-    max_tid_d    = max_tid_q;
+    beats_d      = beats_q;
 
     if (window_end) begin
       wpool_d      = pool_times(win_q);
@@ -158,14 +155,14 @@ module rks_alloc
       th_ih_bits_d = th_ih_bits_q << 2;
     end
 
-    // Find the highest accumulator, lowest thread on a tie
+    // Rank every pair of accumulators, lower thread first on a tie. The
+    // candidate is chosen from these in the decision cycle, because only the
+    // threads active in that cycle may be suspended.
     if (cycle_q == '0) begin
-      max_d     = acc_last_q[0];
-      max_tid_d = '0;
-      for (int t = 1; t < NUM_THREADS; t++) begin
-        if (acc_last_q[t] > max_d) begin
-          max_d     = acc_last_q[t];
-          max_tid_d = tid_t'(t);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          beats_d[t][u] = (t < u) ? (acc_last_q[t] >= acc_last_q[u]) :
+              (acc_last_q[t] > acc_last_q[u]);
         end
       end
     end
@@ -178,28 +175,57 @@ module rks_alloc
   logic                         susp_valid_d;
   tid_t                         susp_tid_q;
   tid_t                         susp_tid_d;
+  logic                         last_valid_q;
+  logic                         last_valid_d;
+  tid_t                         last_tid_q;
+  tid_t                         last_tid_d;
   logic [NUM_THREADS-1:0][31:0] susp_count_q;
   logic [NUM_THREADS-1:0][31:0] susp_count_d;
+  tmask_t                       candidate;
+  tmask_t                       over_single;
+  tid_t                         cand_tid;
   logic                         over_total;
-  logic                         over_single;
   logic                         shared;
+  logic                         decide;
 
-  assign shared      = thread_count(active_i) >= TCNT_W'(2);
+  assign shared     = thread_count(active_i) >= TCNT_W'(2);
+  assign over_total = {total_last_q, 8'b0} > prod_o_q;
 
-  assign over_total  = {total_last_q, 8'b0} > prod_o_q;
-  assign over_single = {max_q, 8'b0} > prod_ih_q;
+  // Pick the highest accumulator among the threads active now
+  always_comb begin
+    cand_tid = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      candidate[t] = active_i[t];
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if ((u != t) && active_i[u] && !beats_q[t][u]) begin
+          candidate[t] = 1'b0;
+        end
+      end
+      over_single[t] = {acc_last_q[t], 8'b0} > prod_ih_q;
+      if (candidate[t]) begin
+        cand_tid = tid_t'(t);
+      end
+    end
+  end
+
+  // The record of the last decision survives a clear of SUSP_EN, so that a
+  // thread suspended in one window is never suspended in the next
+  assign decide = cfg_i.susp_en && shared && over_total && |(candidate & over_single) &&
+                  !(last_valid_q && (last_tid_q == cand_tid));
 
   always_comb begin
     susp_valid_d = susp_valid_q;
     susp_tid_d   = susp_tid_q;
+    last_valid_d = last_valid_q;
+    last_tid_d   = last_tid_q;
     susp_count_d = susp_count_q;
     if (cycle_q == WINDOW_W'(DecideCycle)) begin
-      susp_valid_d = 1'b0;
-      if (cfg_i.susp_en && shared && over_total && over_single &&
-          !(susp_valid_q && (susp_tid_q == max_tid_q))) begin
-        susp_valid_d            = 1'b1;
-        susp_tid_d              = max_tid_q;
-        susp_count_d[max_tid_q] = susp_count_q[max_tid_q] + 1'b1;
+      susp_valid_d = decide;
+      last_valid_d = decide;
+      if (decide) begin
+        susp_tid_d             = cand_tid;
+        last_tid_d             = cand_tid;
+        susp_count_d[cand_tid] = susp_count_q[cand_tid] + 1'b1;
       end
     end
     if (!cfg_i.susp_en) begin
@@ -360,10 +386,11 @@ module rks_alloc
       th_ih_bits_q <= '0;
       prod_o_q     <= '0;
       prod_ih_q    <= '0;
-      max_q        <= '0;
-      max_tid_q    <= '0;
+      beats_q      <= '0;
       susp_valid_q <= 1'b0;
       susp_tid_q   <= '0;
+      last_valid_q <= 1'b0;
+      last_tid_q   <= '0;
       susp_count_q <= '0;
       starve_q     <= '0;
       demote_q     <= '0;
@@ -386,10 +413,11 @@ module rks_alloc
       th_ih_bits_q <= th_ih_bits_d;
       prod_o_q     <= prod_o_d;
       prod_ih_q    <= prod_ih_d;
-      max_q        <= max_d;
-      max_tid_q    <= max_tid_d;
+      beats_q      <= beats_d;
       susp_valid_q <= susp_valid_d;
       susp_tid_q   <= susp_tid_d;
+      last_valid_q <= last_valid_d;
+      last_tid_q   <= last_tid_d;
       susp_count_q <= susp_count_d;
       starve_q     <= starve_d;
       demote_q     <= demote_d;
@@ -487,6 +515,9 @@ module rks_alloc
   `RKS_COVER(c_starved_mispredict, starved_mispredict)
 `endif
 
+  `RKS_ASSERT_INV(a_candidate_one_hot, $onehot0(candidate))
+  `RKS_ASSERT_INV(a_susp_active,
+                  !((cycle_q == WINDOW_W'(DecideCycle)) && decide) || active_i[cand_tid])
   `RKS_ASSERT(
       a_susp_one_window,
       (susp_valid_q && (cycle_q == WINDOW_W'(DecideCycle))) |=> !susp_valid_q || (susp_tid_q != $past

@@ -61,6 +61,7 @@ module rks_rob_csr
   xlen_t                      mcycle_q;
   xlen_t                      minstret_q;
   logic  [     CMT_CNT_W-1:0] retire_q;
+  logic                       instret_skip_q;
   logic  [INSTRET_HIGH_W-1:0] instret_high_inc_q;
 
   logic                       mie_d;
@@ -76,6 +77,8 @@ module rks_rob_csr
   logic  [               2:0] frm_d;
   xlen_t                      mcycle_d;
   xlen_t                      minstret_d;
+  logic                       instret_skip_d;
+  logic  [     CMT_CNT_W-1:0] retire_count;
   logic  [INSTRET_HIGH_W-1:0] instret_high_inc_d;
 
   xlen_t                      mstatus;
@@ -97,12 +100,26 @@ module rks_rob_csr
   // read path.
   always_comb begin
     logic [INSTRET_LOW_W:0] instret_low;
-    instret_low = {1'b0, minstret_q[INSTRET_LOW_W-1:0]} + (INSTRET_LOW_W + 1)'(retire_q);
+    instret_low = {1'b0, minstret_q[INSTRET_LOW_W-1:0]} + (INSTRET_LOW_W + 1)'(retire_count);
     instret_sum[INSTRET_LOW_W-1:0] = instret_low[INSTRET_LOW_W-1:0];
     if (instret_low[INSTRET_LOW_W]) begin
       instret_sum[XLEN-1:INSTRET_LOW_W] = instret_high_inc_q;
     end else begin
       instret_sum[XLEN-1:INSTRET_LOW_W] = minstret_q[XLEN-1:INSTRET_LOW_W];
+    end
+  end
+
+  // Leave out the retirement of the uop that wrote minstret. It is the
+  // thread's next retirement, alone, because the write is serializing.
+  assign retire_count = instret_skip_q ? '0 : retire_q;
+
+  always_comb begin
+    instret_skip_d = instret_skip_q;
+    if ((retire_q != '0) || trap_i) begin
+      instret_skip_d = 1'b0;
+    end
+    if (do_write && (addr_i == CSR_MINSTRET)) begin
+      instret_skip_d = 1'b1;
     end
   end
 
@@ -258,6 +275,7 @@ module rks_rob_csr
       mcycle_q           <= '0;
       minstret_q         <= '0;
       retire_q           <= '0;
+      instret_skip_q     <= 1'b0;
       instret_high_inc_q <= INSTRET_HIGH_W'(1);
     end else begin
       mie_q              <= mie_d;
@@ -274,6 +292,7 @@ module rks_rob_csr
       mcycle_q           <= mcycle_d;
       minstret_q         <= minstret_d;
       retire_q           <= retire_i;
+      instret_skip_q     <= instret_skip_d;
       instret_high_inc_q <= instret_high_inc_d;
     end
   end
@@ -289,6 +308,8 @@ module rks_rob_csr
   // Check that a CSR write never meets a retirement of the thread, since the
   // write drops the pending count of the cycle before but not this one
   `RKS_ASSERT_INV(a_csr_write_no_retire, !(do_write && (retire_i != '0)))
+  // Check that the uop that wrote minstret retires alone
+  `RKS_ASSERT_INV(a_instret_skip_alone, !instret_skip_q || (retire_q <= CMT_CNT_W'(1)))
   // Check the kept increment wherever a pending count can carry into it
   `RKS_ASSERT_INV(
       a_instret_high_inc,
