@@ -3399,9 +3399,12 @@ Suspension corner and cycle numbering
    seed 1 (see `Thread suspension`_). The suspension cycle numbering
    (decision at window cycle 4, first blocked pick at cycle 5) is in the
    Interface specification and is checked by the rks_alloc policy model and an
-   rks_disp assertion. The top-level watcher labels renames one cycle later,
-   so it reports the last rename before a suspension at window cycle 7. That
-   offset was reasoned from the logs, not checked in a waveform.
+   rks_disp assertion. The rks_alloc bench also clears CTRL.SUSP_EN inside a
+   suspended window and over a decision, and parks the thread with the highest
+   accumulator before or exactly at the decision cycle, in directed cases and
+   around random decision cycles. The top-level watcher labels renames one
+   cycle later, so it reports the last rename before a suspension at window
+   cycle 7. That offset was reasoned from the logs, not checked in a waveform.
 
 Fill pending in the loan cycles
    The fix of R10-3 is checked by the ``fill_hold_loan_phase*`` tests. On the

@@ -69,6 +69,9 @@ module tb_rks_alloc;
   int unsigned resolving_tid;
   int unsigned resolving_seen;
   int unsigned order_checks;
+  bit          toggling;
+  int unsigned parked_before;
+  int unsigned refused_before;
 
   initial begin
     clk = 1'b0;
@@ -254,6 +257,54 @@ module tb_rks_alloc;
     end
   endtask
 
+  // Run until the next inputs are those of a window cycle
+  task automatic run_to(int unsigned window_cycle);
+    while (model.cycle != window_cycle) begin
+      run_cycle();
+    end
+  endtask
+
+  // Hold every thread's occupancy at a fixed value
+  function automatic void hold_occupancy(int unsigned occ0, int unsigned occ1,
+                                         int unsigned occ2 = 0, int unsigned occ3 = 0);
+    int unsigned value[4];
+    value    = '{occ0, occ1, occ2, occ3};
+    occ_mode = OCC_FIXED;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      fixed_occ[t] = value[t];
+    end
+  endfunction
+
+  // Toggle SUSP_EN and one active thread, mostly around the decision cycle.
+  // Elsewhere a clear or a park is short, so that most decisions still see
+  // SUSP_EN set and the thread that was parked.
+  function automatic void toggle_inputs();
+    bit          near;
+    int unsigned thread;
+    tmask_t      flipped;
+    if (!toggling) begin
+      return;
+    end
+    near = (model.cycle >= VISIBLE_CYCLE - 3) && (model.cycle <= VISIBLE_CYCLE);
+    if ($urandom_range(999) < (near ? 250 : (cfg.susp_en ? 4 : 15))) begin
+      cfg.susp_en = !cfg.susp_en;
+    end
+    thread = $urandom_range(NUM_THREADS - 1);
+    if ($urandom_range(999) < (near ? 250 : (active[thread] ? 4 : 15))) begin
+      flipped = active ^ tmask_t'(1 << thread);
+      if (flipped != '0) begin
+        active = flipped;
+      end
+    end
+  endfunction
+
+  // Both suspension rules have changed a decision of the random windows. With
+  // two threads a decision with a parked thread suspends nobody.
+  function automatic bit random_rules_seen();
+    return (model.refused_after_clear != refused_before) &&
+        ((NUM_THREADS == 2) || (model.parked_highest != parked_before));
+  endfunction
+
   task automatic do_reset();
     rst_n = 1'b0;
     #3;
@@ -271,6 +322,46 @@ module tb_rks_alloc;
   bit          pending_susp;
   int unsigned pending_tid;
 
+  // Check the decision of this window against the expected one
+  function automatic void check_decision(string name, bit expect_total, bit expect_single,
+                                         bit expect_susp, int unsigned expect_tid);
+    if ((model.last_over_total != expect_total) || (model.last_over_single != expect_single)) begin
+      fail($sformatf(
+           "%s: model tests %0b/%0b (%0d>%0d, %0d>%0d), expected %0b/%0b",
+           name,
+           model.last_over_total,
+           model.last_over_single,
+           model.last_lhs_total,
+           model.last_rhs_total,
+           model.last_lhs_single,
+           model.last_rhs_single,
+           expect_total,
+           expect_single
+           ));
+    end
+    if ((model.decided_valid != expect_susp) ||
+        (expect_susp && (model.decided_tid != expect_tid))) begin
+      fail($sformatf(
+           "%s: model suspends %0b/%0d, expected %0b/%0d",
+           name,
+           model.decided_valid,
+           model.decided_tid,
+           expect_susp,
+           expect_tid
+           ));
+    end
+    $display("INFO: %s: totals %0d vs %0d, single %0d vs %0d, suspended %0b/%0d", name,
+             model.last_lhs_total, model.last_rhs_total, model.last_lhs_single,
+             model.last_rhs_single, susp_valid, susp_tid);
+
+    // Name the case even when the per-cycle mismatches are no longer printed
+    if ((susp_valid !== expect_susp) || (expect_susp && (susp_tid !== tid_t'(expect_tid)))) begin
+      errors++;
+      $display("FAIL: cycle %0d: %s: suspension %0b/%0d, expected %0b/%0d", cycles, name,
+               susp_valid, susp_tid, expect_susp, expect_tid);
+    end
+  endfunction
+
   // Check the decision of the last directed window once it is visible
   task automatic check_pending();
     run_cycles(VISIBLE_CYCLE);
@@ -278,33 +369,7 @@ module tb_rks_alloc;
       return;
     end
     pending = 0;
-    if ((model.last_over_total != pending_total) || (model.last_over_single != pending_single)) begin
-      fail($sformatf(
-           "%s: model tests %0b/%0b (%0d>%0d, %0d>%0d), expected %0b/%0b",
-           pending_name,
-           model.last_over_total,
-           model.last_over_single,
-           model.last_lhs_total,
-           model.last_rhs_total,
-           model.last_lhs_single,
-           model.last_rhs_single,
-           pending_total,
-           pending_single
-           ));
-    end
-    if ((model.susp_valid != pending_susp) || (pending_susp && (model.susp_tid != pending_tid))) begin
-      fail($sformatf(
-           "%s: model suspends %0b/%0d, expected %0b/%0d",
-           pending_name,
-           model.susp_valid,
-           model.susp_tid,
-           pending_susp,
-           pending_tid
-           ));
-    end
-    $display("INFO: %s: totals %0d vs %0d, single %0d vs %0d, suspended %0b/%0d", pending_name,
-             model.last_lhs_total, model.last_rhs_total, model.last_lhs_single,
-             model.last_rhs_single, susp_valid, susp_tid);
+    check_decision(pending_name, pending_total, pending_single, pending_susp, pending_tid);
   endtask
 
   // Run one window of fixed occupancy, starting at a window start
@@ -343,10 +408,16 @@ module tb_rks_alloc;
 
   initial begin
     int unsigned seed_value;
+    int unsigned high;
+    int unsigned mid;
+    int unsigned low;
+    int unsigned clear_at;
+    int unsigned set_at;
     seed_value = SEED;
     void'($value$plusargs("seed=%d", seed_value));
     $display("INFO: seed %0d", seed_value);
     void'($urandom(seed_value));
+    toggling         = 0;
     errors           = 0;
     order_checks     = 0;
     starve_wins      = 0;
@@ -420,9 +491,137 @@ module tb_rks_alloc;
     check_pending();
     active = '1;
 
-    // Random traffic over many short windows with mid-window writes
-    $display("INFO: random windows with mid-window register writes");
-    for (int phase = 0; phase < 60; phase++) begin
+    // SUSP_EN cleared and set again inside a suspended window
+    $display("INFO: directed clears of SUSP_EN");
+    high     = POOL_INT / 2;
+    mid      = POOL_INT / 4;
+    low      = POOL_INT / 8;
+    clear_at = VISIBLE_CYCLE + 1 + (WINDOW_MIN - VISIBLE_CYCLE - 2) / 4;
+    set_at   = clear_at + 1 + (WINDOW_MIN - clear_at - 2) / 2;
+    configure(WINDOW_MIN, 10, 64);
+
+    // Suspend thread 0 after an idle window
+    hold_occupancy(0, 0);
+    to_window_start();
+    hold_occupancy(high, low);
+    run_to(VISIBLE_CYCLE);
+    check_decision("idle window before the clears", 0, 0, 0, 0);
+    to_window_start();
+    run_to(VISIBLE_CYCLE);
+    check_decision("thread 0 suspended", 1, 1, 1, 0);
+
+    // Clear and set SUSP_EN before the next decision
+    run_to(clear_at);
+    cfg.susp_en = 1'b0;
+    run_cycle();
+    if (model.susp_valid) begin
+      fail("clearing SUSP_EN did not end the suspension in the model");
+    end
+    run_to(set_at);
+    cfg.susp_en = 1'b1;
+    to_window_start();
+    run_to(VISIBLE_CYCLE);
+    check_decision("same thread after SUSP_EN was cleared and set", 1, 1, 0, 0);
+    to_window_start();
+    run_to(VISIBLE_CYCLE);
+    check_decision("same thread after a gap", 1, 1, 1, 0);
+
+    // Keep SUSP_EN clear over the next decision, which then suspends nobody
+    // and leaves the thread free to be suspended in the window after
+    run_to(clear_at);
+    cfg.susp_en = 1'b0;
+    to_window_start();
+    run_to(VISIBLE_CYCLE);
+    check_decision("decision while SUSP_EN is clear", 1, 1, 0, 0);
+    run_to(set_at);
+    cfg.susp_en = 1'b1;
+    to_window_start();
+    run_to(VISIBLE_CYCLE);
+    check_decision("same thread after a clear over the decision", 1, 1, 1, 0);
+
+    // Clear SUSP_EN in the decision cycle alone, with thread 1 highest
+    hold_occupancy(low, high);
+    run_to(VISIBLE_CYCLE - 1);
+    cfg.susp_en = 1'b0;
+    run_cycle();
+    check_decision("SUSP_EN clear in the decision cycle only", 1, 1, 0, 0);
+    cfg.susp_en = 1'b1;
+
+    // Set SUSP_EN in the decision cycle alone. The suspension ends a cycle
+    // later, and its record still refuses the thread in the next window.
+    run_to(clear_at);
+    cfg.susp_en = 1'b0;
+    run_to(VISIBLE_CYCLE - 1);
+    cfg.susp_en = 1'b1;
+    run_cycle();
+    check_decision("SUSP_EN set in the decision cycle only", 1, 1, 1, 1);
+    cfg.susp_en = 1'b0;
+    run_cycle();
+    if (model.susp_valid) begin
+      fail("a suspension outlived SUSP_EN in the model");
+    end
+    run_to(set_at);
+    cfg.susp_en = 1'b1;
+    run_to(VISIBLE_CYCLE);
+    check_decision("same thread after a one-cycle suspension", 1, 1, 0, 0);
+
+    // A drained thread is no candidate, whatever its accumulator
+    if (NUM_THREADS > 2) begin
+      $display("INFO: directed parked threads");
+      hold_occupancy(high, 0, 0, 0);
+      to_window_start();
+      run_to(VISIBLE_CYCLE);
+      check_decision("thread 0 suspended before its drain", 1, 1, 1, 0);
+      to_window_start();
+      run_to(VISIBLE_CYCLE);
+      check_decision("thread 0 refused after its suspension", 1, 1, 0, 0);
+
+      // Park thread 0 halfway through the window
+      run_to(WINDOW_MIN / 2);
+      active[0] = 1'b0;
+      hold_occupancy(0, 0, 0, 0);
+      to_window_start();
+      run_to(VISIBLE_CYCLE);
+      check_decision("parked thread highest, no active thread above the thresholds", 1, 0, 0, 0);
+
+      // Park it again with thread 1 above the thresholds
+      active[0] = 1'b1;
+      hold_occupancy(high + low, mid, 2, 0);
+      run_to(WINDOW_MIN / 2);
+      active[0] = 1'b0;
+      hold_occupancy(0, mid, 2, 0);
+      to_window_start();
+      run_to(VISIBLE_CYCLE);
+      check_decision("parked thread highest, an active thread above the thresholds", 1, 1, 1, 1);
+
+      // Change the active set exactly at the decision cycle
+      active[0] = 1'b1;
+      hold_occupancy(high, 2, mid, 0);
+      run_to(VISIBLE_CYCLE - 1);
+      active[0] = 1'b0;
+      run_cycle();
+      check_decision("highest thread inactive in the decision cycle only", 1, 1, 1, 2);
+      active[0] = 1'b1;
+      to_window_start();
+      active[0] = 1'b0;
+      run_to(VISIBLE_CYCLE - 1);
+      active[0] = 1'b1;
+      run_cycle();
+      check_decision("highest thread active from the decision cycle", 1, 1, 1, 0);
+    end
+    active = '1;
+
+    // Random traffic over many short windows with mid-window writes, and
+    // SUSP_EN and the active set toggled around the decision cycles
+    $display("INFO: random windows with mid-window register writes and toggles");
+    parked_before  = model.parked_highest;
+    refused_before = model.refused_after_clear;
+    // Go on past 100 phases until both rules have changed a decision, which
+    // takes more phases with the short windows of the formal build
+    for (int phase = 0; phase < 1000; phase++) begin
+      if ((phase >= 100) && random_rules_seen()) begin
+        break;
+      end
       occ_mode     = occ_mode_e'($urandom_range(1));
       dominant     = $urandom_range(NUM_THREADS - 1);
       icount_range = ($urandom_range(1) == 0) ? 3 : 60;
@@ -441,11 +640,27 @@ module tb_rks_alloc;
         cfg.th_o  = 8'($urandom_range(40, 160));
         cfg.th_ih = 8'($urandom_range(40, 160));
       end
-      run_cycles($urandom_range(WINDOW_MIN, 3 * WINDOW_MIN));
+      toggling = $urandom_range(3) != 0;
+      repeat ($urandom_range(
+          WINDOW_MIN, 3 * WINDOW_MIN
+      )) begin
+        toggle_inputs();
+        run_cycle();
+      end
     end
+    toggling    = 0;
+    cfg.susp_en = 1'b1;
     $display("INFO: %0d decisions, %0d suspensions so far", model.decisions, model.suspensions);
+    $display("INFO: %0d decisions with a parked thread highest, %0d refused after a SUSP_EN clear",
+             model.parked_highest - parked_before, model.refused_after_clear - refused_before);
     if (model.suspensions == 0) begin
       fail("random traffic never suspended a thread");
+    end
+    if ((NUM_THREADS > 2) && (model.parked_highest == parked_before)) begin
+      fail("random traffic never parked the highest thread at a decision");
+    end
+    if (model.refused_after_clear == refused_before) begin
+      fail("random traffic never refused a thread after a clear of SUSP_EN");
     end
 
     // Window at its largest, then back to the shortest

@@ -12,20 +12,26 @@ package tb_rks_alloc_model;
     int unsigned th_o;
     int unsigned th_ih;
     int unsigned cycle;
-    longint      acc              [NUM_THREADS];
+    longint      acc                 [NUM_THREADS];
     longint      total;
 
     // Window that ended last
     int unsigned last_len;
     int unsigned last_th_o;
     int unsigned last_th_ih;
-    longint      last_acc         [NUM_THREADS];
+    longint      last_acc            [NUM_THREADS];
     longint      last_total;
 
     // Visible suspension and counts
     bit          susp_valid;
     int unsigned susp_tid;
-    longint      susp_count       [NUM_THREADS];
+    longint      susp_count          [NUM_THREADS];
+
+    // Thread that the last decision suspended. A clear of SUSP_EN ends the
+    // suspension but keeps this record.
+    bit          decided_valid;
+    int unsigned decided_tid;
+    bit          enable_dropped;
 
     // Facts about the last decision, for directed checks
     bit          last_over_total;
@@ -38,30 +44,37 @@ package tb_rks_alloc_model;
     int unsigned decisions;
     int unsigned suspensions;
 
+    // Decisions in which each rule changed the outcome
+    int unsigned parked_highest;
+    int unsigned refused_after_clear;
+
     // Thread order
-    int unsigned starve           [NUM_THREADS];
-    int unsigned demote           [NUM_THREADS];
+    int unsigned starve              [NUM_THREADS];
+    int unsigned demote              [NUM_THREADS];
     int unsigned rr;
-    int unsigned prio             [NUM_THREADS];
-    bit          resolving        [NUM_THREADS];
+    int unsigned prio                [NUM_THREADS];
+    bit          resolving           [NUM_THREADS];
 
     function new();
       reset();
     endfunction
 
     function void reset();
-      win_len    = WINDOW_RESET;
-      th_o       = TH_O_RESET;
-      th_ih      = TH_IH_RESET;
-      cycle      = 0;
-      total      = 0;
-      last_len   = 0;
-      last_th_o  = 0;
-      last_th_ih = 0;
-      last_total = 0;
-      susp_valid = 0;
-      susp_tid   = 0;
-      rr         = 0;
+      win_len        = WINDOW_RESET;
+      th_o           = TH_O_RESET;
+      th_ih          = TH_IH_RESET;
+      cycle          = 0;
+      total          = 0;
+      last_len       = 0;
+      last_th_o      = 0;
+      last_th_ih     = 0;
+      last_total     = 0;
+      susp_valid     = 0;
+      susp_tid       = 0;
+      decided_valid  = 0;
+      decided_tid    = 0;
+      enable_dropped = 0;
+      rr             = 0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         acc[t]        = 0;
         last_acc[t]   = 0;
@@ -78,15 +91,30 @@ package tb_rks_alloc_model;
       int     n_active;
       longint max_acc;
       int     cand;
+      bit     found;
+      bit     parked_above;
+      bit     eligible;
+      bit     suspend;
       n_active = $countones(active);
-      max_acc  = last_acc[0];
+
+      // Choose among the threads active in this cycle, lowest on a tie
+      found    = 0;
+      max_acc  = 0;
       cand     = 0;
-      for (int t = 1; t < NUM_THREADS; t++) begin
-        if (last_acc[t] > max_acc) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (active[t] && (!found || (last_acc[t] > max_acc))) begin
+          found   = 1;
           max_acc = last_acc[t];
           cand    = t;
         end
       end
+      parked_above = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!active[t] && (last_acc[t] > max_acc)) begin
+          parked_above = 1;
+        end
+      end
+
       last_lhs_total   = 256 * last_total;
       last_rhs_total   = longint'(last_th_o) * longint'(last_len) * longint'(POOL_INT);
       last_lhs_single  = 256 * max_acc;
@@ -95,8 +123,23 @@ package tb_rks_alloc_model;
       last_over_single = last_lhs_single > last_rhs_single;
       last_candidate   = cand;
       decisions++;
-      if (susp_en && (n_active >= 2) && last_over_total && last_over_single &&
-          !(susp_valid && (susp_tid == cand))) begin
+
+      // Refuse the thread that the last decision suspended
+      eligible = susp_en && (n_active >= 2) && last_over_total && last_over_single;
+      suspend  = eligible && !(decided_valid && (decided_tid == cand));
+
+      // Count the decisions that each rule changed
+      if (susp_en && (n_active >= 2) && last_over_total && parked_above) begin
+        parked_highest++;
+      end
+      if (eligible && !suspend && enable_dropped) begin
+        refused_after_clear++;
+      end
+
+      decided_valid  = suspend;
+      decided_tid    = cand;
+      enable_dropped = 0;
+      if (suspend) begin
         susp_valid = 1;
         susp_tid   = cand;
         susp_count[cand]++;
@@ -124,7 +167,8 @@ package tb_rks_alloc_model;
         decide(cfg.susp_en, active);
       end
       if (!cfg.susp_en) begin
-        susp_valid = 0;
+        susp_valid     = 0;
+        enable_dropped = 1;
       end
 
       // Close the window
