@@ -934,13 +934,20 @@ them.
 
 Every window lasts exactly W cycles and adds each cycle's integer occupancy to
 the thread's accumulator. The window length and both thresholds are latched
-at the window start, so a register write takes effect at the next window. The
-first window after reset is ``WINDOW_RESET`` cycles long. The two products are
+at the window start and judge that window, so a WINDOW write takes effect at
+the next window and a threshold write at the decision after it. The first
+window after reset is ``WINDOW_RESET`` cycles long. The two products are
 formed by shift and add, two threshold bits a cycle, in window cycles 0 to 3,
 and the decision is registered at the end of window cycle 4 with that cycle's
-enable and active set. ``susp_o`` is that flop, and rks_disp reads it in the
-same cycle, so the first blocked pick is in window cycle 5, the cycle in which
-STATUS first shows the suspension. The cycle numbering seen at the ports is
+enable and active set. The pairwise ranks of the accumulators of the last
+window are registered in window cycle 0, the lower thread winning a tie, and
+in window cycle 4 the candidate is the thread that they put ahead of every
+other thread active in that cycle. Every decision also writes a record of the
+thread it suspended, or an empty record, which a clear of SUSP_EN leaves
+alone, and a candidate that matches the record is not suspended. ``susp_o``
+is that flop, and rks_disp reads it in the same cycle, so the first blocked
+pick is in window cycle 5, the cycle in which STATUS first shows the
+suspension. The cycle numbering seen at the ports is
 given in the Interface specification, section Thread suspension. No thread is suspended
 unless at least two threads are active.
 
@@ -1526,9 +1533,9 @@ Commit, walk and traps (rks_rob)
 A thread offers its leading entries that are written, done, not killed,
 without an exception or refetch mark, and not mret or fence.i. A store also
 needs its thread's release ready, and a fence must be at the head with no
-released store undrained. A trap takes commit slot 0, and the threads then
-take what they offer in turn from a pointer that advances by one every cycle.
-A trap slot carries the head's ROB id, PC and cause and no destination or
+released store undrained. A trap other than a memory-order refetch takes
+commit slot 0, and the threads then take what they offer in turn from a
+pointer that advances by one every cycle. A trap slot carries the head's ROB id, PC and cause and no destination or
 flags, and every consumer ignores it. mret and fence.i retire in slot 0 in the
 cycle their squash is broadcast. ``load`` is set for loads and AMOs, ``store``
 for stores only. Entries taken at RN1 cannot retire or trap before their DS
@@ -1565,8 +1572,11 @@ zero. An assertion checks it wherever the pending count is not zero. A write
 of minstret replaces the sum, which drops the pending count of the cycle
 before. That count belongs to older uops of the thread, because a CSR uop runs
 at its head, and an assertion checks that no CSR write meets a retirement of
-its thread. The commit counters of rks_regs count from ``commit_o`` and need
-no change.
+its thread. A write of minstret also sets a flag that zeroes the next pending
+count of the thread, which is the retirement of the writing uop alone because
+the write is serializing, so that uop is not counted. The flag clears on that
+count or on a trap of the thread. The commit counters of rks_regs count from
+``commit_o`` and need no change.
 
 The partition of each thread is held in flops that load at the repartition,
 so the head windows, the offers and the commit select start from flops and
@@ -1579,17 +1589,18 @@ head.
 Traps start only at a head. At one head the priority is interrupt, exception,
 refetch, mret, then fence.i, and among threads the lowest-numbered thread with
 a trap due is chosen. ``irq_i`` is registered, and mip shows the registered
-lines. An interrupt needs a written, live head that is not a serializing uop,
-so a thread with no uops takes none until one reaches its head. mtval for a
-load or store fault is the tval of the thread's oldest such completion.
+lines. An interrupt needs an active thread and a written, live head that is
+not a serializing uop, so a thread with no uops takes none until one reaches
+its head. A thread being parked takes interrupts until the repartition. mtval
+for a load or store fault is the tval of the thread's oldest such completion.
 
 The trap is chosen in cycle *T* from the head entries and the registered
 interrupt lines. Its squash record, redirect, cause, PC and tval are
 registered at the end of *T*. A thread with a trap due retires nothing in *T*,
 so an interrupted head is still the head in *T* + 1. In *T* + 1 the squash and
-the redirect are broadcast, the trap takes commit slot 0, the CSRs take the
-trap or the mret, ``map_copy_o`` carries the committed map and the trap walk is
-requested. The thread of that trap is not chosen again in *T* + 1. When a
+the redirect are broadcast, the trap takes commit slot 0 unless it is a
+refetch, the CSRs take the trap or the mret, ``map_copy_o`` carries the
+committed map and the trap walk is requested. The thread of that trap is not chosen again in *T* + 1. When a
 mispredict resolves in *T*, nothing of the trap is registered and the head
 is chosen again from *T* + 1.
 
@@ -1612,9 +1623,12 @@ write.
 
 ``drain_o`` rises one cycle after a thread-enable change. The partitions change
 when every thread's ROB is empty, no RN1 group is present and no walk is
-pending or running. ``active_o``, ``part_o``, heads and tails then change
-together. An all-zero request keeps thread 0 active, and inactive threads
-report base 0. mstatus.FS resets to off, and becomes dirty when an FP
+pending or running. The counts are registered with ``commit_o``, so the
+repartition is decided in the cycle in which the last retirement is on
+``commit_o``, or later in the first cycle with ``walk_busy_o`` low.
+``active_o``, ``part_o``, heads and tails change together in the next cycle.
+An all-zero request keeps thread 0 active, and inactive threads report base
+0. mstatus.FS resets to off, and becomes dirty when an FP
 destination retires, when non-zero fflags accumulate, or on a write to fflags,
 frm or fcsr.
 

@@ -168,7 +168,7 @@ registers and entries can be admitted in *R* + 3. A register can be admitted
 for it in *R* + 3 when the registers released up to *R* + 1 (by commits shown
 on the commit trace up to *R* + 1 and by the restore itself), less those taken
 by groups picked up to *R* + 2, leave at least one beyond the reserves that
-the other enabled threads still lack (four less each one's destinations in
+the other active threads still lack (four less each one's destinations in
 flight, when positive). The four-cycle bound applies when the first uop has
 no destination or such a register is free. With the pool empty, a thread that
 holds more than its reserve waits for a release, as in Rename progress, and a
@@ -322,7 +322,7 @@ older load of the same address, the LSU raises ``ld_viol_valid_i`` with the
 younger load's thread and LQ entry, no later than the result cycle of the older
 load. The block flushes that thread from the
 load when the load reaches its ROB head and redirects fetch to the load with
-``RDR_REFETCH``.
+``RDR_REFETCH``. The load retires when it reaches its head again.
 
 Store issue and release
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -553,17 +553,18 @@ and timer (bit 0) pending lines, level-sensitive. They are shown in mip. An
 interrupt that is pending and enabled (mstatus.MIE and the mie bit) is taken
 at the thread's ROB head when the head uop is not a serializing uop, in the
 order external, software, timer. mepc is the head uop's PC. The head does not
-retire in the cycle its interrupt is chosen. A disabled thread takes no
-interrupt.
+retire in the cycle its interrupt is chosen. A thread takes interrupts while it
+is active, including during the drain that parks it, and none while it is
+parked.
 
 Thread CSRs
 -----------
 
 Each thread has its own machine-mode CSRs, reached by CSR instructions of that
-thread. An access to any other address, a write to a read-only CSR, and an
-access to fflags, frm or fcsr while mstatus.FS is off (always so in a build
-without FP) raise an illegal-instruction exception with the instruction bits
-in mtval.
+thread. An access to any other address, a write to a read-only CSR (cycle,
+instret, mhartid), and an access to fflags, frm or fcsr while mstatus.FS is
+off (always so in a build without FP) raise an illegal-instruction exception
+with the instruction bits in mtval.
 
 .. list-table::
    :header-rows: 1
@@ -577,7 +578,7 @@ in mtval.
        writable. MPP reads as 3
    * - misa
      - 0x800000000000112D (full), 0x8000000000001105 (others)
-     - Read-only value: RV64 with I, M, A, C, and F and D in the full build
+     - RV64 with I, M, A, C, and F and D in the full build. Writes are ignored
    * - mhartid
      - thread id
      - Read-only
@@ -597,14 +598,16 @@ in mtval.
      - MSIE (bit 3), MTIE (bit 7) and MEIE (bit 11) are writable
    * - mip
      - lines
-     - Read-only view of ``irq_i``: MSIP (bit 3), MTIP (bit 7), MEIP (bit 11)
+     - Shows ``irq_i`` in MSIP (bit 3), MTIP (bit 7) and MEIP (bit 11). Writes
+       are ignored
    * - mcycle, minstret
      - 0
      - Count every cycle and every retired uop of the thread. cycle and
        instret are read-only copies. A read in cycle *c* counts every uop of
        the thread retired up to *c* - 1, the last of them shown on
-       ``cmt_o`` in *c*. A write sets the value seen from *c* + 1, and uops
-       retired from *c* on are counted on top of it
+       ``cmt_o`` in *c*. A write in *c* sets the value seen from *c* + 1. The
+       uop that writes minstret is not counted, and every uop retired after
+       it is
    * - fflags, frm, fcsr
      - 0
      - fflags is bits 4:0 and frm bits 7:5 of fcsr. Full build only
@@ -691,7 +694,27 @@ lasts the WINDOW value sampled in the last cycle of the window before it (the
 first lasts ``WINDOW_RESET`` cycles), and the next window starts in the cycle
 after its last cycle. TH_O and TH_IH are sampled in the same cycle. The
 integer occupancy of every cycle of window *n*, its last cycle included, goes
-into the decision taken for window *n* + 1.
+into the decision taken for window *n* + 1. That decision judges window *n*
+with the TH_O and TH_IH sampled when window *n* began, so the first decision
+after reset uses the reset thresholds whatever is written in window 0.
+
+The decision suspends the thread with the highest ACC_LAST (the
+lowest-numbered on a tie) among the threads active in the decision cycle,
+when all of these hold:
+
+- CTRL.SUSP_EN is set and at least two threads are active,
+- 256 x the sum of every thread's ACC_LAST exceeds TH_O x *W* x *P*, where
+  *W* is the length of window *n* and *P* is the number of integer registers
+  beyond the architectural ones (68 in the full, 34 in the management and 10
+  in the formal build),
+- 256 x that thread's ACC_LAST exceeds TH_IH x the same sum,
+- that thread was not suspended by the previous decision.
+
+Otherwise no thread is suspended. A decision taken while SUSP_EN is clear
+suspends no thread, and it is still the previous decision of the next one.
+The previous decision is kept when SUSP_EN is cleared and set again between
+two decisions, so a thread suspended by one decision is never suspended by
+the next.
 
 .. list-table::
    :header-rows: 1
@@ -715,9 +738,8 @@ into the decision taken for window *n* + 1.
 
 A suspension therefore lasts exactly one window, from window cycle 5 to window
 cycle 4 of the next window, and STATUS shows it in exactly the cycles in which
-the thread's picks are blocked. The decision of window cycle 4 of window
-*n* + 2 never suspends the same thread again. A write that clears CTRL.SUSP_EN
-in an access phase in cycle *a* ends the suspension from cycle *a* + 2.
+the thread's picks are blocked. A write that clears CTRL.SUSP_EN in an access
+phase in cycle *a* ends the suspension from cycle *a* + 2.
 
 Rename progress
 ---------------
@@ -767,8 +789,9 @@ it in *R* + 2.
 
 Commit slots of one thread are in program order, lower slot older. A slot with
 ``trap`` set reports a trap taken at that uop (``cause`` bit 5 set for an
-interrupt), which did not retire. The writeback trace shows every write into
-the register files, including writes of uops that are later squashed. The
+interrupt), which did not retire. A memory-order refetch shows no commit
+slot. The writeback trace shows every write into the register files,
+including writes of uops that are later squashed. The
 value of a retired destination is the last value written to its physical
 register before the uop's commit slot. Integer write ports are indexed ALU0,
 ALU1, ALU2, load, FP port 1 (full build), then the FP write ports FP0, FP1 and
@@ -853,9 +876,10 @@ Reads are never refused. A read of an address outside the map returns zero.
 
 While ``rst_ni`` is low, ``pready_o``, ``pslverr_o`` and ``prdata_o`` are low
 and no transfer is accepted. A transfer interrupted by reset is lost, and a
-write in it changes nothing. You can start a setup phase in the first cycle
-after reset. If your requester stays in its access phase across a reset, the
-transfer completes one cycle after reset ends, with one wait state.
+write in it changes nothing, unless your requester stays in its access phase
+across the reset. The transfer then completes one cycle after reset ends, with
+one wait state, and a write in it takes effect. You can start a setup phase in
+the first cycle after reset.
 
 The counters are 64 bits wide and are read as two words. Read the low word
 first: that read also latches the high word of the same cycle, and a read of
@@ -1088,3 +1112,20 @@ The cycle counter counts every clock cycle from the end of reset, so it reads
 *k* in a setup cycle *k* cycles after reset ends. COMMIT\ *t* adds, every
 cycle, the commit slots of thread *t* that are valid and do not report a
 trap. The counters wrap at 2\ :sup:`64`.
+
+Thread enable and drain
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A THREAD_EN write whose mask differs from ACTIVE starts a drain when none is
+running. For a write whose access phase is in cycle *a*, STATUS.DRAIN reads as
+set from *a* + 2, and no group is renamed from *a* + 3 until ACTIVE changes.
+ACTIVE shows the target and DRAIN clears from the latest of these cycles:
+
+- *a* + 3,
+- the cycle after the last commit slot of the drain,
+- the second cycle after the last cycle of a ROB walk in the drain (after a
+  trap, or after a mispredict with no checkpoint left).
+
+A thread of the new set can be renamed from the cycle after ACTIVE shows the
+target when its first uop has no destination register, and from the cycle
+after that when it has one.
