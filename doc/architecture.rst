@@ -710,8 +710,9 @@ with ``st_release_ready_i`` of its thread. A fence or fence.i retires only when
 every released store of its thread has drained.
 
 Interrupts are taken at a thread's head, in the order external, software,
-timer, when the head uop is not a serializing uop. A disabled thread takes no
-interrupt. Every trap is chosen at a head one cycle before its squash is
+timer, when the head uop is not a serializing uop. A thread takes interrupts
+while it is active, also in the drain that parks it, and none while it is
+parked. Every trap is chosen at a head one cycle before its squash is
 broadcast, and its thread retires nothing in the cycle of the choice.
 
 The thread-enable register sets a target. While it differs from the active
