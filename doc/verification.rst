@@ -173,6 +173,16 @@ exits non-zero on any failure, and a missing tool is a failure. Output goes to
 ``build/top``: the programs and Spike logs under ``prog``, a log per test and
 the Verilator build directories.
 
+Each entry of the script's list of known failures names the one line that it
+excuses, the ``ERROR`` line of the missed target. A listed test that fails is
+printed as ``KNOWN`` and left out of the count only when that line was printed
+exactly once and is its only failure. Every simulation of the test must end at
+``$finish`` with nothing but ``INFO`` lines and that line before its verdict,
+and the judge of the test in the runner may print nothing else but ``INFO``
+lines and the ``FAIL`` verdict. Any other ``ERROR`` or ``FAIL`` line, assertion, time-out or missing measurement
+counts the test as failed, and the coverage report then fails too. A listed
+test that passes is counted as passed, with a note to remove it from the list.
+
 A test of several runs, such as a suspension test with its runs off and on,
 is split into its simulations, and every simulation of both builds waits in
 one queue. A simulation starts when it gets a job slot, longest first, by its

@@ -134,7 +134,7 @@ def collect(out, partial):
         if line.startswith("#") or not line.strip():
             continue
         fields = line.split()
-        if len(fields) != 3 or fields[2] not in ("passed", "failed"):
+        if len(fields) != 3 or fields[2] not in ("passed", "failed", "known"):
             say(f"FAIL: unparsed line in the list of top-level runs: {line}")
             ok = False
             continue
@@ -146,11 +146,23 @@ def collect(out, partial):
             else:
                 say(f"FAIL: {name} passed but wrote no coverage data")
                 ok = False
-        elif test in top.KNOWN_FAILING:
-            say(f"KNOWN: {name} of {test} fails, listed as a known issue, so its data is left out")
-        else:
-            say(f"FAIL: {name} failed, so its data is left out")
-            ok = False
+            continue
+
+        # Set a failed run aside only when the runner found its test a known failure and its
+        # log shows no failure but the line that the test's entry excuses
+        faults = [f"{name} failed, so its data is left out"]
+        if verdict == "known" and test in top.KNOWN_FAILING:
+            faults, missed = top.log_faults(top.KNOWN_FAILING[test].line, name,
+                                            os.path.join(out, "top", f"{name}.log"), False)
+            if not faults and missed:
+                say(f"KNOWN: {name} of {test} fails, listed as a known issue, so its data is "
+                    f"left out")
+                continue
+            faults = [f"{name} of the known failure {test} fails beyond its excused line"] + \
+                faults
+        for fault in faults:
+            say(f"FAIL: {fault}")
+        ok = False
     return data, ok
 
 

@@ -341,24 +341,47 @@ FP_RESERVE_TESTS = [
     ("fp_reserve", ["fp_hold", "fp_hold", "fp_hold", "fp_kernels"]),
 ]
 
-# Failing tests kept in the suite, each listed in the README's known issues.
-# They are reported but do not fail the run; one that starts passing is said so.
+# Failing tests kept in the suite, each listed in the README's known issues. An entry gives
+# the reason and the one line it excuses, the missed target's own line exactly as the judge or
+# the simulation prints it. The test is set aside only when that line is its one failure;
+# any other failure of its runs counts as usual, and one that starts passing is said so.
+Known = collections.namedtuple("Known", "reason line")
 KNOWN_FAILING = {
-    "alumem_target_mgmt": "single-thread throughput below the 3.5 commits a cycle target",
-    "susp_gain_chase_full": "this mix is not register-bound, and suspension gains little in it",
-    "susp_gain_three_full": "this mix is not register-bound, and suspension gains little in it",
-    "susp_gain_mixed_full": "this mix is not register-bound, and suspension gains little in it",
-    "susp_bound_one_full": "beside one chase the three other threads already keep the three"
-                           " ALUs busy, so suspending the chase gains nothing",
+    "alumem_target_mgmt": Known("single-thread throughput below the 3.5 commits a cycle target",
+                                "ERROR: throughput target missed"),
+    "susp_gain_chase_full": Known("this mix is not register-bound, and suspension gains little"
+                                  " in it",
+                                  "ERROR: susp_gain_chase_full: suspension target missed"),
+    "susp_gain_three_full": Known("this mix is not register-bound, and suspension gains little"
+                                  " in it",
+                                  "ERROR: susp_gain_three_full: suspension target missed"),
+    "susp_gain_mixed_full": Known("this mix is not register-bound, and suspension gains little"
+                                  " in it",
+                                  "ERROR: susp_gain_mixed_full: suspension target missed"),
+    "susp_bound_one_full": Known("beside one chase the three other threads already keep the"
+                                 " three ALUs busy, so suspending the chase gains nothing",
+                                 "ERROR: susp_bound_one_full: suspension target missed with"
+                                 " both thresholds binding"),
 }
+# Verilator's closing lines, which follow the verdict in the log of a run that ended at $finish
+LOG_END = [re.compile(pattern) for pattern in (r"- \S+:\d+: Verilog \$finish$",
+                                               r"- S i m u l a t i o n   R e p o r t: Verilator ",
+                                               r"- Verilator: \$finish at ",
+                                               r"- Verilator: cpu ")]
 
 
 PRINT_LOCK = threading.Lock()
 
 
+# Lines that the judge of a test printed, kept while it is judged
+SAID = None
+
+
 def say(text):
     with PRINT_LOCK:
         print(text, flush=True)
+        if SAID is not None:
+            SAID.extend(text.splitlines())
 
 
 class Slots:
@@ -996,27 +1019,105 @@ def run_queue(queue, images, out, coverage, passed):
             SLOTS.release(token)
 
 
-def tally(counts, test, ok):
-    """Count one top-level test, setting a listed known failure aside."""
-    reason = KNOWN_FAILING.get(test)
-    if reason and not ok:
-        say(f"KNOWN: {test} fails, listed as a known issue: {reason}")
-        counts["known"] += 1
-        return
-    if reason:
+def log_faults(line, label, log, passed):
+    """Check a run of a listed test against the one line its entry excuses. Returns every other
+    failure in its log, and whether the line is there. A run without that line must have
+    passed, and a run with it must fail with no error counted beside it. Before the verdict
+    only INFO lines may stand beside the excused line, and Verilator's closing lines follow it."""
+    if not os.path.exists(log):
+        return [f"{label}: no log"], False
+    with open(log) as handle:
+        lines = handle.read().splitlines()
+    missed = line in lines
+    verdict = f"FAIL: {label} (0 errors)" if missed else f"PASS: {label}"
+    faults = []
+
+    # Check the end first, so that a log cut short is reported whole
+    body = lines[:-len(LOG_END)]
+    ending = lines[-len(LOG_END):]
+    if len(ending) < len(LOG_END) or \
+            not all(pattern.match(text) for pattern, text in zip(LOG_END, ending)):
+        faults.append(f"{label}: the log does not end at $finish")
+        body = lines
+    for text in body:
+        if text not in (line, verdict) and not text.startswith("INFO: "):
+            faults.append(f"{label}: {text}")
+    if lines.count(line) > 1:
+        faults.append(f"{label}: the excused line is printed {lines.count(line)} times")
+    if not body or body[-1] != verdict or body.count(verdict) != 1:
+        faults.append(f"{label}: the verdict is not one closing \"{verdict}\"")
+    if not missed and not passed:
+        faults.append(f"{label}: failed with no excused line")
+    return faults, missed
+
+
+def excuse_faults(test, passed, said, out):
+    """Every failure of a listed test that its entry does not excuse: any line of its runs'
+    logs and of its judge's output other than progress, the excused line and the verdicts that
+    follow from it, and a missing or repeated excused line."""
+    line = KNOWN_FAILING[test.label].line
+    faults = []
+    seen = 0
+    for job in test.runs:
+        label = f"{job.name}_{job.build}"
+        found, missed = log_faults(line, label, os.path.join(out, f"{label}.log"),
+                                   passed.get((job.build, job.name), False))
+        faults += found
+        seen += missed
+    for text in said:
+        if text == line:
+            seen += 1
+        elif text != f"FAIL: {test.label}" and not text.startswith("INFO: "):
+            faults.append(f"judge: {text}")
+    if said.count(f"FAIL: {test.label}") > 1:
+        faults.append("judge: more than one verdict")
+    if seen != 1:
+        faults.append(f"the excused line is printed {seen} times, not once: {line}")
+    return faults
+
+
+def tally(counts, test, ok, faults=None):
+    """Count one check. A listed known failure is set aside only when the faults of its runs
+    and judge, other than its excused line, were checked and there are none."""
+    known = KNOWN_FAILING.get(test)
+    if known and ok:
         say(f"INFO: {test} now passes; remove it from the known failures")
+    elif known and faults == []:
+        say(f"KNOWN: {test} fails, listed as a known issue: {known.reason}")
+        counts["known"] += 1
+        return True
+    elif known:
+        say(f"FAIL: {test} is listed as a known failure, but fails beyond its excused line:")
+        for fault in faults if faults is not None else ["its failure lines were not checked"]:
+            say(f"  {fault}")
     counts["passed"] += ok
     counts["failed"] += not ok
+    return False
 
 
-def write_coverage_list(out, tests, passed, narrowed):
-    """List every run with its test and verdict for scripts/coverage.py."""
+def judged(test, passed, out):
+    """Judge a test from the verdicts of its runs; returns its verdict and the lines the judge
+    printed."""
+    global SAID
+    verdicts = {job.name: passed.get((job.build, job.name), False) for job in test.runs}
+    SAID = []
+    try:
+        ok = test.judge(verdicts, out)
+    finally:
+        said, SAID = SAID, None
+    return ok, said
+
+
+def write_coverage_list(out, tests, passed, known, narrowed):
+    """List every run with its test and verdict for scripts/coverage.py. A failed run of a test
+    set aside as a known failure is listed as known."""
     with open(os.path.join(out, COVERAGE_LIST), "w") as handle:
         handle.write("# Written by dv/top/run.py --coverage: run, test, verdict\n")
         handle.write(f"# narrowed: {narrowed}\n" if narrowed else "# whole list\n")
         for test in tests:
             for job in test.runs:
-                verdict = "passed" if passed.get((job.build, job.name)) else "failed"
+                verdict = "passed" if passed.get((job.build, job.name)) else \
+                    "known" if test.label in known else "failed"
                 handle.write(f"{job.name}_{job.build} {test.label} {verdict}\n")
 
 
@@ -1122,10 +1223,15 @@ def main():
         for runner in runners:
             runner.result()
 
-    # Judge every test in list order
+    # Judge every test in list order, and check that a listed known failure fails only by the
+    # line its entry excuses
+    known = set()
     for test in tests:
-        verdicts = {job.name: passed.get((job.build, job.name), False) for job in test.runs}
-        tally(counts, test.label, test.judge(verdicts, args.out))
+        ok, said = judged(test, passed, args.out)
+        faults = excuse_faults(test, passed, said, args.out) \
+            if test.label in KNOWN_FAILING and not ok else None
+        if tally(counts, test.label, ok, faults):
+            known.add(test.label)
 
     if args.coverage:
         narrowed = " ".join(f"--{name} {value}" for name, value in
@@ -1135,7 +1241,7 @@ def main():
             narrowed += " --sweep" if args.sweep else " --link"
         if unbuilt:
             narrowed += f" (the {' and '.join(unbuilt)} testbench did not build)"
-        write_coverage_list(args.out, tests, passed, narrowed.strip())
+        write_coverage_list(args.out, tests, passed, known, narrowed.strip())
     if counts["known"]:
         say(f"INFO: {counts['known']} known failures, not counted below")
     say(f"{counts['passed']} passed, {counts['failed']} failed")
