@@ -114,6 +114,7 @@ package rks_tb_pkg;
   localparam bit [11:0] REG_TH_IH = 12'h014;
   localparam bit [11:0] REG_STATUS = 12'h018;
   localparam bit [11:0] REG_FREE = 12'h01C;
+  localparam bit [11:0] REG_QUEUE_CAP = 12'h020;
   localparam bit [11:0] REG_CYCLE_LO = 12'h030;
   localparam bit [31:0] ID_VALUE = HAS_FP ? 32'h524B_0104 : 32'h524B_0002;
 

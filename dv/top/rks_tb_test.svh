@@ -104,6 +104,38 @@ class rks_tb_test;
     return value;
   endfunction
 
+  // Write the queue caps named by +queue_capQ, or drawn from 1 to +queue_cap_max
+  // from the seed for the other queues. The draw has its own stream, so the
+  // models see the same stimulus with and without it.
+  function void configure_caps();
+    rks_tb_rng draw;
+    int        most;
+    int        cap;
+    bit        changed;
+    string     text;
+    draw = new();
+    draw.start(env.cfg.seed);
+    most = plusarg_int("queue_cap_max", 0);
+    changed = 1'b0;
+    text = "INFO: queue caps written:";
+    for (int q = 0; q < NUM_IQ; q++) begin
+      cap = plusarg_int($sformatf("queue_cap%0d", q), -1);
+      if (cap < 0 && most > 0) cap = 1 + int'(draw.below(most));
+      if (cap < 0) continue;
+      env.apb.write(REG_QUEUE_CAP + 12'(4 * q), 32'(cap));
+      text = {text, $sformatf(" QUEUE_CAP%0d %0d", q, cap)};
+      changed = 1'b1;
+    end
+    if (!changed) return;
+    $display("%s", text);
+
+    // Stop a check that assumes the reset cap of every queue
+    if (env.cfg.loss_check != 0) begin
+      $display("ERROR: +loss_check judges rooms with the reset queue cap");
+      failed = 1'b1;
+    end
+  endfunction
+
   // Fail on a plusarg that this test class would silently ignore
   function void check_knobs();
     foreach (test_knobs[i]) begin
@@ -127,6 +159,7 @@ class rks_tb_test;
     // Reset from random state, then run until every program ended
     env.start();
     configure();
+    configure_caps();
     forever begin
       // Skip a falling edge at time 0, which the random initial value of the
       // clock can make, so that the first reset cycle follows a rising edge

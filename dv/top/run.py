@@ -282,6 +282,19 @@ TESTS += [
       "+release_block=0", "+drain_delay=2"]),
 ]
 
+# Queue caps below the reserve (Interface, Rename progress). Two threads divide and multiply
+# at a cap of one INT1 entry with round-robin select, so that each multiply waits at its cap
+# while the other thread's divide holds the divider. The second run draws every queue's cap
+# from 1 to 3 by seed beside two other programs.
+PROGRAMS += ["queue_cap_div.S"]
+TESTS += [
+    ("queue_cap_one", ["full", "mgmt"], ["queue_cap_div", "queue_cap_div"],
+     ["+class=policy", "+ctrl=0", "+queue_cap1=1", "+progress_check=1", "+mispredict=0",
+      "+slot_empty=0"]),
+    ("queue_cap_random", ["full", "mgmt"], ["queue_cap_div", "alumem", "queue_cap_div", "ilp"],
+     ["+class=policy", "+ctrl=0", "+queue_cap_max=3", "+progress_check=1"]),
+]
+
 # Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).
 # Both runs write the same registers and differ only in CTRL.SUSP_EN. Each thread's IPC is
 # its commits in cycles 16,384 to 139,264, which every program outlasts. TH_O is the reset
