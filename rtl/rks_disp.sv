@@ -515,18 +515,25 @@ module rks_disp
 
 `ifndef RKS_SBY
   // Bound the wait of every thread with work whose own needs can be met: its
-  // ROB partition, LQ, SQ and queue caps admit the head uop, and each shared
-  // register class and queue admits it or the thread is below its reserve
-  // there. Suspended cycles are not counted, because rks_alloc bounds each
-  // suspension by its window.
+  // ROB partition, LQ and SQ admit the head uop, it holds fewer entries than
+  // its cap of the uop's queue while two or more threads are active, and each
+  // shared register class and queue admits it or the thread is below its
+  // reserve there. The cap is tested apart from the reserve, because a cap
+  // below QUEUE_RESERVE holds the thread while it is below its reserve.
+  // Suspended cycles are not counted, because rks_alloc bounds each suspension
+  // by its window.
   tmask_t                                  needs_met;
   tmask_t                                  excused;
+  logic                                    capped;
   logic   [NUM_THREADS-1:0][ProgressW-1:0] wait_q;
+
+  assign capped = thread_count(active_i) >= TCNT_W'(2);
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic branch;
       logic queued;
+      logic under_cap;
       int   queue;
       branch = rb_need_i[t][0].steer == STEER_ALU0;
       queued = 1'b1;
@@ -542,14 +549,15 @@ module rks_disp
         end
         default: queued = 1'b0;
       endcase
+      under_cap = !capped || (iq_thread_q[queue][t] < cfg_i.queue_cap[queue]);
       needs_met[t] = rb_need_i[t][0].valid && rob_room_q[t][0] &&
                      (!(rb_need_i[t][0].load || branch) || lq_room_q[t][0]) &&
                      (!(rb_need_i[t][0].store || branch) || sq_room_q[t][0]) &&
                      (!rb_need_i[t][0].int_dst || (int_limit[t] != '0) ||
                       (int_occ_i[t] < PREG_CNT_W'(RESERVE_REGS))) &&
                      (!(HAS_FP && rb_need_i[t][0].fp_dst) || (fp_limit[t] != '0)) &&
-                     (!queued || iq_room[t][queue][0] ||
-                      (iq_thread_q[queue][t] < IQ_CNT_W'(QUEUE_RESERVE)));
+                     (!queued || (under_cap && (iq_room[t][queue][0] ||
+                                   (iq_thread_q[queue][t] < IQ_CNT_W'(QUEUE_RESERVE)))));
       excused[t] = !active_i[t] || drain_i || walk_busy_i[t] || ser_block_q[t] || squash_thread[t];
     end
   end
