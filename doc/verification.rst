@@ -1039,6 +1039,19 @@ Tests
      - ``ld_fill_pending_i`` high in one phase of the load port's loan period
        while every integer read port is busy (Design review, R10-3). See
        `Fill pending in the loan cycles`_
+   * - ``queue_cap_one``, ``queue_cap_random``
+     - full, management
+     - ``queue_cap_div`` on threads 0 and 1; ``queue_cap_random`` adds
+       ``alumem`` and ``ilp`` in the full build, and in the management build
+       runs ``queue_cap_div`` beside ``alumem``
+     - Queue caps below the queue reserve with round-robin select
+       (``+ctrl=0``). In ``queue_cap_one`` (``+queue_cap1=1``) each thread's
+       divide holds its one INT1 entry while the other thread's divide has
+       the divider, so its multiply waits at its cap, which the count of
+       ``a_progress`` (Interface, section Rename progress) must leave out.
+       ``queue_cap_random`` draws every queue's cap from 1 to 3 by seed
+       (``+queue_cap_max=3``). Both write the caps in the first cycles and
+       print them
 
 Targets
 -------
