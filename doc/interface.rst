@@ -1066,7 +1066,7 @@ Fields
      - 4:0
      - CAP
      - Entries of queue *q* one thread may hold while two or more threads are
-       enabled
+       active
    * - INT_OCC\ *t*, FP_OCC\ *t*
      - 7:0
      - OCC
