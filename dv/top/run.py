@@ -295,6 +295,14 @@ TESTS += [
      ["+class=policy", "+ctrl=0", "+queue_cap_max=3", "+progress_check=1"]),
 ]
 
+# Writes and reads of minstret on every thread. The program checks the counts itself,
+# because the reference model takes counter reads from the block. Thread t runs
+# 4 * (4 - t) rounds, so thread 0 also runs alone at the end.
+PROGRAMS += ["csr_instret.S"]
+TESTS += [
+    ("csr_instret", ["full", "mgmt"], ["csr_instret"] * 4, []),
+]
+
 # Suspension off against on, same build and seed: name, programs, thresholds (TH_O, TH_IH).
 # Both runs write the same registers and differ only in CTRL.SUSP_EN. Each thread's IPC is
 # its commits in cycles 16,384 to 139,264, which every program outlasts. TH_O is the reset
