@@ -48,6 +48,9 @@ module tb_rks_rob;
   localparam int LD_EXC_LATE = 105;
   localparam int BR_NOCK_SOON = 106;
   localparam int BR_NOCK_LATER = 107;
+  localparam int MINSTRET_WRITE = 108;
+  localparam int MINSTRET_READ = 109;
+  localparam int INSTRET_READ = 110;
   // Partitions of eight entries take shorter walk scripts and delays
   localparam bit SMALL_PART = (ROB_SIZE / NUM_THREADS) < 16;
 
@@ -86,6 +89,8 @@ module tb_rks_rob;
     bit          refetch;
     longint      sched;
     bit          csr_illegal;
+    bit          csr_read;
+    bit          instret_write;
     bit          force_exc;
     int          delay;
     fp_op_e      fop;
@@ -242,6 +247,10 @@ module tb_rks_rob;
   int             p_irq_change;
   int             p_csr;
   bit             csr_counter_writes;
+  csr_op_e        dir_csr_op;
+  bit             dir_after_write;
+  xlen_t          dir_written;
+  int             dir_minstret_reads;
   int             p_st_ready;
   int             branch_delay;
   bit             admit_en;
@@ -618,7 +627,9 @@ module tb_rks_rob;
         pool_push(u.rclass, u.preg_old, "commit");
       end
       if (u.kind == K_STORE) stores[t]++;
-      c_minstret[t] = c_minstret[t] + 1;
+
+      // Count the uop unless it wrote minstret, whose write replaces its own count
+      if (!u.instret_write) c_minstret[t] = c_minstret[t] + 1;
       if (HAS_FP) begin
         if ((u.kind == K_FP) || (u.dst_valid && (u.rclass == RC_FP))) cov_fp_retired++;
         c_fflags[t] = c_fflags[t] | u.fflags;
@@ -939,6 +950,11 @@ module tb_rks_rob;
         if (directed) begin
           csr_req.operand = (csr_req.addr == CSR_MIE) ? '1 : 64'h6008;
           csr_req.write   = 1'b1;
+          if (csr_req.addr == CSR_MINSTRET) csr_req.operand = {$urandom, $urandom};
+          if (rob_q[t][0].csr_read) begin
+            csr_req.operand = '0;
+            csr_req.write   = 1'b0;
+          end
         end
       end
     end
@@ -959,6 +975,18 @@ module tb_rks_rob;
       end
     end
     csr_exp = csr_read(int'(csr_req.tid), csr_req.addr, csr_req.write, csr_exp_illegal);
+
+    // Read the written value in the CSR uop right after a directed minstret write
+    if (csr_active && dir_after_write) begin
+      dir_after_write = 1'b0;
+      if ((csr_req.addr inside {CSR_MINSTRET, CSR_INSTRET}) && !csr_req.write) begin
+        dir_minstret_reads++;
+        if (csr_exp != dir_written) begin
+          fail($sformatf("model reads minstret %0h right after a write of %0h", csr_exp,
+                         dir_written));
+        end
+      end
+    end
     if (csr_req.op == CSR_RS) csr_wdata = csr_exp | csr_req.operand;
     else if (csr_req.op == CSR_RC) csr_wdata = csr_exp & ~csr_req.operand;
     else csr_wdata = csr_req.operand;
@@ -1385,8 +1413,14 @@ module tb_rks_rob;
       int i;
       i = find_uop(csr_tid, csr_id);
       if (i >= 0) rob_q[csr_tid][i].csr_illegal = csr_exp_illegal;
-      if ((i >= 0) && !csr_exp_illegal && csr_req.write)
+      if ((i >= 0) && !csr_exp_illegal && csr_req.write) begin
         csr_write(csr_tid, csr_req.addr, csr_wdata);
+        if (csr_req.addr == CSR_MINSTRET) rob_q[csr_tid][i].instret_write = 1'b1;
+        if (directed && (csr_req.addr == CSR_MINSTRET)) begin
+          dir_after_write = 1'b1;
+          dir_written     = csr_wdata;
+        end
+      end
     end
 
     // Serializing uops issue at their head
@@ -1461,6 +1495,8 @@ module tb_rks_rob;
         refetch: 0,
         sched: 0,
         csr_illegal: 0,
+        csr_read: 0,
+        instret_write: 0,
         force_exc: 0,
         delay: 0,
         fop: FP_ADD,
@@ -1489,7 +1525,8 @@ module tb_rks_rob;
     else if (r < 948) u.kind = K_AMO;
     else u.kind = K_ALU;
     if (forced == FE_EXC) u.kind = K_ALU;
-    else if (forced == SET_MIE || forced == SET_IRQ_EN) u.kind = K_CSR;
+    else if (forced inside {SET_MIE, SET_IRQ_EN, MINSTRET_WRITE, MINSTRET_READ, INSTRET_READ})
+      u.kind = K_CSR;
     else if (forced inside {BR_CK_LATE, BR_NOCK_LATE, BR_NOCK_SOON, BR_NOCK_LATER})
       u.kind = K_BRANCH;
     else if (forced == LD_EXC_LATE) u.kind = K_LOAD;
@@ -1534,6 +1571,15 @@ module tb_rks_rob;
       if (forced == SET_MIE || forced == SET_IRQ_EN) begin
         u.insn[31:20] = (forced == SET_MIE) ? CSR_MSTATUS : CSR_MIE;
         u.insn[13:12] = 2'(CSR_RS);
+      end
+      if (forced == MINSTRET_WRITE) begin
+        u.insn[31:20] = CSR_MINSTRET;
+        u.insn[13:12] = 2'(dir_csr_op);
+      end
+      if (forced inside {MINSTRET_READ, INSTRET_READ}) begin
+        u.insn[31:20] = (forced == MINSTRET_READ) ? CSR_MINSTRET : CSR_INSTRET;
+        u.insn[13:12] = 2'(CSR_RS);
+        u.csr_read    = 1'b1;
       end
     end
     if ((pct(p_exc / 2) && !(u.kind inside {K_BRANCH, K_JALR, K_CSR})) || (forced == FE_EXC)) begin
@@ -1952,6 +1998,46 @@ module tb_rks_rob;
     check_conservation();
   endtask
 
+  // Thread 0 writes minstret right behind a group of four, so that their
+  // count is still pending at the write, and reads it back with minstret and
+  // instret, then again after four more uops
+  task automatic run_directed_minstret();
+    int reads;
+    quiesce(400);
+    directed = 1'b1;
+    reads    = dir_minstret_reads;
+    for (int k = 0; k < 12; k++) begin
+      dir_csr_op = (k % 3 == 0) ? CSR_RW : ((k % 3 == 1) ? CSR_RS : CSR_RC);
+      script = '{
+          K_ALU,
+          K_ALU,
+          K_ALU,
+          K_ALU,
+          GROUP_END,
+          MINSTRET_WRITE,
+          GROUP_END,
+          MINSTRET_READ,
+          GROUP_END,
+          INSTRET_READ,
+          GROUP_END,
+          K_ALU,
+          K_ALU,
+          K_NOP,
+          K_ALU,
+          GROUP_END,
+          MINSTRET_READ,
+          GROUP_END
+      };
+      repeat (60) run_cycle();
+      quiesce(400);
+      script.delete();
+    end
+    directed = 1'b0;
+    $display("INFO directed minstret reads right after a write %0d", dir_minstret_reads - reads);
+    if (dir_minstret_reads - reads < 12) fail("directed minstret read after a write not reached");
+    check_conservation();
+  endtask
+
   // Every register is exactly one of free or committed when nothing is in flight
   task automatic check_conservation();
     int owner_int[NPI];
@@ -1989,6 +2075,8 @@ module tb_rks_rob;
     if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -1;
     next_id  = 0;
     last_tid = '0;
+    dir_after_write    = 1'b0;
+    dir_minstret_reads = 0;
     admit_en = 1'b1;
     branch_delay = 10;
     rst_n    = 1'b0;
@@ -1997,6 +2085,9 @@ module tb_rks_rob;
 
     set_phase("squash with groups in RN1 and DS", 0, 100, 0, 0, 0, 0, 100);
     run_directed();
+
+    set_phase("minstret write followed by reads", 0, 0, 0, 0, 0, 0, 100);
+    run_directed_minstret();
 
     set_phase("mixed traffic", 12, 25, 50, 3, 2, 3, 75);
     repeat (4000) run_cycle();
