@@ -1062,6 +1062,17 @@ Tests
        ``queue_cap_random`` draws every queue's cap from 1 to 3 by seed
        (``+queue_cap_max=3``). Both write the caps in the first cycles and
        print them
+   * - ``csr_instret``
+     - full, management
+     - ``csr_instret`` on every thread, thread *t* running 4 x (4 - *t*)
+       rounds
+     - Writes of minstret by every CSR instruction form, right behind and
+       followed by independent uops, a loop, loads and stores. The program
+       checks each value it reads against the Zicsr rule that a write
+       replaces the count of the writing instruction, because the reference
+       model takes counter reads from the block. It reads only minstret,
+       because Spike runs without Zicntr and traps on instret (0xC02), which
+       only the rks_rob unit bench reads
 
 Targets
 -------
