@@ -623,8 +623,9 @@ reads FREE and requires every register outside the committed maps to be free
 management build), so a register lost or freed twice fails the test.
 
 The Spike check runs each program with ``--priv=m``, the hart id of its thread
-and ``--log-commits``, with ``--isa=rv64imac`` for the integer programs and
-``--isa=rv64imafdc`` for the FP programs (the model then has F and D), and
+and ``--log-commits``, with ``--isa=rv64imac_zicntr`` for the integer programs
+and ``--isa=rv64imafdc_zicntr`` for the FP programs (the model then has F and
+D), and
 steps the model along Spike's log: PC, instruction bits, integer and FP
 register writes, store address and data, trap cause, ``mepc`` and ``mtval``,
 and the values written to fflags, frm, fcsr, mstatus, mie, mtvec, mscratch,
@@ -1070,9 +1071,8 @@ Tests
        followed by independent uops, a loop, loads and stores. The program
        checks each value it reads against the Zicsr rule that a write
        replaces the count of the writing instruction, because the reference
-       model takes counter reads from the block. It reads only minstret,
-       because Spike runs without Zicntr and traps on instret (0xC02), which
-       only the rks_rob unit bench reads
+       model takes counter reads from the block. It also reads the instret
+       copy (0xC02)
 
 Targets
 -------
@@ -1399,7 +1399,7 @@ FP programs and tests
 ---------------------
 
 The FP programs are compiled with ``-march=rv64gc -mabi=lp64d`` and checked
-on Spike with ``--isa=rv64imafdc``. When a program is built with F and D, the
+on Spike with ``--isa=rv64imafdc_zicntr``. When a program is built with F and D, the
 start-up code sets mstatus.FS to dirty before ``main`` and clears every FP
 register, because the FP register file is not reset either. With FS already
 dirty, no FP write changes mstatus later. ``fp_illegal`` is built like the

@@ -35,7 +35,7 @@ PROGRAMS = ["ptrchase.c", "ilp.c", "alu.S", "alumem.S", "trap.S", "irq.c", "ckpt
 FP_PROGRAMS = ["fp_kernels.c", "fp_special.S", "fp_chase.c", "fp_hold.S", "fp_trap.S",
                "fp_dep_chain.S"]
 FP_CFLAGS = ["-march=rv64gc", "-mabi=lp64d"]
-FP_ISA = "rv64imafdc"
+FP_ISA = "rv64imafdc_zicntr"
 FP_NAMES = {os.path.splitext(p)[0] for p in FP_PROGRAMS}
 RANDOM_SEEDS = [1, 2, 3]
 MODEL_SOURCES = ["rks_tb_dpi.c", "rks_iss.c", "rks_decode.c", "rks_elf.c", "rks_fpu.c"]

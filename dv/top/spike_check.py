@@ -110,7 +110,7 @@ def main():
     parser.add_argument("--ref", required=True, help="reference model runner")
     parser.add_argument("--out", required=True, help="prefix of the log and event files")
     parser.add_argument("--spike", default="spike")
-    parser.add_argument("--isa", default="rv64imac",
+    parser.add_argument("--isa", default="rv64imac_zicntr",
                         help="Spike's ISA string; without F the model has no FP, as the"
                              " management build")
     parser.add_argument("--timeout", type=int, default=120)

@@ -4,7 +4,6 @@
 # instruction reads the written value. Every check below counts the
 # instructions retired between a write and a read. A check passes in one
 # instruction (the taken beq), and no check sits between a write and its reads.
-# Only minstret is read, because Spike runs without Zicntr and traps on instret.
   .macro expect value, want, code
   beq \value, \want, .Lok\@
   li a0, \code
@@ -34,6 +33,19 @@ round:
   expect x7, t4, 2
   addi t4, x5, 2
   expect x28, t4, 3
+
+  # Read the instret copy right after a write
+  li x5, 5000
+  add x5, x5, s1
+  csrw minstret, x5
+  csrr t1, instret
+  csrr t2, minstret
+  csrr t3, instret
+  expect t1, x5, 33
+  addi t4, x5, 1
+  expect t2, t4, 34
+  addi t4, x5, 2
+  expect t3, t4, 35
 
   # Return the old value with csrrw, and carry into bit 32
   li t0, 0xffffffff
