@@ -117,16 +117,16 @@ module rks_alloc
   // Threshold products after the window end
   // ---------------------------------------------------------------------------
   // prod_o = th_o x W x pool and prod_ih = th_ih x total, two bits a cycle
-  logic [ACC_W-1:0] wpool_q;
-  logic [ACC_W-1:0] wpool_d;
-  logic [      7:0] th_o_bits_q;
-  logic [      7:0] th_o_bits_d;
-  logic [      7:0] th_ih_bits_q;
-  logic [      7:0] th_ih_bits_d;
-  logic [ProdW-1:0] prod_o_q;
-  logic [ProdW-1:0] prod_o_d;
-  logic [ProdW-1:0] prod_ih_q;
-  logic [ProdW-1:0] prod_ih_d;
+  logic [      ACC_W-1:0]                  wpool_q;
+  logic [      ACC_W-1:0]                  wpool_d;
+  logic [            7:0]                  th_o_bits_q;
+  logic [            7:0]                  th_o_bits_d;
+  logic [            7:0]                  th_ih_bits_q;
+  logic [            7:0]                  th_ih_bits_d;
+  logic [      ProdW-1:0]                  prod_o_q;
+  logic [      ProdW-1:0]                  prod_o_d;
+  logic [      ProdW-1:0]                  prod_ih_q;
+  logic [      ProdW-1:0]                  prod_ih_d;
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] beats_q;
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] beats_d;
 
@@ -171,22 +171,22 @@ module rks_alloc
   // ---------------------------------------------------------------------------
   // Suspension decision
   // ---------------------------------------------------------------------------
-  logic                         susp_valid_q;
-  logic                         susp_valid_d;
-  tid_t                         susp_tid_q;
-  tid_t                         susp_tid_d;
-  logic                         last_valid_q;
-  logic                         last_valid_d;
-  tid_t                         last_tid_q;
-  tid_t                         last_tid_d;
-  logic [NUM_THREADS-1:0][31:0] susp_count_q;
-  logic [NUM_THREADS-1:0][31:0] susp_count_d;
-  tmask_t                       candidate;
-  tmask_t                       over_single;
-  tid_t                         cand_tid;
-  logic                         over_total;
-  logic                         shared;
-  logic                         decide;
+  logic                           susp_valid_q;
+  logic                           susp_valid_d;
+  tid_t                           susp_tid_q;
+  tid_t                           susp_tid_d;
+  logic                           last_valid_q;
+  logic                           last_valid_d;
+  tid_t                           last_tid_q;
+  tid_t                           last_tid_d;
+  logic   [NUM_THREADS-1:0][31:0] susp_count_q;
+  logic   [NUM_THREADS-1:0][31:0] susp_count_d;
+  tmask_t                         candidate;
+  tmask_t                         over_single;
+  tid_t                           cand_tid;
+  logic                           over_total;
+  logic                           shared;
+  logic                           decide;
 
   assign shared     = thread_count(active_i) >= TCNT_W'(2);
   assign over_total = {total_last_q, 8'b0} > prod_o_q;

@@ -7,30 +7,30 @@ module rks_disp_lsq
   import rks_pkg::*;
   import rks_disp_pkg::*;
 (
-    input  logic                                        clk_i,
+    input  logic                                clk_i,
     // Assertions sample the asynchronous reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                        rst_ni,
+    input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  commit_t     [COMMIT_WIDTH-1:0]              commit_i,
-    input  logic        [ NUM_THREADS-1:0][        2:0] st_release_i,
-    input  logic        [ NUM_THREADS-1:0]              st_drain_i,
+    input  commit_t     [COMMIT_WIDTH-1:0]      commit_i,
+    input  logic        [ NUM_THREADS-1:0][2:0] st_release_i,
+    input  logic        [ NUM_THREADS-1:0]      st_drain_i,
     // Only the thread, kind and LQ and SQ tails of a squash are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  squash_t                                     squash_i,
-    input  restore_t                                    restore_i,
-    input  br_res_t                                     br_res_i,
-    input  rn1_sum_t                                    rn1_sum_i,
+    input  squash_t                             squash_i,
+    input  restore_t                            restore_i,
+    input  br_res_t                             br_res_i,
+    input  rn1_sum_t                            rn1_sum_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tmask_t                                      pick_hot_i,
-    input  count_t      [ NUM_THREADS-1:0]              loads_i,
-    input  count_t      [ NUM_THREADS-1:0]              stores_i,
-    output room_t       [ NUM_THREADS-1:0]              lq_room_o,
-    output room_t       [ NUM_THREADS-1:0]              sq_room_o,
-    output lq_idx_t     [ NUM_THREADS-1:0]              lq_tail_o,
-    output sq_idx_t     [ NUM_THREADS-1:0]              sq_tail_o,
-    output tmask_t                                      sq_any_o,
-    output lsu_squash_t                                 lsu_squash_o
+    input  tmask_t                              pick_hot_i,
+    input  count_t      [ NUM_THREADS-1:0]      loads_i,
+    input  count_t      [ NUM_THREADS-1:0]      stores_i,
+    output room_t       [ NUM_THREADS-1:0]      lq_room_o,
+    output room_t       [ NUM_THREADS-1:0]      sq_room_o,
+    output lq_idx_t     [ NUM_THREADS-1:0]      lq_tail_o,
+    output sq_idx_t     [ NUM_THREADS-1:0]      sq_tail_o,
+    output tmask_t                              sq_any_o,
+    output lsu_squash_t                         lsu_squash_o
 );
 
   lq_ptr_t     [NUM_THREADS-1:0] lq_head_q;

@@ -351,25 +351,25 @@ module rks_iq
   // Read ports, wakeups and pipes
   // ---------------------------------------------------------------------------
   rks_iq_read u_read (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .dem_int_i  (dem_int[NUM_PORTS-1:NUM_ALU]),
-      .dem_fp_i   (dem_fp[NUM_PORTS-1:NUM_ALU]),
-      .busy_i     (busy[NUM_ALU-1:0]),
-      .idle_i     (idle[NUM_ALU-1:0]),
-      .alu_wait_i (alu_wait[NUM_ALU-1:0]),
-      .alu2_hold_i(short_wait[IQ_INT1]),
-      .load_found_i(load_found[IQ_MEM]),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dem_int_i     (dem_int[NUM_PORTS-1:NUM_ALU]),
+      .dem_fp_i      (dem_fp[NUM_PORTS-1:NUM_ALU]),
+      .busy_i        (busy[NUM_ALU-1:0]),
+      .idle_i        (idle[NUM_ALU-1:0]),
+      .alu_wait_i    (alu_wait[NUM_ALU-1:0]),
+      .alu2_hold_i   (short_wait[IQ_INT1]),
+      .load_found_i  (load_found[IQ_MEM]),
       .fill_pending_i(fill_pending_i),
-      .alu_lent_o (alu_lent[NUM_ALU-1:0]),
-      .loan_int_o (loan_int[NUM_PORTS-1:NUM_ALU]),
-      .loan_fp_o  (loan_fp[NUM_PORTS-1:NUM_ALU]),
-      .unserved_o (loan_short),
-      .kept_o     (loan_kept),
-      .sel_valid_i(sel_valid),
-      .sel_uop_i  (sel_uop),
-      .sel_need_i (sel_need),
-      .rd_o       (sel_rd)
+      .alu_lent_o    (alu_lent[NUM_ALU-1:0]),
+      .loan_int_o    (loan_int[NUM_PORTS-1:NUM_ALU]),
+      .loan_fp_o     (loan_fp[NUM_PORTS-1:NUM_ALU]),
+      .unserved_o    (loan_short),
+      .kept_o        (loan_kept),
+      .sel_valid_i   (sel_valid),
+      .sel_uop_i     (sel_uop),
+      .sel_need_i    (sel_need),
+      .rd_o          (sel_rd)
   );
 
   // ALU ports borrow nothing, and borrowing ports lend nothing

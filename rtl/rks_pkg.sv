@@ -627,33 +627,33 @@ package rks_pkg;
 
   // Payload of an issue-queue entry, carried from select to EX
   typedef struct packed {
-    logic        valid;
-    tid_t        tid;
-    robid_t      robid;
-    port_e       port;
-    uop_class_e  uclass;
-    logic [4:0]  op;
-    logic        word;
-    mem_size_e   size;
-    logic        usign;
-    logic [2:0]  rm;
-    pr_t         psrc1;
-    pr_t         psrc2;
-    pr_t         psrc3;
-    pr_t         pdst;
-    logic        imm_valid;
-    logic [31:0] imm;
-    xlen_t       pc;
-    logic        rvc;
-    xlen_t       pred_npc;
-    logic        ckpt_valid;
-    ckpt_id_t    ckpt_id;
-    lq_idx_t     lq_idx;
-    sq_idx_t     sq_idx;
-    logic        sq_any;
-    logic        store_data;  // store data part (else address part)
-    ldvec_t      ldvec;       // load shadow slots the uop depends on
-    rd_port_t [2:0] rd;       // read port of each source, given at select
+    logic           valid;
+    tid_t           tid;
+    robid_t         robid;
+    port_e          port;
+    uop_class_e     uclass;
+    logic [4:0]     op;
+    logic           word;
+    mem_size_e      size;
+    logic           usign;
+    logic [2:0]     rm;
+    pr_t            psrc1;
+    pr_t            psrc2;
+    pr_t            psrc3;
+    pr_t            pdst;
+    logic           imm_valid;
+    logic [31:0]    imm;
+    xlen_t          pc;
+    logic           rvc;
+    xlen_t          pred_npc;
+    logic           ckpt_valid;
+    ckpt_id_t       ckpt_id;
+    lq_idx_t        lq_idx;
+    sq_idx_t        sq_idx;
+    logic           sq_any;
+    logic           store_data;  // store data part (else address part)
+    ldvec_t         ldvec;       // load shadow slots the uop depends on
+    rd_port_t [2:0] rd;          // read port of each source, given at select
   } issue_t;
 
   // Operands at the EX inputs, after the bypass select
@@ -932,8 +932,7 @@ package rks_pkg;
   function automatic logic fp_illegal(rn_uop_t uop, fp_csr_t csr);
     logic fp_class;
     logic rm_bad;
-    fp_class = (uop.uclass == UC_FP_FMA) || (uop.uclass == UC_FP_MISC) ||
-               (uop.uclass == UC_FP_DIV);
+    fp_class = (uop.uclass == UC_FP_FMA) || (uop.uclass == UC_FP_MISC) || (uop.uclass == UC_FP_DIV);
     rm_bad = (uop.rm == 3'd5) || (uop.rm == 3'd6) || ((uop.rm == 3'd7) && (csr.frm > 3'd4));
     return fp_insn(uop) && (csr.off || (fp_class && fp_rounds(fp_op_e'(uop.op)) && rm_bad));
   endfunction
@@ -946,8 +945,8 @@ package rks_pkg;
 
   // Squash record of a mispredict or trap, formed in the cycle before it is
   // broadcast
-  function automatic squash_t squash_make(squash_kind_e kind, tid_t tid, logic all,
-                                          robid_t first, robid_t head);
+  function automatic squash_t squash_make(squash_kind_e kind, tid_t tid, logic all, robid_t first,
+                                          robid_t head);
     squash_t sq;
     sq.valid = 1'b1;
     sq.kind  = kind;
