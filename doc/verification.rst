@@ -275,7 +275,8 @@ check and the testbench's assertions.
      - seed 1, suspension off and on (listed known failures)
      - none
    * - Unit benches
-     - every bench, seed 1
+     - every bench, seed 1, and the power-up part of the rks_iq bench from
+       400 further random initial states (seeds 2 to 401, one process each)
      - none
    * - ``make formal-deep``, ``make model``, ``make synth``, ``make pnr``,
        ``make gate``

@@ -167,9 +167,12 @@ module rks_iq_need
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   for (genvar i = 0; i < IQ_SIZE; i++) begin : g_need_chk
-    // The ALU wait bound takes at most two integer ports per borrowing port
+    // The ALU wait bound takes at most two integer ports per borrowing port.
+    // Check only live parts, because reset leaves the payload of an invalid
+    // entry as it was.
     `RKS_ASSERT_INV(a_int_need_two,
-                    is_alu_i[i] || ((next_int_a[i] <= 2'd2) && (next_int_b[i] <= 2'd2)))
+                    is_alu_i[i] || ((!a_live_i[i] || (next_int_a[i] <= 2'd2)) &&
+                                    (!b_live_i[i] || (next_int_b[i] <= 2'd2))))
   end
 `endif
 

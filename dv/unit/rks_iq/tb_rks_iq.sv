@@ -779,7 +779,7 @@ module tb_rks_iq;
     cycle++;
   endtask
 
-  task automatic do_reset();
+  task automatic do_reset(int cycles = 3);
     rst_n        = 1'b0;
     ds_uop       = '0;
     ds_rdy       = '0;
@@ -791,7 +791,7 @@ module tb_rks_iq;
     ld_cancel    = '0;
     fill_pending = 1'b0;
     restore_mask = '0;
-    repeat (3) @(posedge clk);
+    repeat (cycles) @(posedge clk);
     #1;
     model.reset();
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -1502,9 +1502,71 @@ module tb_rks_iq;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Power-up state
+  // ---------------------------------------------------------------------------
+  // One power-up state: leave reset after five cycles, stay idle for 20, then
+  // take random traffic with squashes and drain
+  task automatic power_up_run();
+    localparam int ResetCycles = 5;
+    localparam int IdleCycles = 20;
+    localparam int TrafficCycles = 60;
+    $display("INFO: power-up: reset for %0d cycles, idle for %0d, traffic for %0d", ResetCycles,
+             IdleCycles, TrafficCycles);
+    do_reset(ResetCycles);
+    p_ds = 0;
+    repeat (IdleCycles) step();
+    p_ds     = 60;
+    p_squash = 20;
+    repeat (TrafficCycles) step();
+    drain();
+  endtask
+
+  // Run the bench again in its power-up part from other random initial
+  // states. The simulator draws initial values once, when it starts, so each
+  // state needs a process of its own. sh is started by this process, so its
+  // parent's executable is this bench. The runs keep no coverage data, so
+  // that they cannot overwrite this run's file.
+  task automatic power_up_loop(int runs);
+    int failed;
+    failed = 0;
+    $display("INFO: power-up: %0d runs from random initial states", runs);
+    for (int k = 0; k < runs; k++) begin
+      int status;
+      status = $system(
+          $sformatf(
+              {
+                "exec /proc/$PPID/exe +part=power_up +verilator+rand+reset+2 +verilator+seed+%0d",
+                " +seed=%0d +verilator+coverage+file+/dev/null > power_up.log 2>&1"
+              },
+              k + 2,
+              k + 2
+          )
+      );
+      if (status != 0 || $system("grep -q '^PASS' power_up.log") != 0) begin
+        failed++;
+        $display("INFO: power-up: seed %0d failed", k + 2);
+        $fflush();
+        if (failed <= 3) void'($system("grep -E '^FAIL|Error|Assertion' power_up.log | head -4"));
+      end
+      if ((k + 1) % 100 == 0) $display("INFO: power-up: %0d runs done, %0d failed", k + 1, failed);
+    end
+    if (failed != 0) fail($sformatf("%0d of %0d power-up runs failed", failed, runs));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
+  // +part=power_up runs one power-up state, +part=power_up_loop only the runs
+  // from further power-up states, and +power_up_runs sets the number of
+  // power-up states
+  localparam int PowerUpRuns = 400;
+
   initial begin
+    string part;
+    int    seed;
+    int    power_up_runs;
+    if (!$value$plusargs("part=%s", part)) part = "all";
+    if (!$value$plusargs("power_up_runs=%d", power_up_runs)) power_up_runs = PowerUpRuns;
     void'($urandom(32'h5eed_0002));
     model          = new();
     errors         = 0;
@@ -1528,6 +1590,21 @@ module tb_rks_iq;
     fill_hold      = 1'b0;
     hold_fp_csr    = 1'b0;
     foreach (in.fp_csr[t]) in.fp_csr[t] = '0;
+
+    if (part == "power_up") begin
+      if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+      power_up_run();
+      if (errors == 0) $display("PASS");
+      else $display("FAIL: %0d errors", errors);
+      $finish;
+    end
+
+    if (part == "power_up_loop") begin
+      power_up_loop(power_up_runs);
+      if (errors == 0) $display("PASS");
+      else $display("FAIL: %0d errors", errors);
+      $finish;
+    end
 
     do_reset();
     $display("INFO: reset done");
@@ -1606,6 +1683,7 @@ module tb_rks_iq;
     if (model.max_passed > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
     if (model.max_alu_passed > 2) fail("ALU wait for a lent port exceeds its bound");
     $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
+    if (part == "all") power_up_loop(power_up_runs);
     if (n_spec_sel == 0 || model.n_passed == 0 || n_squash == 0 || n_store_data_first == 0 ||
         n_killed_sel == 0 || n_cancel_sel == 0 || n_early_sel == 0 || n_early_drop == 0 ||
         model.arb.n_busy_lent == 0 || model.n_alu_passed == 0 || n_hold == 0 || n_br_held == 0 ||
