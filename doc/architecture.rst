@@ -1366,12 +1366,15 @@ most cycles in a row in which the part is ready, no older part of its port is
 ready (killed parts included) and the part is not selected. Ready means that
 the part still waits for its select, that its sources are ready and not
 cancelled and that the ROB-head and store-address rules are met, ignoring the
-write slots, the dividers, ``fill_pending_i`` and the read ports. A part that
+write slots, the dividers, ``fill_pending_i``, the read ports and the hold of
+branches and jumps in their thread's restore cycle. A part that
 was selected, including one held in a load shadow, is not ready until a
 cancel returns it to waiting. A part behind older ready parts of its
 port waits for those first, and each of them is bounded in the same way. A
 cancel or squash that makes the part not ready ends the count, and the count
-starts again when the part is ready again. rks_iq_queue counts these cycles
+starts again when the part is ready again. A branch, JAL or JALR in its
+thread's restore cycle stays ready, so younger ALU0 uops still wait behind it,
+but that cycle also ends its own count. rks_iq_queue counts these cycles
 for the part A of every entry, and the assertion ``a_ready_wait_bounded``
 checks the bounds of the table.
 
@@ -1412,8 +1415,14 @@ Store parts are bounded by the pass-over count below instead, because a ready
 address part goes ahead of every older data part. The bounds follow from the
 rule above:
 
-- ALU0 and ALU1 uops have no gate but the read ports, and the lent-port bound
-  below allows two cycles.
+- ALU0 and ALU1 uops have no gate but the read ports and the restore-cycle
+  hold, and the lent-port bound below allows two cycles between restore
+  cycles. A restore cycle *h* ends the count instead of pausing it. A
+  pass-over just before *h* holds the ALU port in the decision of *h* only,
+  which keeps its ports for *h* + 1. When the same thread restores again in
+  *h* + 1 (an older branch that resolves in *R* + 1), the held branch
+  requests in neither cycle, so later decisions can lend its ports again and
+  it can be passed over twice more.
 - Take the oldest ready single-cycle ALU2 uop S, ready from *c*. Its ports can
   be lent only in *c*. After *c* no other single-cycle uop is selected before
   S, because S fits and every single-cycle uop is refused whenever S is. So
@@ -1471,7 +1480,9 @@ cycles that follow a high ``fill_pending_i`` as given above.
 
 The wait of a borrowing part for read ports alone is bounded too. Call a part
 passed over in a cycle in which it is its port's oldest requesting part apart
-from the read-port gate but is not selected. A passed-over part is ready and
+from the read-port gate but is not selected. A part that the squash of the
+cycle kills still requests and can be selected, so it counts as an older
+requesting part. A passed-over part is ready and
 has a non-zero need, so its port has a non-zero demand in every following
 decision while the part is waiting, and ``first_q`` ranks each borrowing port
 with a demand first at least once in every (borrowing ports) decisions. A part
@@ -1481,7 +1492,8 @@ decisions that leave the first port short. A store or FP part does not count
 the cycles with ``fill_pending_i`` high two to five cycles before. The count
 ends in any cycle in
 which the part is not passed over: it does not request (fill pending, write
-slot taken, squash), or an older part of its port requests. rks_iq_queue
+slot taken, squash, restore hold), or an older part of its port requests,
+killed or not. rks_iq_queue
 counts this for every part and checks it with the assertion
 ``a_read_port_wait_bounded``, and the rks_iq testbench counts it for every
 part.
@@ -1495,7 +1507,9 @@ pass-over in *x* holds its ALU port in the decision of *x* + 1, whether or not
 the port selects another uop, so none of its ports is lent in *x* + 2. The
 loan of *x* + 1 was decided before the hold, so it can lend the port once more
 as the victim. A uop is therefore passed over at most two cycles in a row,
-and an ALU2 uop at most once. A killed uop sets no hold. rks_iq_queue checks this with the assertion
+and an ALU2 uop at most once. A cycle in which an older uop of the port that
+the squash kills is selected is no pass-over, so a uop can wait there and
+then be passed over twice, three cycles in all. A killed uop sets no hold. rks_iq_queue checks this with the assertion
 ``a_alu_lend_wait_bounded``. A dependent ALU uop is selected in the cycle
 after its producer whenever it does not need a lent port, so back-to-back
 wakeup is kept. Its source from the producer is on the bypass and never needs

@@ -699,7 +699,9 @@ module rks_iq_queue
   `RKS_ASSERT_INV(a_resolving_slot_resolves, (resolve_q & ~(ld_clear_i | ld_cancel_i)) == '0)
 
   // Find the part that each port would select with every read port it needs,
-  // and count the cycles in a row in which it is passed over
+  // and count the cycles in a row in which it is passed over. Killed entries
+  // take part, because they still request in the squash cycle and can be
+  // selected there.
   logic [NUM_QPORTS-1:0][IQ_SIZE-1:0] oldest;
   logic [   IQ_SIZE-1:0]              passed;
   logic [           3:0]              passed_q[IQ_SIZE];
@@ -709,8 +711,7 @@ module rks_iq_queue
       logic [IQ_SIZE-1:0] raw;
       logic [IQ_SIZE-1:0] raw_addr;
       for (int i = 0; i < IQ_SIZE; i++) begin
-        raw[i] = (uop_q[i].port == qport(p)) && !kill[i] && !fill_block[p] &&
-            (a_raw[i] || b_raw[i]);
+        raw[i] = (uop_q[i].port == qport(p)) && !fill_block[p] && (a_raw[i] || b_raw[i]);
       end
       raw_addr = (qport(p) == PORT_STORE) ? (raw & a_raw & is_store) : '0;
       for (int i = 0; i < IQ_SIZE; i++) begin
@@ -774,12 +775,13 @@ module rks_iq_queue
   end
 
   // Count the cycles in a row in which the oldest ready part A of a port is
-  // not selected. Ready ignores the write slots, dividers, fill-pending and
-  // read ports; killed entries count as older ready parts. A load skips the
-  // cycles in which it fits its loan and fill-pending refuses it, and counts
-  // every other cycle. A borrowing part skips cycles whose loans left the
-  // first port short, and a store or FP part those that kept the load port
-  // first. Store parts keep the pass-over bound.
+  // not selected. Ready ignores the write slots, dividers, fill-pending, read
+  // ports and restore hold; killed entries count as older ready parts. A
+  // branch or jump held in its thread's restore cycle ends its count there. A
+  // load skips the cycles in which it fits its loan and fill-pending refuses
+  // it, and counts every other cycle. A borrowing part skips cycles whose
+  // loans left the first port short, and a store or FP part those that kept
+  // the load port first. Store parts keep the pass-over bound.
   localparam int unsigned ShortWaitMax = 4;
   localparam int unsigned MulWaitMax = 12;
   localparam int unsigned ShortRunMax = 5;
@@ -797,7 +799,7 @@ module rks_iq_queue
         same_port[j] = uop_q[j].port == uop_q[i].port;
       end
       ready_oldest[i] = a_ready[i] && ((a_ready & same_port & older[i]) == '0);
-      ready_waiting[i] = ready_oldest[i] && !kill[i] && !grant_a[i] && !is_store[i];
+      ready_waiting[i] = ready_oldest[i] && !kill[i] && !grant_a[i] && !is_store[i] && !br_held[i];
       ready_paused[i] = ready_waiting[i] && !is_alu_port[i] &&
                         (loan_short_i || kept_paused[i] ||
                          ((uop_q[i].port == PORT_LOAD) && fill_pending_i && fit_a[i]));

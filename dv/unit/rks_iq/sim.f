@@ -8,4 +8,5 @@ rtl/rks_iq_read.sv
 rtl/rks_iq.sv
 dv/unit/rks_iq/tb_rks_read_arb.sv
 dv/unit/rks_iq/tb_rks_iq_model.sv
+dv/unit/rks_iq/tb_rks_iq_wait.sv
 dv/unit/rks_iq/tb_rks_iq.sv

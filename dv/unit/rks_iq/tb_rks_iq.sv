@@ -72,6 +72,16 @@ module tb_rks_iq;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Wait-count cases on a lone INT0 queue, beside the main sequence
+  logic wait_done;
+  int   wait_errors;
+
+  tb_rks_iq_wait u_wait (
+      .clk_i   (clk),
+      .done_o  (wait_done),
+      .errors_o(wait_errors)
+  );
+
   iq_model_c    model;
   in_t          in;
   out_t         exp_out;
@@ -1557,8 +1567,8 @@ module tb_rks_iq;
   // Sequence
   // ---------------------------------------------------------------------------
   // +part=power_up runs one power-up state, +part=power_up_loop only the runs
-  // from further power-up states, and +power_up_runs sets the number of
-  // power-up states
+  // from further power-up states, +part=wait and its two parts only the
+  // wait-count cases, and +power_up_runs sets the number of power-up states
   localparam int PowerUpRuns = 400;
 
   initial begin
@@ -1603,6 +1613,13 @@ module tb_rks_iq;
       power_up_loop(power_up_runs);
       if (errors == 0) $display("PASS");
       else $display("FAIL: %0d errors", errors);
+      $finish;
+    end
+
+    if (part inside {"wait", "wait_killed", "wait_held"}) begin
+      wait (wait_done);
+      if (wait_errors == 0) $display("PASS");
+      else $display("FAIL: %0d errors", wait_errors);
       $finish;
     end
 
@@ -1683,6 +1700,8 @@ module tb_rks_iq;
     if (model.max_passed > RR_REFUSE_MAX) fail("read-port wait exceeds its bound");
     if (model.max_alu_passed > 2) fail("ALU wait for a lent port exceeds its bound");
     $display("INFO: %0d FP uops dropped at DS by the FP illegal-instruction check", n_fp_illegal);
+    if (!wait_done) fail("the wait-count cases did not end");
+    errors += wait_errors;
     if (part == "all") power_up_loop(power_up_runs);
     if (n_spec_sel == 0 || model.n_passed == 0 || n_squash == 0 || n_store_data_first == 0 ||
         n_killed_sel == 0 || n_cancel_sel == 0 || n_early_sel == 0 || n_early_drop == 0 ||

@@ -225,6 +225,11 @@ package tb_rks_iq_model;
       endcase
     endfunction
 
+    // Branches and jumps of a thread in its restore cycle
+    static function bit restore_held(entry_c e, in_t in);
+      return in.restore_mask[e.uop.tid] && (e.uop.uclass inside {UC_BRANCH, UC_JAL, UC_JALR});
+    endfunction
+
     // Sources a part needs: part A of a store only the base, part B the data
     function bit needs(entry_c e, int part, int s);
       if (e.uop.uclass == UC_STORE) return (part == 0) ? (s == 0) : (s == 1);
@@ -396,9 +401,7 @@ package tb_rks_iq_model;
         return 1'b1;
       end
       // A restoring thread's branches and jumps wait for one cycle
-      if (in.restore_mask[e.uop.tid] && (e.uop.uclass inside {UC_BRANCH, UC_JAL, UC_JALR})) begin
-        return 1'b0;
-      end
+      if (restore_held(e, in)) return 1'b0;
       case (e.uop.port)
         PORT_ALU2: begin
           if (alu2_claim.exists(cycle + alu2_latency(e.uop.uclass))) return 1'b0;
@@ -445,7 +448,8 @@ package tb_rks_iq_model;
         bit     ra = raw_request(e, 0, in);
         bit     rb = raw_request(e, 1, in);
         bit     first;
-        if (squash_hit(in.squash, e.uop.tid, e.uop.robid) || !(ra || rb)) continue;
+        // A killed part still requests in the squash cycle and can be selected
+        if (!(ra || rb)) continue;
         if (oldest[p] == null) first = 1'b1;
         else if ((p == int'(PORT_STORE)) && (ra != raw_request(oldest[p], 0, in))) first = ra;
         else first = e.seq < oldest[p].seq;
@@ -581,11 +585,11 @@ package tb_rks_iq_model;
 
       // Parts passed over for their read ports. A store or FP part does not
       // count the cycles that follow fill-pending closely enough for their
-      // loans to have kept the load port first.
+      // loans to have kept the load port first. A killed part leaves.
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
-        if (oldest[p] == e && sel[p] != e) begin
+        if (oldest[p] == e && sel[p] != e && !squash_hit(in.squash, e.uop.tid, e.uop.robid)) begin
           if (arb.fill_recent() && !is_alu_port(e.uop.port) && e.uop.port != PORT_LOAD) continue;
           e.passed++;
           e.passed_total++;
@@ -611,6 +615,9 @@ package tb_rks_iq_model;
           bit         ready = raw_request(e, 0, in, 1'b1);
           bit         oldest = ready;
           bit         live = !squash_hit(in.squash, e.uop.tid, e.uop.robid);
+          // A branch or jump held in its thread's restore cycle stays ready,
+          // but the cycle ends its count
+          bit         held = restore_held(e, in);
           if (ready && live && is_short(e)) short_ready = 1'b1;
           foreach (entries[j]) begin
             if (entries[j].uop.port == e.uop.port && entries[j].seq < e.seq && raw_request(
@@ -619,7 +626,8 @@ package tb_rks_iq_model;
               oldest = 1'b0;
             end
           end
-          if (k != WAIT_NONE && oldest && live && !(sel[int'(e.uop.port)] == e && !sel_b[int'(e.uop.port)])) begin
+          if (k != WAIT_NONE && oldest && live && !held &&
+              !(sel[int'(e.uop.port)] == e && !sel_b[int'(e.uop.port)])) begin
             // Cycles whose loans left the first port short are not counted, a
             // store or FP part skips those that kept the load port first, and
             // a load those in which it fits and fill-pending refuses it
