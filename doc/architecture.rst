@@ -1488,7 +1488,8 @@ decision while the part is waiting, and ``first_q`` ranks each borrowing port
 with a demand first at least once in every (borrowing ports) decisions. A part
 is therefore passed over at most ``RR_REFUSE_MAX`` = (borrowing ports) cycles
 in a row, 4 in the full build and 2 in the management build, apart from
-decisions that leave the first port short. A store or FP part does not count
+decisions that leave the first port short, which the count skips (it
+pauses). A store or FP part does not count
 the cycles with ``fill_pending_i`` high two to five cycles before. The count
 ends in any cycle in
 which the part is not passed over: it does not request (fill pending, write

@@ -3427,8 +3427,8 @@ Read-port loans
    uop gated by multiply chains beside loads and stores, but it does not
    reach the R8-4 starvation itself. The wait bounds of borrowing parts leave
    out the cycles whose loans left the first port short while ALU0 and ALU1
-   were both held (``a_ready_wait_bounded`` pauses there), and
-   ``a_read_port_wait_bounded`` has no such exemption. It never fired. The
+   were both held, and ``a_ready_wait_bounded`` and
+   ``a_read_port_wait_bounded`` pause there. The
    read-port wait bounds (``RR_REFUSE_MAX`` pass-overs of a load, store or
    FP part, four in the full build and two in the management build, and two
    of an ALU uop) were found by reasoning and are checked by assertions in

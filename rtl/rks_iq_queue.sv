@@ -750,6 +750,16 @@ module rks_iq_queue
 
   `RKS_ASSERT_INV(a_kept_after_fill, !loan_kept_i || fill_recent)
 
+  // A borrowing part also does not count a cycle whose loans left the first
+  // port short, as for its ready-wait bound
+  logic [IQ_SIZE-1:0] pass_paused;
+
+  always_comb begin
+    for (int i = 0; i < IQ_SIZE; i++) begin
+      pass_paused[i] = kept_paused[i] || (loan_short_i && !is_alu_port[i]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       passed_q <= '{default: '0};
@@ -757,7 +767,7 @@ module rks_iq_queue
       for (int i = 0; i < IQ_SIZE; i++) begin
         if (!passed[i]) begin
           passed_q[i] <= '0;
-        end else if (!kept_paused[i] && (passed_q[i] != '1)) begin
+        end else if (!pass_paused[i] && (passed_q[i] != '1)) begin
           passed_q[i] <= passed_q[i] + 1'b1;
         end
       end

@@ -1567,7 +1567,7 @@ module tb_rks_iq;
   // Sequence
   // ---------------------------------------------------------------------------
   // +part=power_up runs one power-up state, +part=power_up_loop only the runs
-  // from further power-up states, +part=wait and its two parts only the
+  // from further power-up states, +part=wait and its three parts only the
   // wait-count cases, and +power_up_runs sets the number of power-up states
   localparam int PowerUpRuns = 400;
 
@@ -1616,7 +1616,7 @@ module tb_rks_iq;
       $finish;
     end
 
-    if (part inside {"wait", "wait_killed", "wait_held"}) begin
+    if (part inside {"wait", "wait_killed", "wait_held", "wait_short"}) begin
       wait (wait_done);
       if (wait_errors == 0) $display("PASS");
       else $display("FAIL: %0d errors", wait_errors);

@@ -585,12 +585,14 @@ package tb_rks_iq_model;
 
       // Parts passed over for their read ports. A store or FP part does not
       // count the cycles that follow fill-pending closely enough for their
-      // loans to have kept the load port first. A killed part leaves.
+      // loans to have kept the load port first, and no borrowing part those
+      // whose loans left the first port short. A killed part leaves.
       foreach (entries[i]) begin
         entry_c e = entries[i];
         int     p = int'(e.uop.port);
         if (oldest[p] == e && sel[p] != e && !squash_hit(in.squash, e.uop.tid, e.uop.robid)) begin
           if (arb.fill_recent() && !is_alu_port(e.uop.port) && e.uop.port != PORT_LOAD) continue;
+          if (arb.unserved && !is_alu_port(e.uop.port)) continue;
           e.passed++;
           e.passed_total++;
           if (is_alu_port(e.uop.port)) begin

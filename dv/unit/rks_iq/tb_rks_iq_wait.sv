@@ -44,6 +44,14 @@ module tb_rks_iq_wait
   logic     [     IQ_SIZE-1:0]                  replay;
   logic                                         replay_again;
 
+  // Memory queue inputs and outputs
+  logic     [RENAME_WIDTH-1:0]                  mem_wr_valid;
+  rn_uop_t  [RENAME_WIDTH-1:0]                  mem_wr_uop;
+  logic     [             1:0][            1:0] mem_loan_int;
+  logic                                         mem_loan_short;
+  logic     [             1:0]                  mem_sel_valid;
+  issue_t   [             1:0]                  mem_sel_uop;
+
   assign queue_clk = clk_i & running;
 
   rks_iq_queue #(
@@ -91,6 +99,51 @@ module tb_rks_iq_wait
       .replay_again_o(replay_again)
   );
 
+  rks_iq_queue #(
+      .NUM_QPORTS(2),
+      .PORT0     (PORT_LOAD),
+      .PORT1     (PORT_STORE)
+  ) u_mem_queue (
+      .clk_i         (queue_clk),
+      .rst_ni        (rst_n),
+      .wr_valid_i    (mem_wr_valid),
+      .wr_uop_i      (mem_wr_uop),
+      .wr_rdy_i      (wr_rdy),
+      .wr_early_i    ('0),
+      .squash_i      ('0),
+      .rob_head_i    (rob_head),
+      .wakeup_i      ('0),
+      .ld_clear_i    ('0),
+      .ld_cancel_i   ('0),
+      .resolve_next_i('0),
+      .fill_pending_i(1'b0),
+      .br_hold_i     ('0),
+      .alu2_free_i   ('1),
+      .fp1_free_i    ('1),
+      .alu_lent_i    ('0),
+      .loan_int_i    (mem_loan_int),
+      .loan_fp_i     ('0),
+      .loan_short_i  (mem_loan_short),
+      .loan_kept_i   (1'b0),
+      .sel_valid_o   (mem_sel_valid),
+      .sel_uop_o     (mem_sel_uop),
+      .sel_kill_o    (),
+      .sel_wake_o    (),
+      .sel_need_o    (),
+      .dem_int_o     (),
+      .dem_fp_o      (),
+      .busy_o        (),
+      .alu_wait_o    (),
+      .short_wait_o  (),
+      .idle_o        (),
+      .load_found_o  (),
+      .freed_o       (),
+      .sel_leave_o   (),
+      .shadow_vec_o  (),
+      .replay_o      (),
+      .replay_again_o()
+  );
+
   function automatic void fail(string msg);
     $display("FAIL: wait case: %s", msg);
     errors_o++;
@@ -119,10 +172,13 @@ module tb_rks_iq_wait
   task automatic next_cycle();
     @(posedge clk_i);
     @(negedge clk_i);
-    wr_valid = '0;
-    squash   = '0;
-    br_hold  = '0;
-    alu_lent = '0;
+    wr_valid       = '0;
+    squash         = '0;
+    br_hold        = '0;
+    alu_lent       = '0;
+    mem_wr_valid   = '0;
+    mem_loan_int   = '0;
+    mem_loan_short = 1'b0;
   endtask
 
   // Write up to two uops in one cycle, the first one older
@@ -206,8 +262,36 @@ module tb_rks_iq_wait
     if (u_queue.valid_q != '0) fail("held-branch case: the queue did not empty");
   endtask
 
-  // Run with the whole bench, both with +part=wait, or one with
-  // +part=wait_killed or +part=wait_held
+  // Run with the whole bench, all with +part=wait, or one with
+  // +part=wait_killed, +part=wait_held or +part=wait_short
+  // A load is passed over RR_REFUSE_MAX times for want of a loan, and then
+  // once more in a cycle whose loans left the first port short, which its
+  // pass-over count skips
+  task automatic case_load_short_decision();
+    rn_uop_t u;
+    $display("INFO: directed: load passed over %0d times, then in a short decision", RR_REFUSE_MAX);
+    u = two_src(UC_LOAD, PORT_LOAD, 0, 9, 42);
+    u.psrc2 = '0;
+    mem_wr_valid[0] = 1'b1;
+    mem_wr_uop[0] = u;
+    next_cycle();
+    for (int c = 0; c <= RR_REFUSE_MAX; c++) begin
+      mem_loan_short = c == RR_REFUSE_MAX;
+      #1;
+      if (mem_sel_valid[0] !== 1'b0)
+        fail("short-decision case: the load was selected without a loan");
+      next_cycle();
+    end
+    mem_loan_int[0] = 2'd1;
+    #1;
+    if (mem_sel_valid[0] !== 1'b1 || mem_sel_uop[0].robid !== u.robid) begin
+      fail("short-decision case: the load was not selected with its loan");
+    end
+    next_cycle();
+    next_cycle();
+    if (u_mem_queue.valid_q != '0) fail("short-decision case: the queue did not empty");
+  endtask
+
   initial begin
     string part;
     if (!$value$plusargs("part=%s", part)) part = "all";
@@ -218,17 +302,22 @@ module tb_rks_iq_wait
     wr_valid = '0;
     wr_uop   = '0;
     foreach (wr_rdy[k, s]) wr_rdy[k][s] = '{ready: 1'b1, ldvec: '0};
-    squash   = '0;
+    squash = '0;
     rob_head = '0;
-    br_hold  = '0;
+    br_hold = '0;
     alu_lent = '0;
-    if (part inside {"all", "wait", "wait_killed", "wait_held"}) begin
+    mem_wr_valid = '0;
+    mem_wr_uop = '0;
+    mem_loan_int = '0;
+    mem_loan_short = 1'b0;
+    if (part inside {"all", "wait", "wait_killed", "wait_held", "wait_short"}) begin
       running = 1'b1;
       repeat (3) @(posedge clk_i);
       @(negedge clk_i);
       rst_n = 1'b1;
-      if (part != "wait_held") case_killed_older_selected();
-      if (part != "wait_killed") case_branch_held_after_loans();
+      if (part inside {"all", "wait", "wait_killed"}) case_killed_older_selected();
+      if (part inside {"all", "wait", "wait_held"}) case_branch_held_after_loans();
+      if (part inside {"all", "wait", "wait_short"}) case_load_short_decision();
       running = 1'b0;
     end
     done_o = 1'b1;
