@@ -285,7 +285,8 @@ check and the testbench's assertions.
      - seed 1, suspension off and on (listed known failures)
      - none
    * - Unit benches
-     - every bench, seed 1
+     - every bench, seed 1, and the power-up part of the rks_iq bench from
+       400 further random initial states (seeds 2 to 401, one process each)
      - none
    * - ``make formal-deep``, ``make model``, ``make synth``, ``make pnr``,
        ``make gate``
@@ -3463,8 +3464,8 @@ Read-port loans
    uop gated by multiply chains beside loads and stores, but it does not
    reach the R8-4 starvation itself. The wait bounds of borrowing parts leave
    out the cycles whose loans left the first port short while ALU0 and ALU1
-   were both held (``a_ready_wait_bounded`` pauses there), and
-   ``a_read_port_wait_bounded`` has no such exemption. It never fired. The
+   were both held, and ``a_ready_wait_bounded`` and
+   ``a_read_port_wait_bounded`` pause there. The
    read-port wait bounds (``RR_REFUSE_MAX`` pass-overs of a load, store or
    FP part, four in the full build and two in the management build, and two
    of an ALU uop) were found by reasoning and are checked by assertions in
