@@ -832,7 +832,7 @@ module rks_iq_queue
           end
         end
         PORT_LOAD: ready_wait_max[i] = RR_REFUSE_MAX + 1;
-        default:   ready_wait_max[i] = RR_REFUSE_MAX;
+        default: ready_wait_max[i] = RR_REFUSE_MAX;
       endcase
     end
   end
