@@ -515,7 +515,7 @@ module rks_alloc
   `RKS_COVER(c_starved_mispredict, starved_mispredict)
 `endif
 
-  `RKS_ASSERT_INV(a_candidate_one_hot, $onehot0(candidate))
+  `RKS_ASSERT_INV(a_candidate_one_hot, (candidate & (candidate - 1'b1)) == '0)
   `RKS_ASSERT_INV(a_susp_active,
                   !((cycle_q == WINDOW_W'(DecideCycle)) && decide) || active_i[cand_tid])
   `RKS_ASSERT(
