@@ -1942,12 +1942,14 @@ Linked figures
 The figures below are from ``make synth`` on the RTL of this revision. Every
 unit and part was synthesized alone at full size with ``syn/synth.sh``,
 ``rks_top`` with the units as black boxes, and ``syn/link.sh`` timed each
-build as one design. The units were run as ``syn/build.sh`` runs them, three
-at a time with ``NUM_CORES=2``: every unit whose RTL this revision does not
-change at its start, and rks_prf and rks_iq after their last changes
-(rks_replay gained assertions only, which synthesis leaves out). The
-requirement is 400 MHz with the SDC's 100 ps setup uncertainty, and the
-allowance for wire delay asks for 250 ps of slack on top of it.
+build as one design. The units were run as ``syn/build.sh`` runs them, two
+at a time with ``NUM_CORES=2`` (``RKS_SYN_JOBS=2``), on an eight-core machine
+that also ran layout and simulations, and the two builds took 77 minutes. The
+RTL was taken at its last change of synthesized logic, in rks_alloc and
+rks_rob_csr. The later changes of this revision are to assertions, which
+synthesis leaves out, and to whitespace. The requirement is 400 MHz with the
+SDC's 100 ps setup uncertainty, and the allowance for wire delay asks for
+250 ps of slack on top of it.
 
 .. list-table::
    :header-rows: 1
@@ -1956,23 +1958,23 @@ allowance for wire delay asks for 250 ps of slack on top of it.
      - Full build
      - Management build
    * - Worst setup slack, slow corner
-     - +276.9 ps (met, allowance met)
-     - +440.4 ps (met, allowance met)
+     - +296.2 ps (met, allowance met)
+     - +370.0 ps (met, allowance met)
    * - Setup TNS, violating endpoints
      - 0 ps, none
      - 0 ps, none
    * - Worst setup path
-     - ROB head register of rks_rob into its commit records
-     - INT1 payload of rks_iq into the MEM ready bits
+     - Walk state of rks_rob into the restore counts of rks_ckpt
+     - Partition register of rks_rob into the restore counts of rks_ckpt
    * - Worst hold slack, fast corner
      - -14.7 ps, 256 endpoints, TNS -3,592 ps (inputs into flops)
      - -14.7 ps, 110 endpoints, TNS -1,546 ps (inputs into flops)
    * - Total cells, area
-     - 1,562,973 cells, 182,738.5 um2
-     - 638,502 cells, 77,452.2 um2
+     - 1,564,093 cells, 182,820.1 um2
+     - 639,458 cells, 77,503.3 um2
    * - rks_alloc share of area
-     - 0.36% (limit 3%)
-     - 0.54% (the limit applies to the full build)
+     - 0.37% (limit 3%)
+     - 0.51% (the limit applies to the full build)
 
 Hold is missed only at top-level inputs that feed a flop directly (``irq_i``
 into rks_rob among them). The SDC's minimum input delay is already below the
@@ -1980,23 +1982,20 @@ library's fastest clock-to-output, so these paths are left to hold repair in
 layout. The 250 ps allowance is not checked against a layout of the whole
 block (see `Layout results`_).
 
-At the start of this revision the same link gave +96.4 ps (full build, with
-rks_prf already in slices). Its paths under +250 ps all ended in rks_iq: from
-the squash register of rks_rob into the read-port loan flops, and from
-``ld_fill_pending_i`` into the release counts. rks_iq now keeps the squash out
-of the loan demand and adds the load port's leaving entry to the release
-count last, and it registers each entry's match with its thread's ROB head,
-so a serializing uop requests in the cycle after it reaches the head. The ten
-worst paths of the full link now all run inside rks_rob, and the worst path
-into rks_iq has more than +276.9 ps.
+The ten worst paths of the full link run from rks_rob, into the restore
+counts of rks_ckpt and inside rks_rob into its commit records (+319.8 ps).
+Before this revision the worst path ran from the ROB head register into the
+commit records (+276.9 ps full) and from the INT1 payload into the MEM ready
+bits (+440.4 ps management). The logic on these paths did not change, so the
+differences come from the mapping of rks_rob as a whole.
 
 The per-unit figures below are from each unit alone, with every port given
 half the cycle. A path that passes through a unit with no flop therefore
 shows as a miss there, such as rks_iq at -1,050 ps from ``restore_mask_i`` to
-``wakeup_o`` and rks_rob at -715 ps from ``csr_req_i`` to ``csr_rsp_o``. Such
+``wakeup_o`` and rks_rob at -748 ps from ``csr_req_i`` to ``csr_rsp_o``. Such
 paths are timed end to end in the linked run, where they meet, and the unit
-layout runs take their port budgets from it. Flop to flop, rks_rob meets by
-+276.9 ps and rks_prf by +1,191 ps. In the last unit run before R8-9 was
+layout runs take their port budgets from it. In the linked run the worst path
+that starts and ends in rks_rob has +319.8 ps. In the last unit run before R8-9 was
 fixed, the worst flop-to-flop path of rks_iq alone started at the FP divider
 count, because every queue decoded the write-slot gate of every port.
 
@@ -2022,13 +2021,13 @@ count, because every queue decoded the write-slot gate of every port.
      - -719.1 / -217,192
      - -14.1
    * - rks_rob
-     - 375,710
-     - 43,021.4
-     - -714.5 / -43,220
+     - 376,673
+     - 43,079.3
+     - -748.4 / -46,103
      - -14.7
-     - 125,920
-     - 15,591.6
-     - -663.1 / -42,450
+     - 127,106
+     - 15,665.0
+     - -666.8 / -40,634
      - -14.7
    * - rks_iq
      - 228,909
@@ -2085,13 +2084,13 @@ count, because every queue decoded the write-slot gate of every port.
      - -277.7 / -3,191
      - -7.9
    * - rks_alloc
-     - 4,911
-     - 652.3
-     - +75.2 / 0
+     - 5,068
+     - 676.0
+     - +253.2 / 0
      - +2.8
-     - 3,083
-     - 419.2
-     - +444.1 / 0
+     - 2,853
+     - 396.2
+     - +355.1 / 0
      - +3.1
    * - rks_regs
      - 4,473
