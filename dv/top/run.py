@@ -1044,7 +1044,8 @@ def log_faults(line, label, log, passed):
     """Check a run of a listed test against the one line its entry excuses. Returns every other
     failure in its log, and whether the line is there. A run without that line must have
     passed, and a run with it must fail with no error counted beside it. Before the verdict
-    only INFO lines may stand beside the excused line, and Verilator's closing lines follow it."""
+    only INFO lines may stand beside the excused line, and Verilator's closing lines follow it,
+    with the INFO lines that the coverage build's final blocks print among them."""
     if not os.path.exists(log):
         return [f"{label}: no log"], False
     with open(log) as handle:
@@ -1054,12 +1055,13 @@ def log_faults(line, label, log, passed):
     faults = []
 
     # Check the end first, so that a log cut short is reported whole
-    body = lines[:-len(LOG_END)]
-    ending = lines[-len(LOG_END):]
+    checked = [text for text in lines if not text.startswith("INFO: ")]
+    body = checked[:-len(LOG_END)]
+    ending = checked[-len(LOG_END):]
     if len(ending) < len(LOG_END) or \
             not all(pattern.match(text) for pattern, text in zip(LOG_END, ending)):
         faults.append(f"{label}: the log does not end at $finish")
-        body = lines
+        body = checked
     for text in body:
         if text not in (line, verdict) and not text.startswith("INFO: "):
             faults.append(f"{label}: {text}")
