@@ -128,31 +128,31 @@ timing of every unit and the layout of every unit and part.
 
 | Target of the requirements | Measured | Make target |
 | --- | --- | --- |
-| Every thread's commit trace matches Spike | 30 programs on 4 thread bases, six of them FP, and 12 FP top-level tests matching at commit | `make top` |
-| Self-checking unit and top-level tests | every unit bench passes; every top-level test of both builds passes except the 5 known failures below | `make test` |
-| Suspension on against off, register-bound four-thread mixes, 1,024-cycle window: summed IPC at least 10% higher and harmonic IPC no lower | `susp_bound_two` +42.9% summed and +0.8% harmonic, `susp_bound_mixed` +39.6% and +0.9% (TH_IH 103); `susp_bound_one` and the `susp_gain_*` mixes fail (known issues) | `make top`, `make sweep` |
+| Every thread's commit trace matches Spike | every test program on every thread base (184 Spike checks), and every top-level test matching at commit | `make top` |
+| Self-checking unit and top-level tests | all 11 unit benches and 274 top-level checks pass; the 5 known failures below miss only their own target line, which the runner checks | `make test` |
+| Suspension on against off, register-bound four-thread mixes, 1,024-cycle window: summed IPC at least 10% higher and harmonic IPC no lower | `susp_bound_two` +43.7% summed and +0.8% harmonic, `susp_bound_mixed` +39.5% and +0.7% (TH_IH 103); `susp_bound_one` and the `susp_gain_*` mixes fail (known issues) | `make top`, `make sweep` |
 | One thread alone on independent integer work: at least 3.5 commits per cycle | 3.95 (`alumem_target`); management build 2.65 (known issue) | `make top` |
 | Mispredict with a free checkpoint: first correct-path rename within four cycles of resolution, no rename cycle lost by other threads | 4 cycles in every recovery, ICOUNT on and off; 0 rename cycles lost and 0 undecided in every judged recovery of the `recovery_rename_loss*` and `review_starved_recovery*` tests | `make top` |
-| rks_alloc with its counters: at most 3% of the four-thread build's cell area | 0.36% (652.3 of 182,738.5 um2), linked | `make synth` |
-| Full-size design synthesized and timed at 400 MHz on ASAP7, no negative setup or hold slack | setup met with the 250 ps wire allowance: +276.9 ps full, +440.4 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
-| `make pnr`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met (known issue): rks_exu, rks_disp, rks_free, rks_alloc and rks_regs pass on this revision's netlist, rks_ckpt and rks_replay on an earlier one, and two rename buffers pass as hardened parts; rks_rob, rks_rename, rks_iq and rks_prf were not laid out to the end | `make pnr` |
-| Netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | one `make gate` call passed on the layout build's netlist of this revision's RTL (517,213 cells): `gate_two` matched at every commit (20,712 commits in 38,591 cycles), 232 reset checks, 1,806 cell-function checks | `make gate` |
-| Coverage: 90% of the RTL's lines and branches, and the test plan's cover points | over both builds, 100% of lines (767 of 767), 99.3% of branches (1,205 of 1,213); 176 of 176 cover-group bins and all 30 RTL cover properties | `make coverage` |
+| rks_alloc with its counters: at most 3% of the four-thread build's cell area | 0.37% (676.0 of 182,820.1 um2), linked | `make synth` |
+| Full-size design synthesized and timed at 400 MHz on ASAP7, no negative setup or hold slack | setup met with the 250 ps wire allowance: +296.2 ps full, +370.0 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
+| `make pnr`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met (known issue): rks_alloc and the three parts of rks_rob pass on this revision's netlist, rks_exu, rks_disp, rks_free and rks_regs on the netlist before it (their synthesized logic unchanged), rks_ckpt and rks_replay on an earlier one, and two rename buffers as hardened parts; rks_rob failed hold repair around its parts, and rks_rename, rks_iq and rks_prf were not laid out to the end | `make pnr` |
+| Netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | one `make gate` call passed on the layout build's netlist of this revision's RTL (517,642 cells): `gate_two` matched at every commit (20,712 commits in 38,591 cycles), 232 reset checks, 1,806 cell-function checks | `make gate` |
+| Coverage: 90% of the RTL's lines and branches, and the test plan's cover points | over both builds, 100% of lines (774 of 774), 99.4% of branches (1,216 of 1,223); 176 of 176 cover-group bins and all 29 RTL cover properties of the test plan | `make coverage` |
 | Formal at two threads and 48 registers, a bounded proof stating its depth | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit; bounded: ownership depth 7 (8 in `make formal-deep`), free conservation 6, free count 4, checkpoint counts 4, ROB commit 8, walk frees 7, replay rule 14, progress 88 (136 in `make formal-deep`) | `make formal` |
 | 30 mutants killed or proved equivalent, at most two waived | 29 killed, M34 waived (deliberate test bugs, each on a copy) | `make mutants` |
-| CI whole run in half an hour | two cores: 75 minutes (4,471 s, 8,731 CPU s), every stage passed, inside the 120-minute limit; no eight-core run of this revision (known issue) | `.ci/run` |
+| CI whole run in half an hour | 38 minutes (2,274 s) on six cores of an eight-core machine shared with layout, every stage passed; the test command 15 minutes; no two-core or unshared run of this revision (known issue) | `.ci/run` |
 
 ## Known issues
 
-- `make pnr` does not pass: no hierarchical unit (rks_rob, rks_rename, rks_iq, rks_prf) has been routed around its macros. Their parts converge slowly in detailed route (a rename map still had 6,261 violations after three iterations), and only the two rename buffers were hardened.
+- `make pnr` does not pass: no hierarchical unit (rks_rob, rks_rename, rks_iq, rks_prf) has been routed around its macros. All three parts of rks_rob were hardened and pass (its 32,000-cell entry part in 103 minutes), but the rks_rob run around them stopped in clock tree synthesis, where hold repair reached the flow's buffer limit after 4,910 buffers with 2,257 endpoints short by up to 192.7 ps at the fast corner (trap and redirect registers). The parts of the other three units converge slowly in detailed route (a rename map still had 6,261 violations after three iterations), and only the two rename buffers were hardened.
 - Wires and the clock tree cost rks_exu 322.3 ps and two hardened rename buffers 413.9 and 468.1 ps of setup slack, more than the 250 ps the linked synthesis keeps for them. Every routed path still meets.
 - Hold is missed by 14.7 ps before layout in both builds, at top-level inputs that feed a flop directly. The SDC's minimum input delay is already below the library's fastest clock-to-output, so these are left to hold repair in layout.
 - The 250 ps setup allowance for wires is not checked against a layout of the whole block, only unit by unit.
 - The unit runs of `make synth` miss setup on paths that pass through a unit with no flop, because each port gets half the cycle there. These paths meet in the linked run.
-- The CI time aims are not shown to be met: no eight-core run of this revision was made, because layout held six cores. On two cores the test command took 48 minutes against the ten-minute aim and the whole run 75 minutes (8,731 CPU s), inside the 120-minute limit. The last eight-core run, of the revision before on a shared machine, took 43 minutes.
+- The CI time aims are not met: on six cores of an eight-core machine that also ran layout, the test command took 15 minutes (921 s) against the ten-minute aim and the whole run 38 minutes (2,274 s). No two-core run of this revision was made. The last two-core run, of the revision before, took 75 minutes, inside the 120-minute limit, and this revision adds the power-up part of the rks_iq bench (about 30 CPU s), the queue-cap and minstret tests, and about 40 s to each rks_iq mutant row.
 - Single-thread throughput of the management build is 2.65 commits a cycle against 3.5 (`alumem_target_mgmt` fails). Its 34-register shared pool is the main limit.
-- `susp_bound_one` fails (-0.2%): beside one chase the three other threads already keep the three ALUs busy, so suspending the chase gains nothing.
-- `susp_gain_chase`, `susp_gain_three` and `susp_gain_mixed` fail (+1.3%, +1.3%, +2.5%, harmonic lower). These mixes are not register-bound, so no thread is suspended in most windows.
+- `susp_bound_one` fails (-0.4%): beside one chase the three other threads already keep the three ALUs busy, so suspending the chase gains nothing.
+- `susp_gain_chase`, `susp_gain_three` and `susp_gain_mixed` fail (+1.4%, +1.7%, +1.9%, harmonic lower). These mixes are not register-bound, so no thread is suspended in most windows.
 - Register ownership is checked to depth 7 in CI and 8 in `make formal-deep`, against the 16 that a full reuse of every register needs. The unbounded proof lacks invariants that tie the ROB and checkpoints to rename order.
 - The counting properties of the free list and checkpoints, the ROB rules and progress are bounded, not proved. The ROB and ownership jobs leave out interrupts, CSR accesses, refetches, stores and drains.
 - The `make formal-deep` issue-queue tasks ran only on an earlier rks_iq, where `iq wait` ended undecided after step 11. `replay dataflow` ended undecided at step 9.
@@ -178,7 +178,10 @@ timing of every unit and the layout of every unit and part.
 - No interrupt is taken while a serializing uop (ecall among them) is at the head, so the interrupt boundary can differ from Spike's. The reference model accepts the design's boundary after checking that the interrupt was pending and enabled, and the formal ROB and ownership jobs hold `irq_i` low, so this wait is checked in simulation only.
 - The rks_ckpt unit bench fails when run by hand in the formal build, because its nested-restore case needs a larger ROB partition than the formal build's eight entries.
 - Mutant M34 (the divider) survives and is waived: eqy compares `result_o` in every cycle, which shows the changed quotient and remainder registers while `valid_o` is low, so it was not proved equivalent. Five rows are killed by RTL assertions rather than by a testbench compare.
-- Four RTL files (`rks_disp_lsq.sv`, `rks_iq.sv`, `rks_iq_queue.sv`, `rks_pkg.sv`) differ from Verible's output in the alignment of a few lines, because they were edited by hand after formatting. They were left, because this revision changes no RTL.
+- From reading the RTL, not simulated: in the first cycle of a new active set, admission still uses queue rooms formed for the old set, so when the set grows from one thread one group of up to four uops can pass QUEUE_CAP.
+- The rename-loss check of the top-level testbench assumes the reset queue caps and counts a thread below its queue reserve as having room before it looks at the cap, so `+loss_check` refuses the `+queue_cap` settings.
+- An ALU0 branch held in its thread's restore cycle ends its ready-wait count there instead of pausing it, so after back-to-back restores of one thread its wait is bounded only by the number of restores. The case was found by reasoning and not reproduced.
+- The formal issue-queue harness leaves the restore mask unconnected and assumes no squash, so the killed-entry and restore-hold cases of the wait-bound assertions are checked in simulation only.
 - The gate-level checks run without delays, Verilator has two states, and `gate_two` is one program pair on one seed.
 
 Verification, section Results, subsection Open issues, and the Design review
