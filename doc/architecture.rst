@@ -2339,19 +2339,22 @@ maximum delay, and the reset input is timed as a data input.
 Layout results
 ^^^^^^^^^^^^^^
 
-The layout build synthesized and linked from the RTL of this revision (the RTL
-of revision ``d996543``, unchanged since) gave 517,213 cells (61,168.6 um2),
-with +560.2 ps of setup slack at the slow corner and -14.7 ps of hold slack at
-the fast corner (inputs into flops, 248 endpoints). The synthesis took 6
-minutes with four unit runs of two designs each, and every layout run took its
-port budgets from that link.
+The layout build synthesized and linked from the RTL of this revision gave
+517,642 cells (61,228.9 um2), with +539.2 ps of setup slack at the slow corner
+and -14.7 ps of hold slack at the fast corner (inputs into flops, 248
+endpoints). The synthesis took 20 minutes with three unit runs of one design
+each, on an eight-core machine that also ran ``make synth``. ``syn/pnr.sh rob
+alloc`` then laid out rks_alloc and the parts of rks_rob from budgets of that
+link, in two slots of three threads, on a machine that also ran ``make
+synth``, ``make gate``, CI and testbench builds.
 
-The runs below completed on that netlist. They took budgets that gave a port
-with no timed path half of the period, which is stricter than the false path
-that ``syn/budget.tcl`` now writes for it. They ran on an eight-core machine
-that also ran ``make gate``, two-core CI runs and testbench builds: two slots
-of three threads on six cores at first, and from the small units on, runs of
-two threads on four cores. Slack is in picoseconds. The synthesis column gives
+The other rows come from the netlist of the revision before, 517,213 cells
+with +560.2 ps, whose synthesized logic of those units is the same. Those runs
+took budgets that gave a port with no timed path half of the period, which is
+stricter than the false path that ``syn/budget.tcl`` now writes for it. They
+ran on an eight-core machine that also ran ``make gate``, two-core CI runs and
+testbench builds: two slots of three threads on six cores at first, and from
+the small units on, runs of two threads on four cores. Slack is in picoseconds. The synthesis column gives
 the worst setup slack at WC of the synthesized netlist under the same budgets,
 before the floorplan step, and the lost column gives that slack less the slack
 after route, which is what wires and the clock tree cost. Minutes and GB are
@@ -2421,21 +2424,66 @@ of any step.
      - 60.1
      - 19
      - 3.6
-   * - rks_alloc, flat
-     - 3,603
-     - 430.8
-     - 49.6
-     - +1,011.1
+   * - rks_alloc, flat (this revision)
+     - 3,669
+     - 430.0
+     - 49.3
+     - +1,115.4
      - 0.0
-     - +9.3
+     - +9.6
+     - +25.6
+     - +1,220.9
+     - 0
+     - 0
+     - +1,068.0
+     - -47.4
+     - 5
+     - 2.1
+   * - rks_rob part ``rks_rob_entries_a9b7ddd5`` (this revision)
+     - 34,308
+     - 4,037.6
+     - 41.3
+     - +366.1
+     - 0.0
+     - +10.8
+     - +27.6
+     - +584.8
+     - 0
+     - 0
+     - +512.9
+     - 146.8
+     - 102
+     - 11.0
+   * - rks_rob part ``rks_rob_cmap_1b63d9ed`` (this revision)
+     - 6,019
+     - 658.7
+     - 40.6
+     - +1,466.4
+     - 0.0
+     - +12.4
      - +20.8
-     - +1,087.8
+     - +1,889.0
      - 0
      - 0
-     - +1,013.5
-     - 2.4
-     - 8
-     - 1.8
+     - +525.8
+     - -940.6
+     - 32
+     - 2.7
+   * - rks_rob part ``rks_rob_cmap_642ff06c`` (this revision)
+     - 5,241
+     - 580.6
+     - 44.3
+     - +1,412.2
+     - 0.0
+     - +4.4
+     - +4.9
+     - +1,811.0
+     - 0
+     - 0
+     - +583.4
+     - -828.8
+     - 17
+     - 2.6
    * - rks_regs, flat
      - 3,512
      - 403.9
@@ -2482,11 +2530,12 @@ of any step.
      - 25
      - 4.1
 
-Every row meets every criterion. rks_exu, laid out flat at 44,307 cells, is
-the first large unit routed here. Its detailed route took five iterations
+Every row meets every criterion. A negative lost figure means that the
+flow's repair left more slack than the synthesized netlist had. rks_exu, laid
+out flat at 44,307 cells, is the first large unit routed here. Its detailed route took five iterations
 (9,429, 1,163 and 837 violations after the first three) and most of its 87
-minutes, and it peaked at 12.4 GB on three threads. rks_disp, rks_free,
-rks_alloc and rks_regs were laid out again on this netlist. rks_ckpt (flat,
+minutes, and it peaked at 12.4 GB on three threads. rks_disp, rks_free and
+rks_regs were laid out again on that netlist. rks_ckpt (flat,
 +375.4 ps WC setup, +14.4 ps BC hold) and rks_replay (flat, +1,005.4 ps,
 +13.4 ps) were laid out on an earlier netlist of the layout build. The RTL of
 rks_ckpt has not changed since, and rks_replay gained only assertions, which
@@ -2546,11 +2595,12 @@ under its new budgets, against -658.0 ps under the old ones.
      - both buffers hardened; both maps stopped in detailed route; the unit
        not started
    * - rks_rob
-     - 59,228
-     - hierarchical: entry part of 33,150 cells, map parts of 5,576 and
-       4,199, rest of the unit 16,303
-     - entry part stopped in placement to rerun at the part settings, and not
-       rerun; the rest not started
+     - 59,545
+     - hierarchical: entry part, two map parts, rest of the unit
+     - all three parts hardened (rows above); the unit run around them
+       stopped in clock tree synthesis, when hold repair reached the flow's
+       buffer limit after 4,910 buffers, with 2,257 endpoints short by up to
+       192.7 ps at the fast corner (trap and redirect registers of rks_rob)
    * - rks_iq
      - 58,130
      - hierarchical: four queue parts of 12,182 to 12,519 cells, rest of the
@@ -2568,7 +2618,10 @@ under its new budgets, against -658.0 ps under the old ones.
        route; the other parts and the unit not started
 
 ``make pnr`` therefore does not pass. No hierarchical unit has been routed
-around its macros yet. The run-size limit of 50,000 cells held for rks_exu
+around its macros yet. The hold shortfall of the rks_rob run is far above the
+-14.7 ps of the linked synthesis, so it points at the clock of the unit run
+against the clock models of its parts rather than at the RTL. It was not
+investigated further. The run-size limit of 50,000 cells held for rks_exu
 (12.4 GB), and the rest of rks_rename (46,004 cells) is the largest run still
 to come.
 
