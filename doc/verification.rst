@@ -343,30 +343,24 @@ The requirements aim at half an hour for the whole run with coverage, and the
 test command has an aim of ten minutes. A CI run must also end within 120
 minutes on a machine that may have only two cores.
 
-The figures below are from clean-copy runs of ``.ci/run`` with an empty HOME,
-limited to two cores with ``taskset`` (``nproc`` reads 2). The first column
-is from a run of this revision's RTL, tests and scripts, before the last
-changes to the documents and the layout scripts, which CI does not run. It ran
-on cores 6 and 7 of an eight-core machine that ran layout on four other cores
-and a second two-core CI run on the last two, and peaked at 1.7 GB. The second
-column is from a run of the CI changes of this revision alone (the testbench
-before Verible formatting, the same RTL), on cores 0 and 1 of the same
-machine, where other simulations ran during its first 35 minutes. No
-eight-core run of this revision was made, because layout held six of the
-cores throughout.
+The figures below are from one clean-copy run of ``.ci/run`` of this
+revision with an empty HOME, limited to six cores with ``taskset`` (``nproc``
+reads 6), on an eight-core machine that ran a layout run of three threads and
+testbench builds beside it. No two-core run of this revision was made. The
+second column gives the two-core run of the revision before, on cores 6 and 7
+of an eight-core machine that ran layout on four other cores.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Aim
-     - Two cores, this revision
-     - Two cores, CI changes alone
+     - Six cores, this revision
+     - Two cores, revision before
    * - ``make -jN COVERAGE=1 lint elab test``
      - 10 minutes
+     - 15 minutes (921 s, 5,047 CPU s), 274 checks passed, 5 known failures
      - 48 minutes (2,852 s, 5,563 CPU s), 271 checks passed, 5 known
-       failures
-     - 55 minutes (3,301 s, 5,609 CPU s), 271 checks passed, 5 known
        failures
    * - ``make coverage``
      - none of its own
@@ -374,19 +368,18 @@ cores throughout.
      - 3 s, passed
    * - ``make formal``
      - none of its own
+     - 5 minutes (275 s, 817 CPU s), passed
      - 8 minutes (471 s, 891 CPU s), passed
-     - 9 minutes (560 s, 1,072 CPU s), passed
    * - ``make mutants``
      - none of its own
+     - 18 minutes (1,072 s, 1,844 CPU s), 29 killed, M34 waived
      - 19 minutes (1,140 s, 2,270 CPU s), 29 killed, M34 waived
-     - 7 minutes (445 s, 876 CPU s), 29 killed, M34 waived
    * - Whole run, ``.ci/run``
      - 30 minutes, coverage included
+     - 38 minutes (2,274 s), every stage passed
      - 75 minutes (4,471 s, 8,731 CPU s), every stage passed
-     - 72 minutes (4,321 s, 7,566 CPU s), every stage passed
 
-Both runs end well inside the 120-minute limit on two cores. The difference
-in ``make mutants`` between them was not traced. The figures of the revision
+The two-core run ended well inside the 120-minute limit. The figures of the revision
 before, on eight cores shared with synthesis, layout and gate-level runs
 (load average 12 to 20), were: test command 24 minutes (1,423 s, 6,163 CPU s),
 ``make formal`` 301 s (956 CPU s), ``make mutants`` 842 s (1,957 CPU s) and
@@ -1969,7 +1962,7 @@ read must complete with ``0x524B0102`` and no error within those cycles. At leas
 (load and store requests, commit and writeback traces, APB read data) must
 still be unknown in reset, to show that the run did start from unknown state.
 The check counts 232 comparisons, and all of them passed on the netlist of
-this revision's RTL (517,213 cells, the earlier netlist of the same RTL had 516,310). A copy of the netlist with the asynchronous
+this revision's RTL (517,642 cells). A copy of the netlist with the asynchronous
 reset of the ``pready_o`` flop tied off, a deliberate test fault, fails the
 check before the first clock edge and passes every later one.
 
@@ -1980,8 +1973,8 @@ The top-level test ``gate_two`` runs ``ilp`` on thread 0 and ``fp_kernels`` on
 thread 1, from random initial state, checked commit by commit against the
 reference model as in ``make test``. The script prints the number of commits
 compared. On the netlist of this revision's RTL it compared 20,712 commits in
-38,591 cycles, the same commit count as on the RTL. On the netlist of the
-revision before, it ran 39,730 cycles and compared 20,712 commits (11,314 on
+38,591 cycles, the same commit count as on the RTL. On a netlist of an earlier
+revision, it ran 39,730 cycles and compared 20,712 commits (11,314 on
 thread 0 and 9,398 on thread 1), with the same commit and cycle counts of each
 thread as the RTL of the layout build.
 
@@ -2008,10 +2001,10 @@ Yosys run takes up to 1.2 GB. Add ``--rtl --check top`` to run the same test on
 the RTL of the layout build.
 
 ``make gate`` passed as one call on the netlist of the layout build
-synthesized from the RTL of this revision (517,213 cells in 29 netlists, the
+synthesized from the RTL of this revision (517,642 cells in 29 netlists, the
 repeated parts of a unit counted once per instance), with ``JOBS=2`` on two
-cores of an eight-core machine that was running layout on the other six. It
-took 35.6 minutes, and no process went above 6.6 GB.
+cores of an eight-core machine that was also running layout, synthesis and
+simulations. It took 35 minutes, and no process went above 6.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -3373,8 +3366,8 @@ Top-level figures
    * - Suspension on against off, register-bound mixes, window 1,024,
        TH_IH 103
      - Summed IPC at least +10%, harmonic no lower
-     - Seed 1: ``susp_bound_two`` +42.9% summed and +0.8% harmonic,
-       ``susp_bound_mixed`` +39.6% and +0.9%, ``susp_bound_one`` fails.
+     - Seed 1: ``susp_bound_two`` +43.7% summed and +0.8% harmonic,
+       ``susp_bound_mixed`` +39.5% and +0.7%, ``susp_bound_one`` fails.
        Seeds 1 to 3, before this revision: +43.1% and +0.8%, +40.2% and
        +0.9% at the smallest
      - ``susp_bound_*``, ``make sweep``
@@ -3385,17 +3378,18 @@ Top-level figures
      - ``make sweep``
    * - Suspension on against off, earlier mixes at TH_IH 0
      - Summed IPC at least +10%, harmonic no lower
-     - +1.3%, +1.3%, +2.5% summed, with harmonic IPC lower (known failures)
+     - +1.4%, +1.7%, +1.9% summed, with harmonic IPC lower (known failures)
      - ``susp_gain_*``
 
 Coverage figures
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` over both builds reads 100% of the RTL's lines (767 of 767)
-and 99.3% of its branches (1,205 of 1,213), with every exclusion and its
-reason in ``dv/coverage/exclusions.txt``. The 8 missed branches are listed in
+``make coverage`` over both builds reads 100% of the RTL's lines (774 of 774)
+and 99.4% of its branches (1,216 of 1,223), with every exclusion and its
+reason in ``dv/coverage/exclusions.txt``. The 7 missed branches are listed in
 ``build/cov/missed.txt`` after a run. All 176 cover-group bins of the 32
-cover points are hit, and so are all 30 RTL cover properties.
+cover points are hit, and so are all 29 RTL cover properties that the report
+looks for.
 ``c_replay_again`` is hit 201 times by ``replay_pairs``, which left it at zero
 before the load masks were taken out of the select (R11-1).
 ``c_all_ports_lent`` is hit in 5,585 cycles, most of them in
@@ -3426,7 +3420,7 @@ Suspension mixes
    ``susp_bound_two`` and ``susp_bound_mixed`` meet the target with TH_IH at
    103 of 256. ``susp_bound_one`` fails, because beside one chase the three
    other threads already keep the three ALUs busy, so suspending the chase
-   gains nothing (-0.2%).
+   gains nothing (-0.4%).
 
 Suspension corner and cycle numbering
    The coincidences that ``susp_corner`` needs are rare, even with a

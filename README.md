@@ -144,7 +144,7 @@ timing of every unit and the layout of every unit and part.
 
 ## Known issues
 
-- `make pnr` does not pass: no hierarchical unit (rks_rob, rks_rename, rks_iq, rks_prf) has been routed around its macros. All three parts of rks_rob were hardened and pass (its 32,000-cell entry part in 103 minutes), but the rks_rob run around them stopped in clock tree synthesis, where hold repair reached the flow's buffer limit after 4,910 buffers with 2,257 endpoints short by up to 192.7 ps at the fast corner (trap and redirect registers). The parts of the other three units converge slowly in detailed route (a rename map still had 6,261 violations after three iterations), and only the two rename buffers were hardened.
+- `make pnr` does not pass: no hierarchical unit (rks_rob, rks_rename, rks_iq, rks_prf) has been routed around its macros. All three parts of rks_rob were hardened and pass (its entry part of 34,308 cells in 103 minutes and 11.0 GB), but the rks_rob run around them stopped in clock tree synthesis, where hold repair reached the flow's buffer limit after 4,910 buffers with 2,257 endpoints short by up to 192.7 ps at the fast corner (trap and redirect registers). The parts of the other three units converge slowly in detailed route (a rename map still had 6,261 violations after three iterations), and only the two rename buffers were hardened.
 - Wires and the clock tree cost rks_exu 322.3 ps and two hardened rename buffers 413.9 and 468.1 ps of setup slack, more than the 250 ps the linked synthesis keeps for them. Every routed path still meets.
 - Hold is missed by 14.7 ps before layout in both builds, at top-level inputs that feed a flop directly. The SDC's minimum input delay is already below the library's fastest clock-to-output, so these are left to hold repair in layout.
 - The 250 ps setup allowance for wires is not checked against a layout of the whole block, only unit by unit.
