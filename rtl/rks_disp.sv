@@ -155,6 +155,15 @@ module rks_disp
   tmask_t                                     ready;
   tmask_t                                     elig;
 
+  // The rooms of this cycle were formed at the end of the last one, for the
+  // active set of that cycle. In the first cycle of a new active set they
+  // carry the caps, reserves and partitions of the old one, so no thread is
+  // picked then.
+  tmask_t                                     room_set_q;
+  logic                                       room_set_current;
+
+  assign room_set_current = active_i == room_set_q;
+
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_admit
     rks_disp_admit u_admit (
         .clk_i       (clk_i),
@@ -184,8 +193,8 @@ module rks_disp
     // other threads no rename cycle. The mask comes from lightly loaded flops
     // of rks_rob beside the squash broadcast, which would be too late here.
     assign squash_thread[t] = squash_thread_i[t];
-    assign ready[t] = active_i[t] && !drain_i && !walk_busy_i[t] && !ser_block_q[t] &&
-                      !squash_thread[t] && grp_fit[t][0];
+    assign ready[t] = active_i[t] && !drain_i && room_set_current && !walk_busy_i[t] &&
+                      !ser_block_q[t] && !squash_thread[t] && grp_fit[t][0];
     assign elig[t] = ready[t] && !susp_i[t];
   end
 
@@ -409,6 +418,7 @@ module rks_disp
       rob_used_q     <= '0;
       icount_q       <= '0;
       rob_room_q     <= '0;
+      room_set_q     <= '1;
       int1_first_q   <= 1'b0;
       ser_block_q    <= '0;
       restore_wait_q <= '0;
@@ -423,6 +433,7 @@ module rks_disp
       rob_used_q     <= rob_used_d;
       icount_q       <= icount_d;
       rob_room_q     <= rob_room_d;
+      room_set_q     <= active_i;
       int1_first_q   <= int1_first_d;
       ser_block_q    <= ser_block_d;
       restore_wait_q <= restore_wait_d;
@@ -558,7 +569,8 @@ module rks_disp
                      (!(HAS_FP && rb_need_i[t][0].fp_dst) || (fp_limit[t] != '0)) &&
                      (!queued || (under_cap && (iq_room[t][queue][0] ||
                                    (iq_thread_q[queue][t] < IQ_CNT_W'(QUEUE_RESERVE)))));
-      excused[t] = !active_i[t] || drain_i || walk_busy_i[t] || ser_block_q[t] || squash_thread[t];
+      excused[t] = !active_i[t] || drain_i || !room_set_current || walk_busy_i[t] ||
+                   ser_block_q[t] || squash_thread[t];
     end
   end
 
