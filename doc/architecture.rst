@@ -1322,7 +1322,9 @@ square root waits only for the FP divider. Two divides are at least
 refuses a single-cycle uop in one cycle and a multiply in one cycle. FP port 1
 behaves the same way with ``FPDIV_LATENCY``. Only the oldest ready FP divide
 or square root of the FP queue requests, so a younger one that fits the read
-ports never takes the FP divider while an older one waits for its ports.
+ports never takes the FP divider while an older one waits for its ports. INT1
+has no such rule, and every ready integer divide requests. This can cost an
+older divide one whole divide, which its wait bound below allows.
 
 Multiplies selected in every cycle, for example three dependent chains that
 each select every third cycle, would claim every cycle that a single-cycle
@@ -1403,8 +1405,8 @@ checks the bounds of the table.
      - 12
      - 12
    * - ALU2 divide
-     - ``DIV_LATENCY`` − 1 = 65
-     - 65
+     - ``DIV_LATENCY`` = 66
+     - 66
    * - Load, not counting cycles in which it fits its loan and
        ``fill_pending_i`` refuses it
      - ``RR_REFUSE_MAX`` + 1 = 5
@@ -1450,9 +1452,15 @@ rule above:
   a divide claimed its cycle, which happens once. Its ports are lent only in
   *c*. So it is not selected in at most *c*, one run of ``short_wait_q``, the
   claimed cycle and a second run, 1 + 5 + 1 + 5 = 12 cycles.
-- A divide, with no older ready ALU2 uop, requests in every cycle in which
-  the divider is free, and the divider is free at the latest
-  ``DIV_LATENCY`` − 1 cycles after it became ready.
+- Take the oldest ready divide D, ready from *c*. A divide waits for nothing
+  but the divider and its read ports, and the ports of D can be lent only in
+  *c*. From *c* + 1 D is therefore selected in the first cycle in which the
+  divider is free. A divide selected before *c* frees the divider by
+  *c* + ``DIV_LATENCY`` − 1. In *c* itself D may miss a port lent by the
+  decision of *c* − 1 while a younger divide fits and is selected. That
+  divide holds the divider up to *c* + ``DIV_LATENCY`` − 1, and D is
+  selected in *c* + ``DIV_LATENCY``. This happens at most once, because no
+  younger divide is selected ahead of D once D fits.
 - A ready borrowing part adds its demand to every decision, whatever its
   gates, and ``first_q`` ranks its port first in one of any ``RR_REFUSE_MAX``
   decisions in a row. The first port gets its whole demand, so a part ready

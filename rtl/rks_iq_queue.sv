@@ -819,7 +819,10 @@ module rks_iq_queue
           if (uop_q[i].uclass == UC_MUL) begin
             ready_wait_max[i] = MulWaitMax;
           end else if (uop_q[i].uclass == UC_DIV) begin
-            ready_wait_max[i] = DIV_LATENCY - 1;
+            // A divide can miss a lent port in its first ready cycle while a
+            // younger divide that fits takes the divider, and then it waits
+            // for the whole of that divide
+            ready_wait_max[i] = DIV_LATENCY;
           end else begin
             ready_wait_max[i] = ShortWaitMax;
           end

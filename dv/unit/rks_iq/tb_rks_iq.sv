@@ -1169,6 +1169,69 @@ module tb_rks_iq;
     drain();
   endtask
 
+  // Two divides of one thread become ready in the same cycle, the divider is
+  // free, and the loan decided in the cycle before lends port 5, which only
+  // the older divide reads. The younger one takes the divider, and the older
+  // one waits until the divider frees, DIV_LATENCY cycles in all.
+  task automatic case_div_overtaken();
+    localparam int LentPort = 2 * int'(PORT_ALU2) + 1;
+    pr_t     d1;
+    pr_t     d2;
+    tb_uop_c u1;
+    tb_uop_c u2;
+    longint  ready;
+    longint  waited;
+    $display("INFO: directed: older divide misses a lent port, younger divide takes the divider");
+    d1 = alloc_reg(RC_INT);
+    d2 = alloc_reg(RC_INT);
+
+    // Let the divider of an earlier case free
+    while (dut.u_pipe.div_cnt_q != '0) step();
+
+    // Make ports 0 to 3 busy and give the load port a demand of one port
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU0, ready_reg(), ready_reg(), '0));
+    plan_uops.push_back(plain(UC_ALU, PORT_ALU1, ready_reg(), ready_reg(), '0));
+    plan_uops.push_back(plain(UC_LOAD, PORT_LOAD, ready_reg(), '0, '0));
+    dispatch(2 % NUM_THREADS);
+
+    // Write the divides at DS during that decision, the younger one without a
+    // second source
+    plan_uops.push_back(plain(UC_DIV, PORT_ALU2, ready_reg(), ready_reg(), d1));
+    plan_uops.push_back(plain(UC_DIV, PORT_ALU2, ready_reg(), '0, d2));
+    dispatch(1);
+    u1 = find(1, d1);
+    u2 = find(1, d2);
+    ready = cycle;
+
+    // Check the state of the first ready cycle
+    if (dut.u_read.lent_q[LentPort] !== 1'b1) begin
+      fail("divide case: port 5 is not lent in the first ready cycle");
+    end
+    if (dut.u_pipe.div_cnt_q != '0) begin
+      fail("divide case: the divider is busy in the first ready cycle");
+    end
+
+    // Run until the older divide issues
+    for (int c = 0; c < DIV_LATENCY + 8 && (u1 == null || u1.issues == 0); c++) step();
+
+    if (u1 == null || u2 == null || u1.issues == 0 || u2.issues == 0) begin
+      fail("divide case: a divide was not selected");
+    end else begin
+      waited = u1.first_issue - 1 - ready;
+      $display(
+          "INFO: younger divide selected %0d cycles after the first ready cycle, older one after %0d (bound %0d)",
+          u2.first_issue - 1 - ready, waited, WAIT_BOUND[WAIT_DIV]);
+      if (u2.first_issue != ready + 1) begin
+        fail("divide case: the younger divide did not take the divider in the first ready cycle");
+      end
+      if (waited > WAIT_BOUND[WAIT_DIV]) begin
+        fail("divide case: the older divide waited past its bound");
+      end
+    end
+    if (model.max_wait[WAIT_DIV] > WAIT_BOUND[WAIT_DIV]) fail("divide wait exceeds its bound");
+    drain();
+  endtask
+
   // Nine uops woken in one cycle by an FP result need more integer read ports
   // than the ALU uops leave, so the load, store and FP parts are passed over
   // together, and busy ALU ports are lent to them
@@ -1568,7 +1631,8 @@ module tb_rks_iq;
   // ---------------------------------------------------------------------------
   // +part=power_up runs one power-up state, +part=power_up_loop only the runs
   // from further power-up states, +part=wait and its three parts only the
-  // wait-count cases, and +power_up_runs sets the number of power-up states
+  // wait-count cases, +part=div_overtaken only the overtaken divide, and
+  // +power_up_runs sets the number of power-up states
   localparam int PowerUpRuns = 400;
 
   initial begin
@@ -1611,6 +1675,15 @@ module tb_rks_iq;
 
     if (part == "power_up_loop") begin
       power_up_loop(power_up_runs);
+      if (errors == 0) $display("PASS");
+      else $display("FAIL: %0d errors", errors);
+      $finish;
+    end
+
+    if (part == "div_overtaken") begin
+      do_reset();
+      hold_ds = 1'b1;
+      case_div_overtaken();
       if (errors == 0) $display("PASS");
       else $display("FAIL: %0d errors", errors);
       $finish;
@@ -1673,6 +1746,13 @@ module tb_rks_iq;
     do_reset();
     repeat (1500) step();
     drain();
+
+    // Run this case after the random traffic, so that the traffic keeps the
+    // inputs it had without it
+    hold_ds        = 1'b1;
+    p_fill_pending = 0;
+    case_div_overtaken();
+    hold_ds = 1'b0;
 
     $display("INFO: %0d cycles, selects ALU0 %0d ALU1 %0d ALU2 %0d LOAD %0d STORE %0d", cycle,
              n_sel[0], n_sel[1], n_sel[2], n_sel[3], n_sel[4]);

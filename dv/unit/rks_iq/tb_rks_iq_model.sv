@@ -31,7 +31,7 @@ package tb_rks_iq_model;
       2,
       4,
       12,
-      DIV_LATENCY - 1,
+      DIV_LATENCY,
       RR_REFUSE_MAX + 1,
       RR_REFUSE_MAX,
       2 * RR_REFUSE_MAX,
