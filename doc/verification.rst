@@ -2411,7 +2411,7 @@ as well, so a wait behind such an entry is not checked.
        a_ready_wait_div, a_ready_wait_load
      - The tracked part is not selected in at most 2 cycles in a row on ALU0
        or ALU1, 4 as a single-cycle ALU2 uop, 12 as a multiply,
-       ``DIV_LATENCY`` − 1 as a divide and ``RR_REFUSE_MAX`` (2 in the formal
+       ``DIV_LATENCY`` as a divide and ``RR_REFUSE_MAX`` (2 in the formal
        build) as a load, counting for a load only cycles with
        ``fill_pending_i`` low and leaving out held decisions.
    * - a_alu_lend_run, a_alu2_lend_once
@@ -2448,7 +2448,7 @@ and a counterexample short. The bmc task lets them all run, at a smaller
 depth. short runs to depth 16 and mul to depth 24. Each is at least three
 multiply latencies plus its bound of 4 or 12 and the two cycles before the
 tracked uop can first be ready, so every phasing of three multiply chains
-against the tracked uop fits. No task reaches the divide bound of 65 cycles or a second divide, so
+against the tracked uop fits. No task reaches the divide bound of 66 cycles or a second divide, so
 a_ready_wait_div and a_div_gap hold only trivially at these depths, and the
 load bound is checked only without ``fill_pending_i``.
 FP port 1 and the FP divider exist only in the full build, which is too

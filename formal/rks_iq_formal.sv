@@ -239,7 +239,7 @@ module rks_iq_formal
     unique case (t_class_q)
       UC_ALU:  wait_bound = (t_port_q == PORT_ALU2) ? WaitW'(4) : WaitW'(2);
       UC_MUL:  wait_bound = WaitW'(12);
-      UC_DIV:  wait_bound = WaitW'(DIV_LATENCY - 1);
+      UC_DIV:  wait_bound = WaitW'(DIV_LATENCY);
       UC_LOAD: wait_bound = WaitW'(RR_REFUSE_MAX);
       default: wait_bound = '1;
     endcase
