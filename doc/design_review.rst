@@ -821,12 +821,13 @@ cases.
        ``short_wait_q`` stops multiplies and ALU2 lends no read port, and
        ALU2's busy ports are never lent, so an ALU2 uop loses a read port
        only in its first ready cycle. Every kind of part has a stated bound
-       (single-cycle ALU2 uop 4, multiply 12, divide 65, load, FP and
+       (single-cycle ALU2 uop 4, multiply 12, divide 66, load, FP and
        borrowing parts from ``RR_REFUSE_MAX``), which rks_iq_queue asserts.
      - rks_iq unit test: the case with three chains reaches RR 5 cycles
        after DS (bound 6), and in random traffic the oldest ready
        single-cycle ALU2 uop went unselected at most 3 cycles in a row
-       (bound 4), a multiply 2 (bound 12) and a divide 65 (bound 65), with
+       (bound 4) and a multiply 2 (bound 12), and a divide overtaken by a
+       younger one in its first ready cycle waited 66 (bound 66), with
        ``short_wait_q`` compared with the model in every cycle and
        ``a_ready_wait_bounded``, ``a_short_wait_bounded`` and
        ``a_alu_lend_wait_bounded`` on. Top-level ``review_mul_chains`` in
