@@ -2348,16 +2348,21 @@ Layout results
 ^^^^^^^^^^^^^^
 
 The layout build synthesized and linked from the RTL of this revision gave
-517,642 cells (61,228.9 um2), with +539.2 ps of setup slack at the slow corner
+517,914 cells (61,264.7 um2), with +539.2 ps of setup slack at the slow corner
 and -14.7 ps of hold slack at the fast corner (inputs into flops, 248
-endpoints). The synthesis took 20 minutes with three unit runs of one design
-each, on an eight-core machine that also ran ``make synth``. ``syn/pnr.sh rob
-alloc`` then laid out rks_alloc and the parts of rks_rob from budgets of that
-link, in two slots of three threads, on a machine that also ran ``make
-synth``, ``make gate``, CI and testbench builds.
+endpoints). The synthesis took 11 minutes with three unit runs of one design
+each, on an eight-core machine that also ran ``make synth``. ``syn/pnr.sh
+disp`` then laid out rks_disp from budgets of that link, in one slot of three
+threads, on a machine that also ran ``make synth``, ``make gate`` and
+testbench builds.
 
-The other rows come from the netlist of the revision before, 517,213 cells
-with +560.2 ps, whose synthesized logic of those units is the same. Those runs
+The rows of rks_alloc and the rks_rob parts, marked as the netlist before,
+come from the layout build of the revision before (517,642 cells, +539.2 ps).
+Only rks_disp and assertions, which synthesis leaves out, have changed since,
+so their RTL is the same. They were laid out in two slots of three threads, on
+a machine that also ran ``make synth``, ``make gate``, CI and testbench builds.
+The other rows come from an earlier netlist, 517,213 cells with +560.2 ps,
+whose synthesized logic of those units is the same. Those runs
 took budgets that gave a port with no timed path half of the period, which is
 stricter than the false path that ``syn/budget.tcl`` now writes for it. They
 ran on an eight-core machine that also ran ``make gate``, two-core CI runs and
@@ -2417,22 +2422,22 @@ of any step.
      - 108.3
      - 26
      - 2.5
-   * - rks_disp, flat
-     - 4,879
-     - 537.1
-     - 48.3
-     - +362.6
+   * - rks_disp, flat (this revision)
+     - 5,165
+     - 574.4
+     - 47.9
+     - +642.0
      - 0.0
-     - +10.4
-     - +29.0
-     - +792.6
+     - +7.1
+     - +20.2
+     - +965.7
      - 0
      - 0
-     - +422.7
-     - 60.1
-     - 19
-     - 3.6
-   * - rks_alloc, flat (this revision)
+     - +848.9
+     - 206.9
+     - 14
+     - 3.2
+   * - rks_alloc, flat (netlist before)
      - 3,669
      - 430.0
      - 49.3
@@ -2447,7 +2452,7 @@ of any step.
      - -47.4
      - 5
      - 2.1
-   * - rks_rob part ``rks_rob_entries_a9b7ddd5`` (this revision)
+   * - rks_rob part ``rks_rob_entries_a9b7ddd5`` (netlist before)
      - 34,308
      - 4,037.6
      - 41.3
@@ -2462,7 +2467,7 @@ of any step.
      - 146.8
      - 102
      - 11.0
-   * - rks_rob part ``rks_rob_cmap_1b63d9ed`` (this revision)
+   * - rks_rob part ``rks_rob_cmap_1b63d9ed`` (netlist before)
      - 6,019
      - 658.7
      - 40.6
@@ -2477,7 +2482,7 @@ of any step.
      - -940.6
      - 32
      - 2.7
-   * - rks_rob part ``rks_rob_cmap_642ff06c`` (this revision)
+   * - rks_rob part ``rks_rob_cmap_642ff06c`` (netlist before)
      - 5,241
      - 580.6
      - 44.3
@@ -2542,8 +2547,8 @@ Every row meets every criterion. A negative lost figure means that the
 flow's repair left more slack than the synthesized netlist had. rks_exu, laid
 out flat at 44,307 cells, is the first large unit routed here. Its detailed route took five iterations
 (9,429, 1,163 and 837 violations after the first three) and most of its 87
-minutes, and it peaked at 12.4 GB on three threads. rks_disp, rks_free and
-rks_regs were laid out again on that netlist. rks_ckpt (flat,
+minutes, and it peaked at 12.4 GB on three threads. rks_free and rks_regs
+were laid out again on that netlist. rks_ckpt (flat,
 +375.4 ps WC setup, +14.4 ps BC hold) and rks_replay (flat, +1,005.4 ps,
 +13.4 ps) were laid out on an earlier netlist of the layout build. The RTL of
 rks_ckpt has not changed since, and rks_replay gained only assertions, which
