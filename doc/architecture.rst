@@ -1952,10 +1952,9 @@ unit and part was synthesized alone at full size with ``syn/synth.sh``,
 ``rks_top`` with the units as black boxes, and ``syn/link.sh`` timed each
 build as one design. The units were run as ``syn/build.sh`` runs them, two
 at a time with ``NUM_CORES=2`` (``RKS_SYN_JOBS=2``), on an eight-core machine
-that also ran layout and simulations, and the two builds took 77 minutes. The
-RTL was taken at its last change of synthesized logic, in rks_alloc and
-rks_rob_csr. The later changes of this revision are to assertions, which
-synthesis leaves out, and to whitespace. The requirement is 400 MHz with the
+that also ran layout, gate-level checks and simulations, and the two builds
+took 52 minutes. The last change of synthesized logic is in rks_disp. The
+requirement is 400 MHz with the
 SDC's 100 ps setup uncertainty, and the allowance for wire delay asks for
 250 ps of slack on top of it.
 
@@ -1978,8 +1977,8 @@ SDC's 100 ps setup uncertainty, and the allowance for wire delay asks for
      - -14.7 ps, 256 endpoints, TNS -3,592 ps (inputs into flops)
      - -14.7 ps, 110 endpoints, TNS -1,546 ps (inputs into flops)
    * - Total cells, area
-     - 1,564,093 cells, 182,820.1 um2
-     - 639,458 cells, 77,503.3 um2
+     - 1,564,929 cells, 182,922.8 um2
+     - 639,590 cells, 77,523.6 um2
    * - rks_alloc share of area
      - 0.37% (limit 3%)
      - 0.51% (the limit applies to the full build)
@@ -2025,7 +2024,7 @@ count, because every queue decoded the write-slot gate of every port.
      - -864.8 / -226,967
      - -14.1
      - 157,346
-     - 18,119.4
+     - 18,120.1
      - -719.1 / -217,192
      - -14.1
    * - rks_rob
@@ -2074,14 +2073,14 @@ count, because every queue decoded the write-slot gate of every port.
      - -1,184.6 / -115,572
      - -14.7
    * - rks_disp
-     - 15,608
-     - 1,789.9
-     - -1,159.2 / -67,718
-     - -6.1
-     - 6,407
-     - 749.4
-     - -941.8 / -23,446
-     - -7.7
+     - 16,444
+     - 1,892.6
+     - -1,141.0 / -65,887
+     - -13.1
+     - 6,539
+     - 769.8
+     - -835.1 / -18,932
+     - -13.1
    * - rks_free
      - 10,537
      - 1,264.2
