@@ -1962,7 +1962,7 @@ read must complete with ``0x524B0102`` and no error within those cycles. At leas
 (load and store requests, commit and writeback traces, APB read data) must
 still be unknown in reset, to show that the run did start from unknown state.
 The check counts 232 comparisons, and all of them passed on the netlist of
-this revision's RTL (517,642 cells). A copy of the netlist with the asynchronous
+this revision's RTL (517,914 cells). A copy of the netlist with the asynchronous
 reset of the ``pready_o`` flop tied off, a deliberate test fault, fails the
 check before the first clock edge and passes every later one.
 
@@ -2001,10 +2001,10 @@ Yosys run takes up to 1.2 GB. Add ``--rtl --check top`` to run the same test on
 the RTL of the layout build.
 
 ``make gate`` passed as one call on the netlist of the layout build
-synthesized from the RTL of this revision (517,642 cells in 29 netlists, the
+synthesized from the RTL of this revision (517,914 cells in 29 netlists, the
 repeated parts of a unit counted once per instance), with ``JOBS=2`` on two
 cores of an eight-core machine that was also running layout, synthesis and
-simulations. It took 35 minutes, and no process went above 6.5 GB.
+simulations. It took 19 minutes, and no process went above 6.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -2016,22 +2016,22 @@ simulations. It took 35 minutes, and no process went above 6.5 GB.
      - under 1 minute
      - not recorded
    * - Reset check, Icarus compile
-     - 121 s
+     - 77 s
      - 5.3 GB
    * - Reset check, Icarus run, 232 checks
-     - 58 s
+     - 37 s
      - 2.0 GB
-   * - Flattening, 384,720 cells in 29 files
-     - 366 s
+   * - Flattening, 385,421 cells in 29 files
+     - 190 s
      - 0.5 GB per Yosys run
    * - Verilator
-     - 595 s
+     - 392 s
      - 6.4 GB
    * - C++ compile at ``-O0``
-     - 764 s
+     - 284 s
      - 0.9 GB per compile job
    * - ``gate_two``, 20,712 commits compared in 38,591 cycles
-     - 211 s
+     - 123 s
      - 48 MB
 
 Limitations
