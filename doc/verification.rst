@@ -89,6 +89,10 @@ cycle.
      - none
      - Recoveries by the resolution cycle of an older jump of the thread
        (``+min_older_jumps`` only)
+   * - ``rks_tb_cap``
+     - ``rks_tb_cap.svh``
+     - none
+     - Queue caps at every pick (see `Queue caps at the ports`_)
 
 The classes are in the package ``rks_tb_pkg``, the interfaces in
 ``rks_tb_if.sv``. ``rks_tb_fp_if`` and the FP pipe model are built only in
@@ -1363,6 +1367,53 @@ its stores wait for loans, so the load port also gets free ports when it does
 not rank first. In the management build the test therefore checks the bound
 without showing the fault.
 
+Queue caps at the ports
+-----------------------
+
+The queue cap check (``rks_tb_cap``) runs in every top-level test. It judges
+each pick made while two or more threads are active against QUEUE_CAP\ *q*
+(Interface, section Registers). The rename trace names the uops of each group
+in the order the front end presented them, so the check knows each uop's
+thread, class and RN0 cycle *p*, two cycles before its trace cycle. A uop
+holds its entry from its pick to its release, and admission sees a release one
+cycle after it at the earliest. A thread must therefore hold no more than its
+cap in *p*, counting the group picked in *p* and every entry of an older uop
+released in *p* or later.
+
+The release of an entry is known when a port shows the select *s* of the
+uop's last part. A load, store part or FP uop issues in *s* + 3, and an ALU
+result is written in *s* + 3, a multiply's in *s* + 5 and a divide's in
+*s* + 68. A single-cycle ALU uop or a multiply may keep its entry until
+*s* + 3 when a load of its thread was selected in *s* - 7 to *s* - 5, because
+it may carry that load's shadow. A uop that no port shows (a branch, a system
+uop, or a uop that writes no register) holds its entry at least until two
+cycles after its pick and at most until its commit slot. A squashed uop holds
+it at most until the squash cycle. A plain ALU uop counts in INT0 or INT1 by
+the port that writes its result, and one that writes nothing counts in either
+queue only as a possibility.
+
+A pick is judged once every uop of its thread up to it has committed or been
+found squashed. It is over the cap when the entries surely held exceed every
+cap that can be in force, within the cap when the entries possibly held fit
+the smallest, and undecided otherwise. The test fails on any pick over a cap.
+Undecided picks are counted, and the first ten are printed, but they do not
+fail the test.
+
+After a THREAD_EN write with its access phase in cycle *a*, no group is
+renamed from *a* + 3 until ACTIVE shows the target (Interface, section Thread
+enable and drain). A pick in *p* is therefore made with the mask of the last
+such write with *a* no later than *p* - 3. The Interface page does not give
+the cycle in which a written cap reaches admission, so after a QUEUE_CAP
+write in *a* either value is allowed in *a* + 1 to *a* + 3.
+
+At the end of the run the check prints, per queue, the picks within, over and
+undecided, and the picks it did not judge: picks with one thread active,
+picks of a thread it stopped following, and picks waiting at a reset. It
+stops following a thread whose commit matches no renamed uop, and prints
+why. For the first group of each thread after the active set grew from one
+thread, it prints the entries held, the access phase of the write, the trace
+cycle of the thread's last commit slot before it and the verdict.
+
 Fairness
 --------
 
@@ -1881,6 +1932,17 @@ watcher sees only jumps that write a link register, because a branch leaves
 no write at the ports, and ``recovery_older_jump`` sees the held jumps only
 as older jumps resolving in *R* + 4, among those that were selected in
 *R* + 2 anyway.
+
+The queue cap check decides a pick into INT0 or INT1 only when the thread's
+older uops in that queue show their selects, so most such picks are
+undecided in a thread with branches, system uops or uops that write no
+register at a cap below the queue depth. In ``queue_cap_random`` on seed 1 in
+the full build, about five of six INT0 picks and two of seven INT1 picks stay
+undecided. Picks into MEM and FP are nearly all decided, because every load,
+store part and FP uop shows its issue, and only squashed and trapping uops are
+known by bounds there. The check takes a refetched load to be the oldest uop
+of its thread not yet shown committed when its redirect comes, and stops
+following the thread when no uop of that PC is found there.
 
 The walk count that ``+min_walks`` judges covers only the mispredicts that
 the ports show must be walks: a mispredict redirect to the target of an

@@ -11,6 +11,7 @@ class rks_tb_apb;
   rks_tb_log                   log;
   rks_tb_watch                 watch;
   rks_tb_scoreboard            sb;
+  rks_tb_cap                   cap;
 
   rks_tb_apb_op_t              queue           [$];
   rks_tb_apb_op_t              current;
@@ -79,6 +80,9 @@ class rks_tb_apb;
       sb.check_free(prdata);
       final_free_done = 1'b1;
     end
+    // Hand a write that took effect to the queue cap check by its access phase,
+    // the cycle before this one
+    if (current.write && !pslverr) cap.apb_write(current.addr, current.data, log.cycle - 1);
     if (current.write && pslverr) begin
       $display("ERROR: cycle %0d: APB write refused", cycle);
       errors++;

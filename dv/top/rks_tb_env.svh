@@ -24,6 +24,7 @@ class rks_tb_env;
   rks_tb_watch      watch;
   rks_tb_stats      stats;
   rks_tb_older      older;
+  rks_tb_cap        cap;
 
   // Run control in testbench cycles, which go on counting across a reset
   longint           cycle;
@@ -57,6 +58,7 @@ class rks_tb_env;
     watch = new(cfg, log);
     stats = new(cfg, log);
     older = new(fe_vif, trace_vif, cfg, log);
+    cap = new(cfg, log);
 `ifdef RKS_FP
     this.fp_vif = fp_vif;
     fp = new(fp_vif, cfg, log);
@@ -65,11 +67,13 @@ class rks_tb_env;
     // Connect the models that look at each other's state
     fe.flow = flow;
     fe.stats = stats;
+    fe.cap = cap;
     lsu.fe = fe;
     lsu.flow = flow;
     lsu.sb = sb;
     apb.watch = watch;
     apb.sb = sb;
+    apb.cap = cap;
     sb.fe = fe;
     sb.lsu = lsu;
     sb.flow = flow;
@@ -136,6 +140,7 @@ class rks_tb_env;
     watch.reset();
     stats.reset();
     older.reset();
+    cap.reset();
   endfunction
 
   // Hand the outputs of a cycle to the models, in a fixed order
@@ -157,18 +162,21 @@ class rks_tb_env;
     rename = trace_vif.cb.rename_trace;
     watch.rename(rename.valid, int'(rename.tid), int'(rename.count));
     if (cfg.loss_check != 0) flow.rename_cycle(rename.valid, int'(rename.tid), int'(rename.count));
+    cap.rename(rename.valid, int'(rename.tid), int'(rename.count));
     stats.rename_latency(rename.valid, int'(rename.tid), int'(rename.count));
     stats.rename_idle();
 
     wb = trace_vif.cb.wb_trace;
     for (int p = 0; p < NUM_WB_TRACE; p++) begin
       flow.alu_write(p, wb[p]);
+      cap.alu_write(p, wb[p]);
       sb.writeback(wb[p]);
     end
     cmt_valid = trace_vif.cb.cmt_valid;
     cmt = trace_vif.cb.cmt;
     for (int s = 0; s < COMMIT_WIDTH; s++) begin
       if (cmt_valid[s]) sb.commit(cmt[s]);
+      if (cmt_valid[s]) cap.commit(cmt[s]);
     end
 
     release_count = lsu_vif.cb.st_release;
@@ -176,9 +184,12 @@ class rks_tb_env;
     lsu.load_issue(lsu_vif.cb.ld_valid, lsu_vif.cb.ld_req);
     lsu.store_issue(lsu_vif.cb.st_valid, lsu_vif.cb.st_req);
     lsu.squash(lsu_vif.cb.lsu_squash);
+    cap.load_issue(lsu_vif.cb.ld_valid, lsu_vif.cb.ld_req);
+    cap.store_issue(lsu_vif.cb.st_valid, lsu_vif.cb.st_req);
     older.sample();
 `ifdef RKS_FP
     for (int p = 0; p < 2; p++) fp.issue(p, fp_vif.cb.fp_valid[p], fp_vif.cb.fp_req[p]);
+    for (int p = 0; p < 2; p++) cap.fp_issue(fp_vif.cb.fp_valid[p], fp_vif.cb.fp_req[p]);
 `endif
   endfunction
 
@@ -189,6 +200,7 @@ class rks_tb_env;
     end
     stats.redirect(t, redirect.pc, redirect.cause);
     flow.redirect(t, redirect.pc, redirect.cause);
+    cap.redirect(t, redirect.pc, redirect.cause);
     watch.redirect(t, redirect.cause);
     fe.redirect(t, redirect.pc);
   endfunction

@@ -7,6 +7,7 @@ class rks_tb_fe;
   rks_tb_log                  log;
   rks_tb_flow                 flow;
   rks_tb_stats                stats;
+  rks_tb_cap                  cap;
 
   // Thread state
   bit                         used           [ NUM_THREADS];
@@ -275,6 +276,7 @@ class rks_tb_fe;
       slot_uop[s]   = queue[t][head[t]];
       slot_valid[s] = 1'b1;
       flow.present(t, slot_uop[s], injected[t][head[t]], injected_target[t][head[t]]);
+      cap.present(t, slot_uop[s]);
       stats.present(t, slot_uop[s], injected[t][head[t]], injected_target[t][head[t]]);
       head[t] = (head[t] + 1) % FE_QUEUE;
       count[t]--;

@@ -155,6 +155,7 @@ package rks_tb_pkg;
   typedef class rks_tb_watch;
   typedef class rks_tb_stats;
   typedef class rks_tb_older;
+  typedef class rks_tb_cap;
 
   `include "rks_tb_base.svh"
   `include "rks_tb_fe.svh"
@@ -166,6 +167,7 @@ package rks_tb_pkg;
   `include "rks_tb_watch.svh"
   `include "rks_tb_stats.svh"
   `include "rks_tb_older.svh"
+  `include "rks_tb_cap.svh"
   `include "rks_tb_env.svh"
   `include "rks_tb_test.svh"
 endpackage

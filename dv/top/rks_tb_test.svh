@@ -176,6 +176,7 @@ class rks_tb_test;
       env.log.error("the FREE read after the end of every program did not complete");
     end
     env.report();
+    if (env.cap.finish()) failed = 1'b1;
     judge();
     if (min_walks > 0) begin
       $display("INFO: target: %0d walks, required at least %0d", env.stats.walks, min_walks);
