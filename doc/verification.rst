@@ -124,6 +124,10 @@ targets:
    * - ``park``
      - ``rks_tb_test_park``
      - ``+park_at``, ``+park_mask``, ``+unpark_at`` and ``+thread_en_addr``
+   * - ``grow``
+     - ``rks_tb_test_grow``
+     - ``+grow_rounds`` growths of the active set from thread 0 alone, and
+       the target ``+min_growths``
    * - ``recovery``
      - ``rks_tb_test_recovery``
      - ``+icount_off``, ``+free_sample``, ``+min_starved_mispredicts`` and
@@ -781,6 +785,11 @@ Options
    * - ``+park_at=N``, ``+park_mask=M``, ``+unpark_at=N``
      - none, even threads
      - Write M to THREAD_EN at cycle N, and all threads enabled later
+   * - ``+grow_rounds=N``, ``+min_growths=N``
+     - 4, ``grow_rounds``
+     - Grow class only. Enable every thread N times after thread 0 ran
+       alone, and fail unless the queue cap check judges N first groups after
+       a growth within or over the caps
    * - ``+icount_off=1``
      - 0
      - Write 0 to CTRL in the first cycle after reset, which switches ICOUNT
@@ -1061,6 +1070,20 @@ Tests
        ``queue_cap_random`` draws every queue's cap from 1 to 3 by seed
        (``+queue_cap_max=3``). Both write the caps in the first cycles and
        print them
+   * - ``queue_cap_grow``
+     - full, management
+     - ``queue_cap_grow`` on thread 0
+     - The active set grown from thread 0 alone to every thread 16 times
+       with every queue's cap at 1 (``+class=grow``, ``+grow_rounds=16``).
+       The loop has eight stores, four multiplies and four branches that are
+       never taken, none with a destination, then a decrement and its
+       branch. Each growth is written once thread 0 has renamed alone after
+       the last park and its rename buffer is full, a few cycles later each
+       round, so that different uops wait at its head, and thread 0 is
+       parked again 150 cycles later. The queue cap check must find no pick
+       over a cap, in particular no first group of a growth that takes more
+       than one entry of a queue, and the test fails unless all 16 first
+       groups are judged
    * - ``csr_instret``
      - full, management
      - ``csr_instret`` on every thread, thread *t* running 4 x (4 - *t*)

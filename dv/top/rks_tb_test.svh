@@ -54,7 +54,9 @@ class rks_tb_test;
       "wait_bound",
       "min_four_lent",
       "load_wait_bound",
-      "min_pending_waiting"
+      "min_pending_waiting",
+      "grow_rounds",
+      "min_growths"
   };
 
   function new(rks_tb_env env);
@@ -332,6 +334,82 @@ class rks_tb_test_park extends rks_tb_test;
     if (park_at >= 0 && env.cycle == park_at) env.apb.write(12'(park_addr), 32'(park_mask));
     if (unpark_at >= 0 && env.cycle == unpark_at) begin
       env.apb.write(12'(park_addr), 32'((1 << NUM_THREADS) - 1));
+    end
+  endfunction
+endclass
+
+// The active set grown from thread 0 alone to every thread, and thread 0 parked
+// back to alone, in rounds. Each growth is written once thread 0 has renamed
+// alone after the last park and its rename buffer is full, a few cycles later
+// each round, so that different uops of its loop wait at the head.
+class rks_tb_test_grow extends rks_tb_test;
+  localparam int GROWN_CYCLES = 150;
+  localparam int SETTLE_STEP = 7;
+  localparam int SETTLE_SPAN = 41;
+
+  int     grow_rounds;
+  int     min_growths;
+  int     grown;
+  bit     all_on;
+  longint next_at;
+
+  function new(rks_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function string kind();
+    return "grow";
+  endfunction
+
+  virtual function bit reads(string knob);
+    return knob inside {"grow_rounds", "min_growths"};
+  endfunction
+
+  // Run thread 0 alone from the start, with the front end held until the write
+  // and the caps have taken effect
+  virtual function void configure();
+    grow_rounds = plusarg_int("grow_rounds", 4);
+    min_growths = plusarg_int("min_growths", grow_rounds);
+    env.cfg.fe_start = 24;
+    env.apb.write(REG_THREAD_EN, 32'h1);
+    next_at = -1;
+  endfunction
+
+  // The last THREAD_EN write has taken effect once thread 0 renamed after it
+  function bit settled();
+    longint a;
+    a = env.cap.thread_en_access();
+    return a >= 0 && env.cap.last_group[0] > a + 3;
+  endfunction
+
+  virtual function void at_cycle();
+    longint now;
+    if (env.reset_cycles > 0 || grown >= grow_rounds && all_on) return;
+    now = env.log.cycle;
+    if (env.apb.busy || env.apb.queue.size() > 0 || !settled()) return;
+
+    // Wait a few cycles into each phase, then write the next mask
+    if (next_at < 0) begin
+      next_at = now + (all_on ? GROWN_CYCLES : (SETTLE_STEP * grown) % SETTLE_SPAN);
+      return;
+    end
+    if (now < next_at || !all_on && env.fe.credits[0] != 0) return;
+    all_on = !all_on;
+    grown += int'(all_on);
+    next_at = -1;
+    $display("INFO: cycle %0d: round %0d: THREAD_EN 0x%0h written", now, grown,
+             all_on ? (1 << NUM_THREADS) - 1 : 1);
+    env.apb.write(REG_THREAD_EN, all_on ? 32'((1 << NUM_THREADS) - 1) : 32'h1);
+  endfunction
+
+  virtual function void judge();
+    $display(
+        "INFO: target: %0d first groups after a growth judged within or over the cap, required at least %0d",
+        env.cap.growths_exact + env.cap.growths_over, min_growths);
+    if (env.cap.growths_exact + env.cap.growths_over < min_growths) begin
+      $display(
+          "ERROR: too few growths of the active set judged, so the test did not reach its state");
+      failed = 1'b1;
     end
   endfunction
 endclass
@@ -1051,6 +1129,7 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
   rks_tb_test_throughput throughput;
   rks_tb_test_reset      reset;
   rks_tb_test_park       park;
+  rks_tb_test_grow       grow;
   rks_tb_test_recovery   recovery;
   rks_tb_test_policy     policy;
   rks_tb_test_wait       wait_test;
@@ -1072,6 +1151,10 @@ function automatic rks_tb_test rks_tb_create_test(string kind, rks_tb_env env);
     "park": begin
       park = new(env);
       return park;
+    end
+    "grow": begin
+      grow = new(env);
+      return grow;
     end
     "recovery": begin
       recovery = new(env);

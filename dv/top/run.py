@@ -295,6 +295,17 @@ TESTS += [
      ["+class=policy", "+ctrl=0", "+queue_cap_max=3", "+progress_check=1"]),
 ]
 
+# The active set grown from thread 0 alone to every thread 16 times, with a cap of one entry
+# in every queue and thread 0's rename buffer full of stores, multiplies and branches without
+# a destination. The first group of each growth must take at most one entry of each queue
+# (Interface, section Registers).
+PROGRAMS += ["queue_cap_grow.S"]
+TESTS += [
+    ("queue_cap_grow", ["full", "mgmt"], ["queue_cap_grow"],
+     ["+class=grow", "+grow_rounds=16", "+queue_cap0=1", "+queue_cap1=1", "+queue_cap2=1",
+      "+queue_cap3=1", "+mispredict=0", "+slot_empty=0"]),
+]
+
 # Writes and reads of minstret on every thread. The program checks the counts itself,
 # because the reference model takes counter reads from the block. Thread t runs
 # 4 * (4 - t) rounds, so thread 0 also runs alone at the end.
