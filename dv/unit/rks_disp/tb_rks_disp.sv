@@ -74,6 +74,14 @@ module tb_rks_disp;
   tmask_t      active_target;
   int          drain_left;
 
+  // Thread whose queue entries are counted from the picks at the ports, or
+  // -1, and its counts
+  int          cap_thread;
+  int          cap_count      [  NQ];
+
+  // Active set of the last cycle run
+  tmask_t      active_before;
+
   // Group at RN1 in this cycle, before the model moves on
   bit          rn1_valid;
   int          rn1_tid;
@@ -389,6 +397,9 @@ module tb_rks_disp;
            model.pick_tid
            ));
     end
+    if (pick.valid && (in.active != active_before)) begin
+      fail($sformatf("thread %0d picked in the first cycle of a new active set", pick.tid));
+    end
     if (pick.valid !== model.pick_valid) begin
       fail($sformatf("pick valid is %0b, model %0b", pick.valid, model.pick_valid));
     end else if (model.pick_valid) begin
@@ -422,6 +433,48 @@ module tb_rks_disp;
            ));
     end else if (model.lsu_squash.valid && (lsu_squash != model.lsu_squash)) begin
       fail($sformatf("lsu_squash is %p, model %p", lsu_squash, model.lsu_squash));
+    end
+  endfunction
+
+  // Queue of a buffered uop, from its steering and the port of its pick
+  function automatic int queue_of(rb_need_t n, port_e p);
+    unique case (n.steer)
+      STEER_ALU0: return IQ_INT0;
+      STEER_ALU2: return IQ_INT1;
+      STEER_ANY:  return (p == PORT_ALU2) ? IQ_INT1 : IQ_INT0;
+      STEER_MEM:  return IQ_MEM;
+      STEER_FP0, STEER_FP1: return HAS_FP ? NQ - 1 : -1;
+      default:    return -1;
+    endcase
+  endfunction
+
+  // Count the entries of the watched thread from the picks and releases, and
+  // check them against the caps while two or more threads are active
+  function automatic void count_capped();
+    int t;
+    if (cap_thread < 0) begin
+      return;
+    end
+    t = cap_thread;
+    for (int q = 0; q < NQ; q++) begin
+      cap_count[q] -= in.iq_release[q][t];
+    end
+    if (pick.valid && (int'(pick.tid) == t)) begin
+      for (int k = 0; k < int'(pick.count); k++) begin
+        int q;
+        q = queue_of(rb_buffer[t][k], pick.port[k]);
+        if (q >= 0) begin
+          cap_count[q]++;
+        end
+      end
+    end
+    if ($countones(in.active) >= 2) begin
+      for (int q = 0; q < NQ; q++) begin
+        if (cap_count[q] > int'(in.cfg.queue_cap[q])) begin
+          fail($sformatf("thread %0d holds %0d entries of queue %0d, cap %0d", t, cap_count[q], q,
+                         in.cfg.queue_cap[q]));
+        end
+      end
     end
   endfunction
 
@@ -467,6 +520,7 @@ module tb_rks_disp;
     end
 
     active_cycles[$countones(in.active)]++;
+    active_before = in.active;
   endfunction
 
   // Check, advance the model and the neighbors, then take the edge
@@ -474,6 +528,7 @@ module tb_rks_disp;
     #1;
     model.evaluate(in);
     compare();
+    count_capped();
     rn1_valid = model.rn1_valid;
     rn1_tid   = model.rn1_tid;
     rn1_count = model.rn1_count;
@@ -493,8 +548,10 @@ module tb_rks_disp;
     repeat (n) run_cycle();
   endtask
 
-  // Change the active set through a drain
-  task automatic repartition(tmask_t target);
+  // Change the active set through a drain. rks_rob lowers the drain in the
+  // cycle in which the new set takes effect. A settle of up to two cycles
+  // keeps it high after the change, which rks_disp must accept as well.
+  task automatic repartition(tmask_t target, int settle = -1);
     in.drain   = 1'b1;
     drain_left = 1;
     while (1) begin
@@ -508,8 +565,11 @@ module tb_rks_disp;
       end
       run_cycle();
     end
+    if (settle < 0) begin
+      settle = $urandom_range(2);
+    end
     in.active = target;
-    run_cycles(2);
+    run_cycles(settle);
     in.drain   = 1'b0;
     drain_left = 0;
   endtask
@@ -518,6 +578,7 @@ module tb_rks_disp;
     rst_n = 1'b0;
     #2;
     model.reset();
+    active_before = '1;
     for (int t = 0; t < NT; t++) begin
       rb_buffer[t].delete();
       rob_held[t]    = 0;
@@ -750,6 +811,86 @@ module tb_rks_disp;
     limit_low_rate = 20;
   endtask
 
+  // Thread 0 alone buffers four INT1 uops while every cap is one entry, and
+  // the set grows to every thread at the end of the drain. No thread may be
+  // picked in the first cycle of the new set, thread 0 takes one INT1 entry
+  // in the second, and it never holds more than its cap of any queue.
+  task automatic grow_case();
+    rb_need_t n;
+    int       picks;
+    $display("INFO: active set grown from one thread with a group over its cap");
+    squash_rate    = 0;
+    limit_low_rate = 0;
+    no_susp        = 1;
+    idle_threads   = ~tmask_t'(1);
+    for (int t = 0; t < NT; t++) begin
+      rb_buffer[t].delete();
+      susp_left[t] = 0;
+    end
+    for (int q = 0; q < NQ; q++) begin
+      in.cfg.queue_cap[q] = IQ_CNT_W'(1);
+    end
+    repartition(tmask_t'(1));
+    run_cycles(200);
+
+    // Drain until thread 0 holds nothing and waits for nothing, then put the
+    // group at its head
+    in.drain   = 1'b1;
+    drain_left = 1;
+    while (1) begin
+      int busy;
+      busy = model.rob_used[0] + model.ser_block[0] + walk_left[0];
+      for (int q = 0; q < NQ; q++) begin
+        busy += model.iq_thread[q][0];
+      end
+      if (busy == 0) begin
+        break;
+      end
+      run_cycle();
+    end
+    rb_buffer[0].delete();
+    n       = '0;
+    n.valid = 1'b1;
+    n.steer = STEER_ALU2;
+    repeat (RENAME_WIDTH) rb_buffer[0].push_back(n);
+    refill_hold[0] = 1;
+    cap_thread     = 0;
+    cap_count      = '{default: 0};
+
+    // First cycle of the new set, then the second
+    in.active  = '1;
+    in.drain   = 1'b0;
+    drain_left = 0;
+    run_cycle();
+    draw_inputs();
+    #1;
+    if (!pick.valid || (pick.tid != tid_t'(0)) || (pick.count != GRP_CNT_W'(1))) begin
+      fail($sformatf("second cycle of the new set picks %0b, thread %0d, %0d uops", pick.valid,
+                     pick.tid, pick.count));
+    end
+    finish_cycle();
+
+    // Keep thread 0 renaming under its caps
+    picks = 0;
+    for (int i = 0; i < 300; i++) begin
+      run_cycle();
+      picks += (model.admitted && (model.pick_tid == 0)) ? 1 : 0;
+    end
+    $display("INFO: thread 0 renamed %0d groups under caps of one entry", picks);
+    if (picks == 0) begin
+      fail("thread 0 stopped renaming after the set grew");
+    end
+    cap_thread   = -1;
+    idle_threads = '0;
+    for (int q = 0; q < NQ; q++) begin
+      in.cfg.queue_cap[q] = IQ_CNT_W'(QUEUE_CAP_RESET);
+    end
+    run_cycles(300);
+    no_susp        = 0;
+    squash_rate    = 25;
+    limit_low_rate = 20;
+  endtask
+
   initial begin
     int unsigned seed_value;
     seed_value = SEED;
@@ -794,6 +935,8 @@ module tb_rks_disp;
     hold_queues    = '0;
     idle_threads   = '0;
     drain_left     = 0;
+    cap_thread     = -1;
+    active_before  = '1;
     for (int i = 0; i <= NT; i++) begin
       active_cycles[i] = 0;
     end
@@ -843,6 +986,7 @@ module tb_rks_disp;
     if (NT >= 4) begin
       raise_contention_case();
     end
+    grow_case();
 
     // Every active count with random caps
     for (int phase = 0; phase < 24; phase++) begin
@@ -891,12 +1035,14 @@ module tb_rks_disp;
              model.short_cycles, model.raise_grants);
     $display("INFO: %0d raise requests not met in full for want of free entries",
              model.raise_waits);
+    $display("INFO: %0d first cycles of a new active set held back a group", model.new_set_holds);
     if ((model.restore_overrides == 0) || (model.restore_resolving == 0) ||
         (u_dut.squash_rn1_reuse_q == 0) ||
         (model.squash_returns == 0) ||
         (model.partial_groups == 0) || (model.reserve_cuts == 0) || (model.short_cycles == 0) ||
         (model.raise_grants == 0) || (model.raise_waits == 0) ||
-        (model.lq_full_cycles == 0) || (model.branch_held == 0) || (model.full_drops == 0)) begin
+        (model.lq_full_cycles == 0) || (model.branch_held == 0) || (model.full_drops == 0) ||
+        (model.new_set_holds == 0)) begin
       fail("a planned case was never reached");
     end
     if (errors == 0) begin

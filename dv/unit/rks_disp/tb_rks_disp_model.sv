@@ -56,9 +56,16 @@ package tb_rks_disp_model;
     int rn1_loads;
     int rn1_stores;
 
-    // Active set, caps and reserves of the previous cycle, which the rooms use
+    // Active set of the previous cycle, and the set the rooms of this cycle
+    // were formed for. In the first cycle of a new set the rooms are still
+    // those of the old set, so no thread is picked and they only judge the
+    // cuts that ask for a raise.
+    tmask_t last_active;
+    tmask_t room_set;
+    bit     new_set;
+
+    // Caps and reserves of the previous cycle, which the rooms use
     bit prev_valid;
-    tmask_t prev_active;
     int prev_cap[NQ];
     int prev_reserve[NT][NQ];
 
@@ -104,6 +111,7 @@ package tb_rks_disp_model;
     int unsigned lq_full_cycles;
     int unsigned branch_held;
     int unsigned full_drops;
+    int unsigned new_set_holds;
 
     function new();
       reset();
@@ -131,8 +139,11 @@ package tb_rks_disp_model;
         raise_lower[q] = 0;
         raise_owner[q] = -1;
       end
-      rn1_valid  = 0;
-      prev_valid = 0;
+      rn1_valid   = 0;
+      prev_valid  = 0;
+      last_active = '1;
+      room_set    = '1;
+      new_set     = 0;
       lsu_squash = '0;
     endfunction
 
@@ -227,7 +238,7 @@ package tb_rks_disp_model;
       end
       owed = 0;
       for (int u = 0; u < NT; u++) begin
-        if ((u != t) && prev_active[u] && (iq_held(q, u) < prev_reserve[u][q])) begin
+        if ((u != t) && room_set[u] && (iq_held(q, u) < prev_reserve[u][q])) begin
           owed += prev_reserve[u][q] - iq_held(q, u);
         end
       end
@@ -238,7 +249,7 @@ package tb_rks_disp_model;
       if ((room < min2(GW, IQ_SIZE - iq_held_total(q))) && (room < GW)) begin
         reserve_cuts++;
       end
-      if ($countones(prev_active) >= 2) begin
+      if ($countones(room_set) >= 2) begin
         room = min2(room, prev_cap[q] - iq_held(q, t));
       end
       return (room < 0) ? 0 : room;
@@ -262,7 +273,9 @@ package tb_rks_disp_model;
       int part;
       int first_order;
       int first_restore;
-      part = prev_valid ? partition(prev_active) : ROB_SIZE / NT;
+      new_set  = in.active != last_active;
+      room_set = last_active;
+      part     = partition(room_set);
       rn1_discard = rn1_valid && in.squash.valid && (int'(in.squash.tid) == rn1_tid);
       for (int t = 0; t < NT; t++) begin
         int any_count;
@@ -408,7 +421,7 @@ package tb_rks_disp_model;
             iq_need[t][q]++;
           end
         end
-        elig[t] = in.active[t] && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
+        elig[t] = in.active[t] && !new_set && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
                   !ser_block[t] && (count[t] > 0) &&
                   !(in.squash.valid && (int'(in.squash.tid) == t));
       end
@@ -427,6 +440,16 @@ package tb_rks_disp_model;
           first_restore = t;
         end
       end
+      // Count the first cycles of a new set that hold back a group
+      if (new_set && !in.drain) begin
+        for (int t = 0; t < NT; t++) begin
+          if (in.active[t] && (count[t] > 0)) begin
+            new_set_holds++;
+            break;
+          end
+        end
+      end
+
       pick_valid      = first_order >= 0;
       pick_by_restore = first_restore >= 0;
       pick_tid        = pick_by_restore ? first_restore : first_order;
@@ -676,7 +699,7 @@ package tb_rks_disp_model;
       end
 
       prev_valid  = 1;
-      prev_active = in.active;
+      last_active = in.active;
       for (int q = 0; q < NQ; q++) begin
         prev_cap[q] = in.cfg.queue_cap[q];
       end
