@@ -778,13 +778,18 @@ Admission and steering (rks_disp)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Admission reads room registers that are computed at the end of each cycle from
-that cycle's counters, after admission, releases and squash. A change of the
-active set or of the queue caps therefore reaches admission one cycle later.
-The rooms are zero in the first cycle after reset, when the rename buffers are
-still empty. The ROB partition of a thread is the ROB size divided by the
-active thread count rounded up to a power of two, and one entry of it is kept
-free, because the squash names the first killed entry and the entry after a
-mispredicting branch must never be the head.
+that cycle's counters, after admission, releases and squash, and from that
+cycle's active set and queue caps. A new queue cap on ``cfg_i`` therefore
+reaches admission in the next cycle. The rooms of the first cycle of a new
+active set were formed for the old set, with its caps, reserves and ROB
+partitions, so no thread is picked in that cycle. rks_disp keeps the set its
+rooms were formed for in ``room_set_q``, which resets to all threads like the
+active set of rks_rob, and holds the pick while it differs from
+``active_i``. The rooms are zero in the first cycle after reset, when the
+rename buffers are still empty. The ROB partition of a thread is the ROB size
+divided by the active thread count rounded up to a power of two, and one entry
+of it is kept free, because the squash names the first killed entry and the
+entry after a mispredicting branch must never be the head.
 
 Each room is held as a thermometer code of 0 to 4 entries. A slot of the head
 group is checked against the bit selected by its rank among the older slots
@@ -831,6 +836,8 @@ cycle, a walk or a block behind a serializing uop) a cut does not renew the
 request and no step is granted, so a raise lasts at most ``SHORT_HOLD``
 cycles into such a block. It is kept that long on purpose, because a thread
 behind a short block, such as a CSR read, needs its entries when it resumes.
+The first cycle of a new active set follows a drain, so no step is granted
+in it, but a cut judged against the rooms of the old set renews the request.
 In the formal build both reserves are 1, so no raise is granted there. The
 reserves are not programmable.
 
@@ -895,11 +902,12 @@ its window by ``a_susp_length`` in rks_alloc. The own needs are room in the
 thread's ROB partition, LQ and SQ and under its queue cap, and for the integer
 registers and the queue of the head uop either room or fewer held than the
 reserve. FP registers count only with room, because rks_disp does not see the
-FP occupancy. Cycles of a drain, a walk of the thread, a block behind a
-serializing uop and the thread's squash cycle restart the count. The narrower
-``a_progress_admissible`` counts only cycles with an admissible head group and
-compares them with ``WINDOW_MAX + PROGRESS_BOUND`` (65,616 in the full build,
-132 in the formal build). It is the property of the formal progress job.
+FP occupancy. Cycles of a drain, the first cycle of a new active set, a walk
+of the thread, a block behind a serializing uop and the thread's squash cycle
+restart the count. The narrower ``a_progress_admissible`` counts only cycles
+with an admissible head group and compares them with ``WINDOW_MAX +
+PROGRESS_BOUND`` (65,616 in the full build, 132 in the formal build). It is
+the property of the formal progress job.
 
 Thread select and suspension (rks_alloc)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1066,7 +1066,8 @@ Fields
      - 4:0
      - CAP
      - Entries of queue *q* one thread may hold while two or more threads are
-       active
+       active. A write applies to the groups renamed from the third cycle
+       after its access phase
    * - INT_OCC\ *t*, FP_OCC\ *t*
      - 7:0
      - OCC
@@ -1126,6 +1127,5 @@ ACTIVE shows the target and DRAIN clears from the latest of these cycles:
 - the second cycle after the last cycle of a ROB walk in the drain (after a
   trap, or after a mispredict with no checkpoint left).
 
-A thread of the new set can be renamed from the cycle after ACTIVE shows the
-target when its first uop has no destination register, and from the cycle
-after that when it has one.
+A thread of the new set can be renamed from the second cycle after ACTIVE
+shows the target, whether or not its first uop has a destination register.

@@ -2128,11 +2128,11 @@ Verilator. Every checker drives nothing.
        formal build, six in the others).
    * - a_progress_bound
      - ``rks_progress_check``, instantiated in the progress harness
-     - A thread that rks_disp holds ready (active, outside a drain and a
-       walk, not behind a serializing uop, not squashed in that cycle and
-       with an admissible head group) is picked within the longest window
-       that the harness lets the neighbors program plus ``PROGRESS_BOUND``
-       cycles.
+     - A thread that rks_disp holds ready (active, outside a drain, the
+       first cycle of a new active set and a walk, not behind a serializing
+       uop, not squashed in that cycle and with an admissible head group) is
+       picked within the longest window that the harness lets the neighbors
+       program plus ``PROGRESS_BOUND`` cycles.
    * - a_owner_once, a_owner_one_kind, a_owner_every
      - ownership harness
      - Every integer register is exactly one of free (bitmap or pre-pick
