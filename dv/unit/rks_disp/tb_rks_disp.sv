@@ -79,8 +79,13 @@ module tb_rks_disp;
   int          cap_thread;
   int          cap_count      [  NQ];
 
-  // Active set of the last cycle run
+  // Active set and caps of the last cycle run, zero after reset
   tmask_t      active_before;
+  int          cap_before     [  NQ];
+
+  // Squash-reuse cycles that rks_disp counted before the last reset, kept
+  // here because the counter in rks_disp restarts at reset
+  int unsigned reuse_counted;
 
   // Group at RN1 in this cycle, before the model moves on
   bit          rn1_valid;
@@ -369,6 +374,16 @@ module tb_rks_disp;
     end
   endfunction
 
+  // Tell whether the caps differ from those of the last cycle run
+  function automatic bit caps_changed();
+    for (int q = 0; q < NQ; q++) begin
+      if (int'(in.cfg.queue_cap[q]) != cap_before[q]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Compare the outputs with the model before it advances
   function automatic void compare();
     for (int t = 0; t < NT; t++) begin
@@ -399,6 +414,9 @@ module tb_rks_disp;
     end
     if (pick.valid && (in.active != active_before)) begin
       fail($sformatf("thread %0d picked in the first cycle of a new active set", pick.tid));
+    end
+    if (pick.valid && caps_changed()) begin
+      fail($sformatf("thread %0d picked in the first cycle of new queue caps", pick.tid));
     end
     if (pick.valid !== model.pick_valid) begin
       fail($sformatf("pick valid is %0b, model %0b", pick.valid, model.pick_valid));
@@ -471,8 +489,13 @@ module tb_rks_disp;
     if ($countones(in.active) >= 2) begin
       for (int q = 0; q < NQ; q++) begin
         if (cap_count[q] > int'(in.cfg.queue_cap[q])) begin
-          fail($sformatf("thread %0d holds %0d entries of queue %0d, cap %0d", t, cap_count[q], q,
-                         in.cfg.queue_cap[q]));
+          fail($sformatf(
+               "thread %0d holds %0d entries of queue %0d, cap %0d",
+               t,
+               cap_count[q],
+               q,
+               in.cfg.queue_cap[q]
+               ));
         end
       end
     end
@@ -521,6 +544,9 @@ module tb_rks_disp;
 
     active_cycles[$countones(in.active)]++;
     active_before = in.active;
+    for (int q = 0; q < NQ; q++) begin
+      cap_before[q] = in.cfg.queue_cap[q];
+    end
   endfunction
 
   // Check, advance the model and the neighbors, then take the edge
@@ -575,10 +601,12 @@ module tb_rks_disp;
   endtask
 
   task automatic do_reset();
+    reuse_counted += u_dut.squash_rn1_reuse_q;
     rst_n = 1'b0;
     #2;
     model.reset();
-    active_before = '1;
+    active_before = '0;
+    cap_before    = '{default: 0};
     for (int t = 0; t < NT; t++) begin
       rb_buffer[t].delete();
       rob_held[t]    = 0;
@@ -858,15 +886,19 @@ module tb_rks_disp;
     cap_count      = '{default: 0};
 
     // First cycle of the new set, then the second
-    in.active  = '1;
-    in.drain   = 1'b0;
-    drain_left = 0;
+    in.active      = '1;
+    in.drain       = 1'b0;
+    drain_left     = 0;
     run_cycle();
     draw_inputs();
     #1;
     if (!pick.valid || (pick.tid != tid_t'(0)) || (pick.count != GRP_CNT_W'(1))) begin
-      fail($sformatf("second cycle of the new set picks %0b, thread %0d, %0d uops", pick.valid,
-                     pick.tid, pick.count));
+      fail($sformatf(
+           "second cycle of the new set picks %0b, thread %0d, %0d uops",
+           pick.valid,
+           pick.tid,
+           pick.count
+           ));
     end
     finish_cycle();
 
@@ -891,8 +923,308 @@ module tb_rks_disp;
     limit_low_rate = 20;
   endtask
 
+  // Put four uops of one kind at the head of a thread
+  function automatic void buffer_group(int t, steer_e steer, bit int_dst);
+    rb_need_t n;
+    n         = '0;
+    n.valid   = 1'b1;
+    n.steer   = steer;
+    n.int_dst = int_dst;
+    rb_buffer[t].delete();
+    repeat (RENAME_WIDTH) rb_buffer[t].push_back(n);
+  endfunction
+
+  // Check this cycle's pick at the ports before the cycle ends
+  task automatic expect_pick(bit valid, int count, string when, int t = 0);
+    draw_inputs();
+    #1;
+    if ((pick.valid !== valid) || (valid && ((pick.tid != tid_t'(t)) ||
+                                             (int'(pick.count) != count)))) begin
+      fail($sformatf(
+           "%s: pick %0b, thread %0d, %0d uops, expected %0b, thread %0d, %0d uops",
+           when,
+           pick.valid,
+           pick.tid,
+           pick.count,
+           valid,
+           t,
+           count
+           ));
+    end
+    finish_cycle();
+  endtask
+
+  // Tell whether INT1 holds entries, or thread 0 holds ROB entries or waits
+  function automatic bit int1_busy();
+    int held;
+    held = model.iq_total(IQ_INT1) + model.rob_used[0];
+    return (held + model.ser_block[0] + walk_left[0]) != 0;
+  endfunction
+
+  // Every thread is active and idle, and thread 0 holds no entry. Four INT1
+  // uops reach its head in the cycle in which every cap drops from the reset
+  // value to one entry. The rooms of that cycle still admit the group, but no
+  // thread may be picked, and from the next cycle thread 0 holds at most one
+  // entry. A write of the same caps later must not hold the pick.
+  task automatic cap_case();
+    int waited;
+    $display("INFO: queue caps lowered under a group the old caps admit");
+    squash_rate    = 0;
+    limit_low_rate = 0;
+    no_susp        = 1;
+    idle_threads   = '1;
+    for (int t = 0; t < NT; t++) begin
+      rb_buffer[t].delete();
+      susp_left[t] = 0;
+    end
+    if (in.active != '1) begin
+      repartition('1);
+    end
+
+    // Wait until INT1 is empty and thread 0 waits for nothing
+    waited = 0;
+    while (int1_busy()) begin
+      run_cycle();
+      waited++;
+      if (waited > 2000) begin
+        fail("INT1 never emptied before the cap write");
+        break;
+      end
+    end
+
+    // Let the raise requests of the other threads run out
+    run_cycles(SHORT_HOLD + 2);
+
+    // Lower the caps under the buffered group
+    buffer_group(0, STEER_ALU2, 1'b0);
+    cap_thread = 0;
+    cap_count  = '{default: 0};
+    for (int q = 0; q < NQ; q++) begin
+      in.cfg.queue_cap[q] = IQ_CNT_W'(1);
+    end
+    expect_pick(1'b0, 0, "first cycle of the lowered caps");
+    if (model.count[0] != RENAME_WIDTH) begin
+      fail($sformatf(
+           "the rooms of the old caps admit %0d uops, not %0d", model.count[0], RENAME_WIDTH));
+    end
+    expect_pick(1'b1, 1, "second cycle of the lowered caps");
+
+    // Let the rest of the group go one entry at a time
+    waited = 0;
+    while (rb_buffer[0].size() != 0) begin
+      run_cycle();
+      waited++;
+      if (waited > 500) begin
+        fail("thread 0 stopped renaming under caps of one entry");
+        break;
+      end
+    end
+
+    // Write the same caps while thread 0 holds no INT1 entry
+    waited = 0;
+    while (model.iq_thread[IQ_INT1][0] != 0) begin
+      run_cycle();
+      waited++;
+      if (waited > 500) begin
+        fail("thread 0 never released its INT1 entry");
+        break;
+      end
+    end
+    buffer_group(0, STEER_ALU2, 1'b0);
+    for (int q = 0; q < NQ; q++) begin
+      in.cfg.queue_cap[q] = IQ_CNT_W'(1);
+    end
+    expect_pick(1'b1, 1, "write of the same caps");
+
+    cap_thread   = -1;
+    idle_threads = '0;
+    for (int q = 0; q < NQ; q++) begin
+      in.cfg.queue_cap[q] = IQ_CNT_W'(QUEUE_CAP_RESET);
+    end
+    run_cycles(300);
+    no_susp        = 0;
+    squash_rate    = 25;
+    limit_low_rate = 20;
+  endtask
+
+  // Tell whether thread 0 or 1 holds entries or waits, or thread 0 has a
+  // full LQ or SQ, which a restore without drops would empty
+  function automatic bit pair_busy();
+    int held;
+    bit blocked;
+    held = model.rob_used[0] + model.rob_used[1] + model.iq_total(IQ_INT0) +
+        model.iq_total(IQ_INT1);
+    blocked = model.ser_block[0] || model.ser_block[1] || (walk_left[0] != 0) || (walk_left[1] != 0);
+    blocked = blocked || (model.lq_in_use(0) == LQ_PER_THREAD);
+    blocked = blocked || (model.sq_in_use(0) == SQ_PER_THREAD);
+    return (held != 0) || blocked;
+  endfunction
+
+  // Thread 0 is picked with four ALU uops, and in the next cycle it is
+  // restored while thread 1 offers four uops with destinations under an
+  // integer limit of two. Without thread 0's promise the limit is four, so
+  // thread 1 must be picked with its whole group.
+  task automatic squash_reuse_case();
+    int unsigned reuses;
+    $display("INFO: group at RN1 restored while another thread takes its registers");
+    fixed_prio     = 1;
+    no_susp        = 1;
+    squash_rate    = 0;
+    limit_low_rate = 0;
+    idle_threads   = '1;
+    for (int t = 0; t < NT; t++) begin
+      rb_buffer[t].delete();
+      susp_left[t] = 0;
+    end
+    reuses = u_dut.squash_rn1_reuse_q;
+    for (int round = 0; round < 4; round++) begin
+      int waited;
+
+      // Wait until both threads can take a whole group
+      waited = 0;
+      while (pair_busy()) begin
+        run_cycle();
+        waited++;
+        if (waited > 2000) begin
+          fail("threads 0 and 1 never emptied before the restore");
+          break;
+        end
+      end
+
+      // Pick thread 0, then restore it with thread 1 at the limit
+      buffer_group(0, STEER_ANY, 1'b1);
+      buffer_group(1, STEER_ANY, 1'b1);
+      expect_pick(1'b1, RENAME_WIDTH, "pick before the restore");
+      draw_inputs();
+      force_restore(0, 0, 0);
+      in.int_limit[1]            = GRP_CNT_W'(2);
+      in.int_limit_unpromised[1] = GRP_CNT_W'(RENAME_WIDTH);
+      #1;
+      if (!pick.valid || (pick.tid != tid_t'(1)) || (int'(pick.count) != RENAME_WIDTH)) begin
+        fail($sformatf(
+             "restore cycle picks %0b, thread %0d, %0d uops", pick.valid, pick.tid, pick.count));
+      end
+      finish_cycle();
+      run_cycles(10);
+    end
+    $display("INFO: %0d restore cycles took the discarded group's registers",
+             u_dut.squash_rn1_reuse_q - reuses);
+    if (u_dut.squash_rn1_reuse_q == reuses) begin
+      fail("no pick used the limits of a discarded group");
+    end
+    fixed_prio   = 0;
+    idle_threads = '0;
+    run_cycles(300);
+    no_susp        = 0;
+    squash_rate    = 25;
+    limit_low_rate = 20;
+  endtask
+
+  // Run every case and check that each planned case was reached
+  task automatic full_sequence();
+    // Traffic from the first cycle after reset
+    $display("INFO: random traffic, all threads active");
+    run_cycles(5000);
+
+    // Full counters: no releases for a while
+    $display("INFO: releases held back until every counter fills");
+    quiet_release = 1;
+    squash_rate   = 0;
+    run_cycles(300);
+    quiet_release = 0;
+    squash_rate   = 25;
+    run_cycles(500);
+
+    // Full LQ and SQ: loads and stores held while the queues drain
+    $display("INFO: loads and stores held until the LQ and SQ fill");
+    hold_lsq    = 1;
+    squash_rate = 0;
+    run_cycles(400);
+    full_queue_case();
+    run_cycles(400);
+    repartition(tmask_t'(1));
+    run_cycles(400);
+    hold_lsq    = 0;
+    squash_rate = 25;
+    run_cycles(500);
+    repartition('1);
+
+    restore_priority_case();
+    restore_resolving_case();
+    if (NT >= 4) begin
+      raise_contention_case();
+    end
+    grow_case();
+    cap_case();
+    squash_reuse_case();
+
+    // Every active count with random caps
+    for (int phase = 0; phase < 24; phase++) begin
+      tmask_t target;
+      target = tmask_t'($urandom_range(1, (1 << NT) - 1));
+      $display("INFO: phase %0d, active threads %b", phase, target);
+      repartition(target);
+      for (int q = 0; q < NQ; q++) begin
+        in.cfg.queue_cap[q] = IQ_CNT_W'($urandom_range(1, IQ_SIZE));
+      end
+      squash_rate    = $urandom_range(5, 60);
+      limit_low_rate = $urandom_range(0, 60);
+      run_cycles(RANDOM_CYCLES / 24 / 2);
+      // Change the caps in mid-traffic
+      for (int q = 0; q < NQ; q++) begin
+        in.cfg.queue_cap[q] = IQ_CNT_W'($urandom_range(1, IQ_SIZE));
+      end
+      run_cycles(RANDOM_CYCLES / 24 / 2);
+    end
+    repartition('1);
+
+    // Reset in mid-traffic, then traffic from the first cycle after it
+    $display("INFO: reset in mid-traffic");
+    run_cycles(50);
+    do_reset();
+    run_cycles(2000);
+
+    $display("INFO: %0d cycles, %0d picks, %0d partial groups, %0d RN1 returns", cycles,
+             model.picks, model.partial_groups, model.squash_returns);
+    $display("INFO: %0d picks by restore priority ahead of the order", model.restore_overrides);
+    $display("INFO: %0d eligible restored threads passed over while resolving",
+             model.restore_resolving);
+    $display("INFO: %0d squash cycles with a pick beyond the limits the discarded group lowered",
+             reuse_counted + u_dut.squash_rn1_reuse_q);
+    for (int i = 1; i <= NT; i++) begin
+      $display("INFO: %0d cycles with %0d active threads", active_cycles[i], i);
+      if (active_cycles[i] == 0) begin
+        fail($sformatf("no cycle ran with %0d active threads", i));
+      end
+    end
+    $display("INFO: %0d room checks cut by the queue reserve, %0d full-LQ thread cycles",
+             model.reserve_cuts, model.lq_full_cycles);
+    $display("INFO: %0d branches held behind a full LQ or SQ, %0d full-queue drops",
+             model.branch_held, model.full_drops);
+    $display("INFO: %0d thread and queue cycles with a raised reserve, %0d raise grants at a cost",
+             model.short_cycles, model.raise_grants);
+    $display("INFO: %0d raise requests not met in full for want of free entries",
+             model.raise_waits);
+    $display("INFO: %0d first cycles of a new active set held back a group", model.new_set_holds);
+    $display("INFO: %0d first cycles of new queue caps held back a group", model.new_cap_holds);
+    if ((model.restore_overrides == 0) || (model.restore_resolving == 0) ||
+        ((reuse_counted + u_dut.squash_rn1_reuse_q) == 0) ||
+        (model.squash_returns == 0) ||
+        (model.partial_groups == 0) || (model.reserve_cuts == 0) || (model.short_cycles == 0) ||
+        (model.raise_grants == 0) || (model.raise_waits == 0) ||
+        (model.lq_full_cycles == 0) || (model.branch_held == 0) || (model.full_drops == 0) ||
+        (model.new_set_holds == 0) || (model.new_cap_holds == 0)) begin
+      fail("a planned case was never reached");
+    end
+  endtask
+
+  // +part=cap_lowered runs only the lowered caps from reset
   initial begin
     int unsigned seed_value;
+    string       part;
+    if (!$value$plusargs("part=%s", part)) begin
+      part = "all";
+    end
     seed_value = SEED;
     void'($value$plusargs("seed=%d", seed_value));
     $display("INFO: seed %0d", seed_value);
@@ -936,7 +1268,9 @@ module tb_rks_disp;
     idle_threads   = '0;
     drain_left     = 0;
     cap_thread     = -1;
-    active_before  = '1;
+    reuse_counted  = 0;
+    active_before  = '0;
+    cap_before     = '{default: 0};
     for (int i = 0; i <= NT; i++) begin
       active_cycles[i] = 0;
     end
@@ -954,96 +1288,10 @@ module tb_rks_disp;
     #1;
     rst_n = 1'b1;
 
-    // Traffic from the first cycle after reset
-    $display("INFO: random traffic, all threads active");
-    run_cycles(5000);
-
-    // Full counters: no releases for a while
-    $display("INFO: releases held back until every counter fills");
-    quiet_release = 1;
-    squash_rate   = 0;
-    run_cycles(300);
-    quiet_release = 0;
-    squash_rate   = 25;
-    run_cycles(500);
-
-    // Full LQ and SQ: loads and stores held while the queues drain
-    $display("INFO: loads and stores held until the LQ and SQ fill");
-    hold_lsq    = 1;
-    squash_rate = 0;
-    run_cycles(400);
-    full_queue_case();
-    run_cycles(400);
-    repartition(tmask_t'(1));
-    run_cycles(400);
-    hold_lsq    = 0;
-    squash_rate = 25;
-    run_cycles(500);
-    repartition('1);
-
-    restore_priority_case();
-    restore_resolving_case();
-    if (NT >= 4) begin
-      raise_contention_case();
-    end
-    grow_case();
-
-    // Every active count with random caps
-    for (int phase = 0; phase < 24; phase++) begin
-      tmask_t target;
-      target = tmask_t'($urandom_range(1, (1 << NT) - 1));
-      $display("INFO: phase %0d, active threads %b", phase, target);
-      repartition(target);
-      for (int q = 0; q < NQ; q++) begin
-        in.cfg.queue_cap[q] = IQ_CNT_W'($urandom_range(1, IQ_SIZE));
-      end
-      squash_rate    = $urandom_range(5, 60);
-      limit_low_rate = $urandom_range(0, 60);
-      run_cycles(RANDOM_CYCLES / 24 / 2);
-      // Change the caps in mid-traffic
-      for (int q = 0; q < NQ; q++) begin
-        in.cfg.queue_cap[q] = IQ_CNT_W'($urandom_range(1, IQ_SIZE));
-      end
-      run_cycles(RANDOM_CYCLES / 24 / 2);
-    end
-    repartition('1);
-
-    // Reset in mid-traffic, then traffic from the first cycle after it
-    $display("INFO: reset in mid-traffic");
-    run_cycles(50);
-    do_reset();
-    run_cycles(2000);
-
-    $display("INFO: %0d cycles, %0d picks, %0d partial groups, %0d RN1 returns", cycles,
-             model.picks, model.partial_groups, model.squash_returns);
-    $display("INFO: %0d picks by restore priority ahead of the order", model.restore_overrides);
-    $display("INFO: %0d eligible restored threads passed over while resolving",
-             model.restore_resolving);
-    $display("INFO: %0d squash cycles with a pick beyond the limits the discarded group lowered",
-             u_dut.squash_rn1_reuse_q);
-    for (int i = 1; i <= NT; i++) begin
-      $display("INFO: %0d cycles with %0d active threads", active_cycles[i], i);
-      if (active_cycles[i] == 0) begin
-        fail($sformatf("no cycle ran with %0d active threads", i));
-      end
-    end
-    $display("INFO: %0d room checks cut by the queue reserve, %0d full-LQ thread cycles",
-             model.reserve_cuts, model.lq_full_cycles);
-    $display("INFO: %0d branches held behind a full LQ or SQ, %0d full-queue drops",
-             model.branch_held, model.full_drops);
-    $display("INFO: %0d thread and queue cycles with a raised reserve, %0d raise grants at a cost",
-             model.short_cycles, model.raise_grants);
-    $display("INFO: %0d raise requests not met in full for want of free entries",
-             model.raise_waits);
-    $display("INFO: %0d first cycles of a new active set held back a group", model.new_set_holds);
-    if ((model.restore_overrides == 0) || (model.restore_resolving == 0) ||
-        (u_dut.squash_rn1_reuse_q == 0) ||
-        (model.squash_returns == 0) ||
-        (model.partial_groups == 0) || (model.reserve_cuts == 0) || (model.short_cycles == 0) ||
-        (model.raise_grants == 0) || (model.raise_waits == 0) ||
-        (model.lq_full_cycles == 0) || (model.branch_held == 0) || (model.full_drops == 0) ||
-        (model.new_set_holds == 0)) begin
-      fail("a planned case was never reached");
+    if (part == "cap_lowered") begin
+      cap_case();
+    end else begin
+      full_sequence();
     end
     if (errors == 0) begin
       $display("PASS");

@@ -56,17 +56,18 @@ package tb_rks_disp_model;
     int rn1_loads;
     int rn1_stores;
 
-    // Active set of the previous cycle, and the set the rooms of this cycle
-    // were formed for. In the first cycle of a new set the rooms are still
-    // those of the old set, so no thread is picked and they only judge the
-    // cuts that ask for a raise.
+    // Active set and caps of the previous cycle, which the rooms of this
+    // cycle were formed for. Both reset to zero. While either differs from
+    // this cycle's, no thread is picked and no cut renews a raise request.
     tmask_t last_active;
     tmask_t room_set;
-    bit     new_set;
-
-    // Caps and reserves of the previous cycle, which the rooms use
-    bit prev_valid;
     int prev_cap[NQ];
+    bit new_set;
+    bit new_cap;
+    bit held;
+
+    // Reserves of the previous cycle, which the rooms use
+    bit prev_valid;
     int prev_reserve[NT][NQ];
 
     // Room taken from every thread but one by a raise granted in the
@@ -112,6 +113,7 @@ package tb_rks_disp_model;
     int unsigned branch_held;
     int unsigned full_drops;
     int unsigned new_set_holds;
+    int unsigned new_cap_holds;
 
     function new();
       reset();
@@ -138,13 +140,16 @@ package tb_rks_disp_model;
       for (int q = 0; q < NQ; q++) begin
         raise_lower[q] = 0;
         raise_owner[q] = -1;
+        prev_cap[q]    = 0;
       end
       rn1_valid   = 0;
       prev_valid  = 0;
-      last_active = '1;
-      room_set    = '1;
+      last_active = '0;
+      room_set    = '0;
       new_set     = 0;
-      lsu_squash = '0;
+      new_cap     = 0;
+      held        = 0;
+      lsu_squash  = '0;
     endfunction
 
     // Entries between head and tail
@@ -273,9 +278,14 @@ package tb_rks_disp_model;
       int part;
       int first_order;
       int first_restore;
-      new_set  = in.active != last_active;
-      room_set = last_active;
-      part     = partition(room_set);
+      new_set = in.active != last_active;
+      new_cap = 0;
+      for (int q = 0; q < NQ; q++) begin
+        new_cap = new_cap || (int'(in.cfg.queue_cap[q]) != prev_cap[q]);
+      end
+      held        = new_set || new_cap;
+      room_set    = last_active;
+      part        = partition(room_set);
       rn1_discard = rn1_valid && in.squash.valid && (int'(in.squash.tid) == rn1_tid);
       for (int t = 0; t < NT; t++) begin
         int any_count;
@@ -421,7 +431,7 @@ package tb_rks_disp_model;
             iq_need[t][q]++;
           end
         end
-        elig[t] = in.active[t] && !new_set && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
+        elig[t] = in.active[t] && !held && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
                   !ser_block[t] && (count[t] > 0) &&
                   !(in.squash.valid && (int'(in.squash.tid) == t));
       end
@@ -440,11 +450,15 @@ package tb_rks_disp_model;
           first_restore = t;
         end
       end
-      // Count the first cycles of a new set that hold back a group
-      if (new_set && !in.drain) begin
+      // Count the held cycles that hold back a group
+      if (held && !in.drain) begin
         for (int t = 0; t < NT; t++) begin
           if (in.active[t] && (count[t] > 0)) begin
-            new_set_holds++;
+            if (new_set) begin
+              new_set_holds++;
+            end else begin
+              new_cap_holds++;
+            end
             break;
           end
         end
@@ -681,11 +695,12 @@ package tb_rks_disp_model;
         end
         raise_lower[q] = cost;
 
-        // Requests from the cuts of this cycle, renewed only while the thread can rename
+        // Requests from the cuts of this cycle, renewed only while the thread
+        // can rename and the rooms are current
         for (int t = 0; t < NT; t++) begin
           if (!keep[t]) begin
             short_left[t][q] = 0;
-          end else if (renew[t] && cut_short[t][q]) begin
+          end else if (renew[t] && !held && cut_short[t][q]) begin
             short_left[t][q] = SHORT_HOLD;
           end else if (short_left[t][q] > 0) begin
             short_left[t][q]--;
