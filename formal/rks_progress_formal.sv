@@ -31,56 +31,56 @@ module rks_progress_formal
     input issue_t                                                      alu0_rr_i
 );
 
-  tid_t        [NUM_THREADS-1:0]                prio;
-  tmask_t                                       resolving;
-  tmask_t                                       susp;
-  pick_t                                        pick;
-  tmask_t                                       elig;
-  logic        [NUM_THREADS-1:0][ICOUNT_W-1:0]  icount;
-  lq_idx_t     [NUM_THREADS-1:0]                lq_tail;
-  sq_idx_t     [NUM_THREADS-1:0]                sq_tail;
-  tmask_t                                       sq_any;
-  lsu_squash_t                                  lsu_squash;
-  logic        [NUM_THREADS-1:0][   ACC_W-1:0]  acc_last;
-  logic        [NUM_THREADS-1:0][        31:0]  susp_count;
-  logic                                         susp_valid;
-  tid_t                                         susp_tid;
+  tid_t        [NUM_THREADS-1:0]               prio;
+  tmask_t                                      resolving;
+  tmask_t                                      susp;
+  pick_t                                       pick;
+  tmask_t                                      elig;
+  logic        [NUM_THREADS-1:0][ICOUNT_W-1:0] icount;
+  lq_idx_t     [NUM_THREADS-1:0]               lq_tail;
+  sq_idx_t     [NUM_THREADS-1:0]               sq_tail;
+  tmask_t                                      sq_any;
+  lsu_squash_t                                 lsu_squash;
+  logic        [NUM_THREADS-1:0][   ACC_W-1:0] acc_last;
+  logic        [NUM_THREADS-1:0][        31:0] susp_count;
+  logic                                        susp_valid;
+  tid_t                                        susp_tid;
 
   rks_disp u_disp (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .active_i     (active_i),
-      .drain_i      (drain_i),
-      .rb_need_i    (rb_need_i),
-      .int_limit_i  (int_limit_i),
-      .fp_limit_i   ('0),
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg_i),
+      .active_i              (active_i),
+      .drain_i               (drain_i),
+      .rb_need_i             (rb_need_i),
+      .int_limit_i           (int_limit_i),
+      .fp_limit_i            ('0),
       .int_limit_unpromised_i(int_limit_i),
-      .fp_limit_unpromised_i('0),
-      .int_free_i   ('0),
-      .int_occ_i    ('0),
-      .prio_i       (prio),
-      .resolving_i  (resolving),
-      .susp_i       (susp),
-      .iq_release_i (iq_release_i),
-      .rob_release_i(rob_release_i),
-      .walk_busy_i  (walk_busy_i),
-      .commit_i     (commit_i),
-      .st_release_i (st_release_i),
-      .st_drain_i   (st_drain_i),
-      .squash_i     (squash_i),
-      .squash_thread_i(tmask_t'(squash_i.valid) << squash_i.tid),
-      .restore_i    (restore_i),
-      .br_res_i     (br_res_i),
-      .rn1_sum_i    (rn1_sum_i),
-      .pick_o       (pick),
-      .pick_thread_o(),
-      .elig_o       (elig),
-      .icount_o     (icount),
-      .lq_tail_o    (lq_tail),
-      .sq_tail_o    (sq_tail),
-      .sq_any_o     (sq_any),
-      .lsu_squash_o (lsu_squash)
+      .fp_limit_unpromised_i ('0),
+      .int_free_i            ('0),
+      .int_occ_i             ('0),
+      .prio_i                (prio),
+      .resolving_i           (resolving),
+      .susp_i                (susp),
+      .iq_release_i          (iq_release_i),
+      .rob_release_i         (rob_release_i),
+      .walk_busy_i           (walk_busy_i),
+      .commit_i              (commit_i),
+      .st_release_i          (st_release_i),
+      .st_drain_i            (st_drain_i),
+      .squash_i              (squash_i),
+      .squash_thread_i       (tmask_t'(squash_i.valid) << squash_i.tid),
+      .restore_i             (restore_i),
+      .br_res_i              (br_res_i),
+      .rn1_sum_i             (rn1_sum_i),
+      .pick_o                (pick),
+      .pick_thread_o         (),
+      .elig_o                (elig),
+      .icount_o              (icount),
+      .lq_tail_o             (lq_tail),
+      .sq_tail_o             (sq_tail),
+      .sq_any_o              (sq_any),
+      .lsu_squash_o          (lsu_squash)
   );
 
   rks_alloc u_alloc (
@@ -115,8 +115,9 @@ module rks_progress_formal
   );
 
   // Hold reset for the first cycle only
-  logic   started_q = 1'b0;
+  logic started_q = 1'b0;
   tmask_t active_q;
+  logic drain_q;
   tmask_t picked_q;
   logic [NUM_THREADS-1:0][5:0] passed_q;
 
@@ -124,6 +125,7 @@ module rks_progress_formal
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
     active_q  <= active_i;
+    drain_q   <= drain_i;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!started_q || !elig[t] || (pick.valid && (pick.tid == tid_t'(t)))) begin
         passed_q[t] <= '0;
@@ -145,8 +147,10 @@ module rks_progress_formal
     assume (rst_ni == started_q);
     assume (active_i != '0);
     assume (cfg_i.window <= WINDOW_W'(WINDOW_LIMIT));
-    if (started_q) begin
-      assume ((active_i == active_q) || drain_i);
+    // Change the active set as rks_rob does, after a cycle with the drain
+    // high, and lower the drain in the first cycle of the new set
+    if (started_q && (active_i != active_q)) begin
+      assume (drain_q && !drain_i);
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       assume (int_limit_i[t] <= GRP_CNT_W'(RENAME_WIDTH));
@@ -180,13 +184,27 @@ module rks_progress_formal
     $error("rks_progress_formal: window limit outside WINDOW_RESET to WINDOW_MAX");
   end
 
-  // Show that suspension, a pick beside a restore and a long pass-over are
+  // Find a held cycle in which an active thread's head group fits its rooms
+  tmask_t fit;
+  logic   held_fit;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      fit[t] = u_disp.grp_fit[t][0];
+    end
+    held_fit = started_q && !drain_i && !u_disp.room_set_current && ((active_i & fit) != '0);
+  end
+
+  // Show that suspension, a pick beside a restore, a long pass-over and a
+  // pick held in the first cycle of a new active set or of new caps are
   // reachable
   always_comb begin
     if (started_q) begin
       cover (susp_valid);
       cover (pick.valid && restore_i.valid);
       cover (passed_q[0] == 6'(STARVE_LIMIT));
+      cover (held_fit && (active_i != active_q));
+      cover (held_fit && (active_i == active_q));
     end
   end
 
