@@ -779,13 +779,15 @@ Admission and steering (rks_disp)
 
 Admission reads room registers that are computed at the end of each cycle from
 that cycle's counters, after admission, releases and squash, and from that
-cycle's active set and queue caps. A new queue cap on ``cfg_i`` therefore
-reaches admission in the next cycle. The rooms of the first cycle of a new
-active set were formed for the old set, with its caps, reserves and ROB
-partitions, so no thread is picked in that cycle. rks_disp keeps the set its
-rooms were formed for in ``room_set_q``, which resets to all threads like the
-active set of rks_rob, and holds the pick while it differs from
-``active_i``. The rooms are zero in the first cycle after reset, when the
+cycle's active set and queue caps. In the first cycle of a new active set, and
+in the first cycle in which ``cfg_i`` carries a changed queue cap, the rooms
+were still formed with the old caps, reserves and ROB partitions, so no thread
+is picked in that cycle. rks_disp keeps the active set and the caps that its
+rooms were formed for in ``room_set_q`` and ``room_cap_q`` and holds the pick
+while either differs from ``active_i`` or ``cfg_i.queue_cap``. Such a cycle is
+called a held cycle below. Groups picked from the next cycle are admitted under
+the new set and caps. Both registers reset to zero, so the first cycle after
+reset is a held cycle as well, and its rooms are zero in any case, because the
 rename buffers are still empty. The ROB partition of a thread is the ROB size
 divided by the active thread count rounded up to a power of two, and one entry
 of it is kept free, because the squash names the first killed entry and the
@@ -833,13 +835,15 @@ before the pick can only overstate that cost.
 The request and the raise end when the hold runs out, and at once on
 suspension, inactivity or a drain. While the thread cannot rename (its squash
 cycle, a walk or a block behind a serializing uop) a cut does not renew the
-request and no step is granted, so a raise lasts at most ``SHORT_HOLD``
-cycles into such a block. It is kept that long on purpose, because a thread
-behind a short block, such as a CSR read, needs its entries when it resumes.
-The first cycle of a new active set follows a drain, so no step is granted
-in it, but a cut judged against the rooms of the old set renews the request.
-In the formal build both reserves are 1, so no raise is granted there. The
-reserves are not programmable.
+request and no step is granted, so a raise lasts at most ``SHORT_HOLD`` cycles
+into such a block. It is kept that long on purpose, because a thread behind a
+short block, such as a CSR read, needs its entries when it resumes. A cut in a
+held cycle was judged against the old rooms and the thread cannot rename in
+that cycle, so it does not renew the request either. The first cycle of a new
+active set follows a drain, which ends every request, so no step is granted in
+it. In a held cycle after a cap change, steps of a request made earlier can
+still be granted. In the formal build both reserves are 1, so no raise is
+granted there. The reserves are not programmable.
 
 The free entries of every queue therefore cover the deficits of all active
 threads, raises included, in every cycle. The assertion ``a_queue_reserve``
@@ -902,12 +906,12 @@ its window by ``a_susp_length`` in rks_alloc. The own needs are room in the
 thread's ROB partition, LQ and SQ and under its queue cap, and for the integer
 registers and the queue of the head uop either room or fewer held than the
 reserve. FP registers count only with room, because rks_disp does not see the
-FP occupancy. Cycles of a drain, the first cycle of a new active set, a walk
-of the thread, a block behind a serializing uop and the thread's squash cycle
-restart the count. The narrower ``a_progress_admissible`` counts only cycles
-with an admissible head group and compares them with ``WINDOW_MAX +
-PROGRESS_BOUND`` (65,616 in the full build, 132 in the formal build). It is
-the property of the formal progress job.
+FP occupancy. Cycles of a drain, held cycles, a walk of the thread, a block
+behind a serializing uop and the thread's squash cycle restart the count. The
+narrower ``a_progress_admissible`` counts only cycles with an admissible head
+group and compares them with ``WINDOW_MAX + PROGRESS_BOUND`` (65,616 in the
+full build, 132 in the formal build). It is the property of the formal
+progress job.
 
 Thread select and suspension (rks_alloc)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2129,10 +2129,10 @@ Verilator. Every checker drives nothing.
    * - a_progress_bound
      - ``rks_progress_check``, instantiated in the progress harness
      - A thread that rks_disp holds ready (active, outside a drain, the
-       first cycle of a new active set and a walk, not behind a serializing
-       uop, not squashed in that cycle and with an admissible head group) is
-       picked within the longest window that the harness lets the neighbors
-       program plus ``PROGRESS_BOUND`` cycles.
+       first cycle of a new active set or of new queue caps and a walk, not
+       behind a serializing uop, not squashed in that cycle and with an
+       admissible head group) is picked within the longest window that the
+       harness lets the neighbors program plus ``PROGRESS_BOUND`` cycles.
    * - a_owner_once, a_owner_one_kind, a_owner_every
      - ownership harness
      - Every integer register is exactly one of free (bitmap or pre-pick
@@ -2171,6 +2171,13 @@ window in which it was decided, and the first window after reset has the
 reset length of 16 cycles, so ``WINDOW_LIMIT`` is never below 16. progress bmc
 keeps the default of ``WINDOW_MAX`` (64) and allows 132 cycles. progress short
 sets 16 and allows 84 cycles.
+
+The progress harness changes the active set as rks_rob does, only after a
+cycle with the drain high and with the drain low in the first cycle of the
+new set. The queue caps are free inputs and can change in any cycle. In the
+first cycle of a new set or of new caps rks_disp holds every pick, and the
+cover task reaches both kinds of held cycle with a head group that fits its
+rooms.
 
 In simulation the free-list and checkpoint checkers are bound into the rks_free
 and rks_ckpt unit benches (``formal/rks_free_bind.sv`` and
@@ -2799,6 +2806,10 @@ were then run again one at a time on the new RTL. They passed in 106, 69, 72,
 With the per-register checker, the reuse cover and the new cover parsing in
 place, ``make formal JOBS=2`` passed again in 1,105 s under a load average of
 about 26, with owner bmc at 175 s and owner cover at 137 s.
+rks_disp and the progress harness changed after that run, and progress short
+and progress cover were then run again by hand on this revision under a load
+average of about 4. progress short passed to depth 88 in 214 s, and progress
+cover reached its five points by step 22 in 7 s.
 
 No run here is a clean measure of the time on a CI machine with two cores,
 because the machine ran about four processes per core. In earlier runs, free

@@ -177,11 +177,9 @@ timing of every unit and the layout of every unit and part.
 - The unit benches' reference models were written by the designers of the units, not from the specification by someone who has not read the RTL, so a misreading shared by a unit and its model is not caught there.
 - No interrupt is taken while a serializing uop (ecall among them) is at the head, so the interrupt boundary can differ from Spike's. The reference model accepts the design's boundary after checking that the interrupt was pending and enabled, and the formal ROB and ownership jobs hold `irq_i` low, so this wait is checked in simulation only.
 - The rks_ckpt unit bench fails when run by hand in the formal build, because its nested-restore case needs a larger ROB partition than the formal build's eight entries.
-- Of seeds 1 to 10, the rks_disp unit bench passes on seeds 3, 5 and 6 besides its default seed. On seeds 2 and 10 its restore cases, which keep one fixed priority order without the starvation rule of rks_alloc, pass thread 2 over for more than `PROGRESS_BOUND` cycles and fire `a_progress`. On seeds 1, 4, 7, 8 and 9 it never reaches a squash cycle whose pick goes beyond the limits the discarded group lowered, so its check of planned cases fails.
-- In the first cycle of a new active set, in which no thread is picked, a cut judged against the queue rooms of the old set still renews a thread's raise request, so a thread can ask for a larger reserve that the rooms of the new set would not have cut. This was found with a probe in the rks_disp unit bench and costs other threads at most the raise's two entries of one queue for `SHORT_HOLD` cycles.
-- The formal progress harness changes the active set only in cycles with `drain_i` high, while rks_rob lowers the drain in the cycle in which the new set takes effect. The first cycle of a new set after the drain, in which rks_disp holds every pick, is therefore checked in simulation only.
+- Of seeds 1 to 10, the rks_disp unit bench fails only on seed 2. There its restore-resolving case, which keeps one fixed priority order without the starvation rule of rks_alloc, passes thread 2 over for more than `PROGRESS_BOUND` cycles and fires `a_progress`.
+- Every QUEUE_CAP write that changes a cap pauses renaming for one cycle, and `a_progress` and the formal progress check restart their counts in that cycle, so the rename progress bound is not checked across a run of such writes. This was found by reasoning, and no test writes changing caps in quick succession.
 - Mutant M34 (the divider) survives and is waived: eqy compares `result_o` in every cycle, which shows the changed quotient and remainder registers while `valid_o` is low, so it was not proved equivalent. Five rows are killed by RTL assertions rather than by a testbench compare.
-- From reading the RTL, not simulated: in the first cycle of a new active set, admission still uses queue rooms formed for the old set, so when the set grows from one thread one group of up to four uops can pass QUEUE_CAP.
 - The rename-loss check of the top-level testbench assumes the reset queue caps and counts a thread below its queue reserve as having room before it looks at the cap, so `+loss_check` refuses the `+queue_cap` settings.
 - An ALU0 branch held in its thread's restore cycle ends its ready-wait count there instead of pausing it, so after back-to-back restores of one thread its wait is bounded only by the number of restores. The case was found by reasoning and not reproduced.
 - The formal issue-queue harness leaves the restore mask unconnected and assumes no squash, so the killed-entry and restore-hold cases of the wait-bound assertions are checked in simulation only.
