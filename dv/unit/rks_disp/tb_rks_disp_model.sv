@@ -56,10 +56,18 @@ package tb_rks_disp_model;
     int rn1_loads;
     int rn1_stores;
 
-    // Active set, caps and reserves of the previous cycle, which the rooms use
-    bit prev_valid;
-    tmask_t prev_active;
+    // Active set and caps of the previous cycle, which the rooms of this
+    // cycle were formed for. Both reset to zero. While either differs from
+    // this cycle's, no thread is picked and no cut renews a raise request.
+    tmask_t last_active;
+    tmask_t room_set;
     int prev_cap[NQ];
+    bit new_set;
+    bit new_cap;
+    bit held;
+
+    // Reserves of the previous cycle, which the rooms use
+    bit prev_valid;
     int prev_reserve[NT][NQ];
 
     // Room taken from every thread but one by a raise granted in the
@@ -104,6 +112,8 @@ package tb_rks_disp_model;
     int unsigned lq_full_cycles;
     int unsigned branch_held;
     int unsigned full_drops;
+    int unsigned new_set_holds;
+    int unsigned new_cap_holds;
 
     function new();
       reset();
@@ -130,10 +140,16 @@ package tb_rks_disp_model;
       for (int q = 0; q < NQ; q++) begin
         raise_lower[q] = 0;
         raise_owner[q] = -1;
+        prev_cap[q]    = 0;
       end
-      rn1_valid  = 0;
-      prev_valid = 0;
-      lsu_squash = '0;
+      rn1_valid   = 0;
+      prev_valid  = 0;
+      last_active = '0;
+      room_set    = '0;
+      new_set     = 0;
+      new_cap     = 0;
+      held        = 0;
+      lsu_squash  = '0;
     endfunction
 
     // Entries between head and tail
@@ -227,7 +243,7 @@ package tb_rks_disp_model;
       end
       owed = 0;
       for (int u = 0; u < NT; u++) begin
-        if ((u != t) && prev_active[u] && (iq_held(q, u) < prev_reserve[u][q])) begin
+        if ((u != t) && room_set[u] && (iq_held(q, u) < prev_reserve[u][q])) begin
           owed += prev_reserve[u][q] - iq_held(q, u);
         end
       end
@@ -238,7 +254,7 @@ package tb_rks_disp_model;
       if ((room < min2(GW, IQ_SIZE - iq_held_total(q))) && (room < GW)) begin
         reserve_cuts++;
       end
-      if ($countones(prev_active) >= 2) begin
+      if ($countones(room_set) >= 2) begin
         room = min2(room, prev_cap[q] - iq_held(q, t));
       end
       return (room < 0) ? 0 : room;
@@ -262,7 +278,14 @@ package tb_rks_disp_model;
       int part;
       int first_order;
       int first_restore;
-      part = prev_valid ? partition(prev_active) : ROB_SIZE / NT;
+      new_set = in.active != last_active;
+      new_cap = 0;
+      for (int q = 0; q < NQ; q++) begin
+        new_cap = new_cap || (int'(in.cfg.queue_cap[q]) != prev_cap[q]);
+      end
+      held        = new_set || new_cap;
+      room_set    = last_active;
+      part        = partition(room_set);
       rn1_discard = rn1_valid && in.squash.valid && (int'(in.squash.tid) == rn1_tid);
       for (int t = 0; t < NT; t++) begin
         int any_count;
@@ -408,7 +431,7 @@ package tb_rks_disp_model;
             iq_need[t][q]++;
           end
         end
-        elig[t] = in.active[t] && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
+        elig[t] = in.active[t] && !held && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
                   !ser_block[t] && (count[t] > 0) &&
                   !(in.squash.valid && (int'(in.squash.tid) == t));
       end
@@ -427,6 +450,20 @@ package tb_rks_disp_model;
           first_restore = t;
         end
       end
+      // Count the held cycles that hold back a group
+      if (held && !in.drain) begin
+        for (int t = 0; t < NT; t++) begin
+          if (in.active[t] && (count[t] > 0)) begin
+            if (new_set) begin
+              new_set_holds++;
+            end else begin
+              new_cap_holds++;
+            end
+            break;
+          end
+        end
+      end
+
       pick_valid      = first_order >= 0;
       pick_by_restore = first_restore >= 0;
       pick_tid        = pick_by_restore ? first_restore : first_order;
@@ -658,11 +695,12 @@ package tb_rks_disp_model;
         end
         raise_lower[q] = cost;
 
-        // Requests from the cuts of this cycle, renewed only while the thread can rename
+        // Requests from the cuts of this cycle, renewed only while the thread
+        // can rename and the rooms are current
         for (int t = 0; t < NT; t++) begin
           if (!keep[t]) begin
             short_left[t][q] = 0;
-          end else if (renew[t] && cut_short[t][q]) begin
+          end else if (renew[t] && !held && cut_short[t][q]) begin
             short_left[t][q] = SHORT_HOLD;
           end else if (short_left[t][q] > 0) begin
             short_left[t][q]--;
@@ -676,7 +714,7 @@ package tb_rks_disp_model;
       end
 
       prev_valid  = 1;
-      prev_active = in.active;
+      last_active = in.active;
       for (int q = 0; q < NQ; q++) begin
         prev_cap[q] = in.cfg.queue_cap[q];
       end
