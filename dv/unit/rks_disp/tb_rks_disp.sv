@@ -600,15 +600,11 @@ module tb_rks_disp;
     drain_left = 0;
   endtask
 
-  task automatic do_reset();
-    reuse_counted += u_dut.squash_rn1_reuse_q;
-    rst_n = 1'b0;
-    #2;
-    model.reset();
+  // Forget what the threads hold, as a reset does
+  function automatic void clear_held();
     active_before = '0;
     cap_before    = '{default: 0};
     for (int t = 0; t < NT; t++) begin
-      rb_buffer[t].delete();
       rob_held[t]    = 0;
       ser_held[t]    = 0;
       walk_left[t]   = 0;
@@ -617,6 +613,17 @@ module tb_rks_disp;
       for (int q = 0; q < NQ; q++) begin
         iq_held[q][t] = 0;
       end
+    end
+  endfunction
+
+  task automatic do_reset();
+    reuse_counted += u_dut.squash_rn1_reuse_q;
+    rst_n = 1'b0;
+    #2;
+    model.reset();
+    clear_held();
+    for (int t = 0; t < NT; t++) begin
+      rb_buffer[t].delete();
     end
     repeat (2) @(posedge clk);
     #1;
@@ -1269,21 +1276,10 @@ module tb_rks_disp;
     drain_left     = 0;
     cap_thread     = -1;
     reuse_counted  = 0;
-    active_before  = '0;
-    cap_before     = '{default: 0};
     for (int i = 0; i <= NT; i++) begin
       active_cycles[i] = 0;
     end
-    for (int t = 0; t < NT; t++) begin
-      rob_held[t]    = 0;
-      ser_held[t]    = 0;
-      walk_left[t]   = 0;
-      susp_left[t]   = 0;
-      refill_hold[t] = 0;
-      for (int q = 0; q < NQ; q++) begin
-        iq_held[q][t] = 0;
-      end
-    end
+    clear_held();
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
