@@ -1425,9 +1425,11 @@ fail the test.
 After a THREAD_EN write with its access phase in cycle *a*, no group is
 renamed from *a* + 3 until ACTIVE shows the target (Interface, section Thread
 enable and drain). A pick in *p* is therefore made with the mask of the last
-such write with *a* no later than *p* - 3. The Interface page does not give
-the cycle in which a written cap reaches admission, so after a QUEUE_CAP
-write in *a* either value is allowed in *a* + 1 to *a* + 3.
+such write with *a* no later than *p* - 3. After a QUEUE_CAP write in *a*
+the check allows either value in *a* + 1 to *a* + 3. That is wider than the
+Interface's rule (section Thread enable and drain), under which the pick of
+*a* + 1 is held and picks from *a* + 2 take the new cap, so the check does not
+test that rule. The rks_disp unit bench does.
 
 At the end of the run the check prints, per queue, the picks within, over and
 undecided, and the picks it did not judge: picks with one thread active,
