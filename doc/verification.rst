@@ -3483,16 +3483,16 @@ Coverage figures
 ~~~~~~~~~~~~~~~~
 
 ``make coverage`` over both builds reads 100% of the RTL's lines (774 of 774)
-and 99.4% of its branches (1,216 of 1,223), with every exclusion and its
+and 99.4% of its branches (1,218 of 1,225), with every exclusion and its
 reason in ``dv/coverage/exclusions.txt``. The 7 missed branches are listed in
 ``build/cov/missed.txt`` after a run. All 176 cover-group bins of the 32
 cover points are hit, and so are all 29 RTL cover properties that the report
 looks for.
 ``c_replay_again`` is hit 201 times by ``replay_pairs``, which left it at zero
 before the load masks were taken out of the select (R11-1).
-``c_all_ports_lent`` is hit in 5,585 cycles, most of them in
+``c_all_ports_lent`` is hit in 5,630 cycles, most of them in
 ``cov_ports_lent``, because idle read ports are lent by default (R8-3), and
-``c_load_kept`` in 6,323 cycles.
+``c_load_kept`` in 6,309 cycles.
 
 Open issues
 ~~~~~~~~~~~

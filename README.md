@@ -129,7 +129,7 @@ timing of every unit and the layout of every unit and part.
 | Target of the requirements | Measured | Make target |
 | --- | --- | --- |
 | Every thread's commit trace matches Spike | every test program on every thread base (184 Spike checks), and every top-level test matching at commit | `make top` |
-| Self-checking unit and top-level tests | all 11 unit benches and 274 top-level checks pass; the 5 known failures below miss only their own target line, which the runner checks | `make test` |
+| Self-checking unit and top-level tests | all 11 unit benches and 280 top-level checks pass; the 5 known failures below miss only their own target line, which the runner checks | `make test` |
 | Suspension on against off, register-bound four-thread mixes, 1,024-cycle window: summed IPC at least 10% higher and harmonic IPC no lower | `susp_bound_two` +43.7% summed and +0.8% harmonic, `susp_bound_mixed` +39.5% and +0.7% (TH_IH 103); `susp_bound_one` and the `susp_gain_*` mixes fail (known issues) | `make top`, `make sweep` |
 | One thread alone on independent integer work: at least 3.5 commits per cycle | 3.95 (`alumem_target`); management build 2.65 (known issue) | `make top` |
 | Mispredict with a free checkpoint: first correct-path rename within four cycles of resolution, no rename cycle lost by other threads | 4 cycles in every recovery, ICOUNT on and off; 0 rename cycles lost and 0 undecided in every judged recovery of the `recovery_rename_loss*` and `review_starved_recovery*` tests | `make top` |
@@ -137,7 +137,7 @@ timing of every unit and the layout of every unit and part.
 | Full-size design synthesized and timed at 400 MHz on ASAP7, no negative setup or hold slack | setup met with the 250 ps wire allowance: +296.2 ps full, +370.0 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
 | `make pnr`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met (known issue): rks_disp passes on this revision's netlist, rks_alloc and the three parts of rks_rob on the netlist of the revision before, rks_exu, rks_free and rks_regs on the one before that (the RTL of all these unchanged since), rks_ckpt and rks_replay on an earlier one, and two rename buffers as hardened parts; rks_rob failed hold repair around its parts, and rks_rename, rks_iq and rks_prf were not laid out to the end | `make pnr` |
 | Netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | one `make gate` call passed on the layout build's netlist of this revision's RTL (517,914 cells): `gate_two` matched at every commit (20,712 commits in 38,591 cycles), 232 reset checks, 1,806 cell-function checks | `make gate` |
-| Coverage: 90% of the RTL's lines and branches, and the test plan's cover points | over both builds, 100% of lines (774 of 774), 99.4% of branches (1,216 of 1,223); 176 of 176 cover-group bins and all 29 RTL cover properties of the test plan | `make coverage` |
+| Coverage: 90% of the RTL's lines and branches, and the test plan's cover points | over both builds, 100% of lines (774 of 774), 99.4% of branches (1,218 of 1,225); 176 of 176 cover-group bins and all 29 RTL cover properties of the test plan | `make coverage` |
 | Formal at two threads and 48 registers, a bounded proof stating its depth | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit; bounded: ownership depth 7 (8 in `make formal-deep`), free conservation 6, free count 4, checkpoint counts 4, ROB commit 8, walk frees 7, replay rule 14, progress 88 (136 in `make formal-deep`) | `make formal` |
 | 30 mutants killed or proved equivalent, at most two waived | 29 killed, M34 waived (deliberate test bugs, each on a copy) | `make mutants` |
 | CI whole run in half an hour | 38 minutes (2,274 s) on six cores of an eight-core machine shared with layout, every stage passed; the test command 15 minutes; no two-core or unshared run of this revision (known issue) | `.ci/run` |
