@@ -961,8 +961,11 @@ alone, and a candidate that matches the record is not suspended. ``susp_o``
 is that flop, and rks_disp reads it in the same cycle, so the first blocked
 pick is in window cycle 5, the cycle in which STATUS first shows the
 suspension. The cycle numbering seen at the ports is
-given in the Interface specification, section Thread suspension. No thread is suspended
-unless at least two threads are active.
+given in the Interface specification, section Thread suspension. A decision
+suspends no thread unless at least two threads are active in window cycle 4.
+A suspension is not ended by a later change of the active set, so a thread
+suspended before a repartition stays suspended to the end of its window, even
+when it is then the only active thread or is no longer active.
 
 Free lists (rks_free)
 ~~~~~~~~~~~~~~~~~~~~~

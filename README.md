@@ -183,6 +183,7 @@ timing of every unit and the layout of every unit and part.
 - The top-level queue cap check sees no release of a branch, a system uop or a uop that writes no register at the ports, so it bounds those releases between the pick and the commit. At low caps most INT0 picks and some INT1 picks are then undecided (about 5 of 6 INT0 and 2 of 7 INT1 picks in `queue_cap_random` on seed 1, full build). Undecided picks are counted and printed but fail no test. MEM and FP picks, and every first group after the active set grows, are decided.
 - The top-level queue cap check allows the old or the new cap for three cycles after a QUEUE_CAP write, so the held pick and the cycle from which a new cap applies are checked only in the rks_disp unit bench.
 - Two probe runs sampled the top-level APB driver holding `psel_i` and `penable_i` high for one cycle after the cycle with `pready_o` high. rks_regs took no second transfer from it. This was not checked in a waveform.
+- A suspension lasts its window even when the active set changes under it, so a thread left alone by a repartition can stay suspended, and rename nothing, for up to a window (8,000 cycles at reset), and STATUS can name a parked thread as suspended. This was found by reading rks_alloc and not simulated.
 - The rename-loss check of the top-level testbench assumes the reset queue caps and counts a thread below its queue reserve as having room before it looks at the cap, so `+loss_check` refuses the `+queue_cap` settings.
 - An ALU0 branch held in its thread's restore cycle ends its ready-wait count there instead of pausing it, so after back-to-back restores of one thread its wait is bounded only by the number of restores. The case was found by reasoning and not reproduced.
 - The formal issue-queue harness leaves the restore mask unconnected and assumes no squash, so the killed-entry and restore-hold cases of the wait-bound assertions are checked in simulation only.
