@@ -351,24 +351,25 @@ The requirements aim at half an hour for the whole run with coverage, and the
 test command has an aim of ten minutes. A CI run must also end within 120
 minutes on a machine that may have only two cores.
 
-The figures below are from one clean-copy run of ``.ci/run`` of this
-revision with an empty HOME, limited to six cores with ``taskset`` (``nproc``
-reads 6), on an eight-core machine that ran a layout run of three threads and
-testbench builds beside it. No two-core run of this revision was made. The
-second column gives the two-core run of the revision before, on cores 6 and 7
-of an eight-core machine that ran layout on four other cores.
+The figures below are from two clean-copy runs of ``.ci/run`` of this
+revision with an empty HOME, side by side on one eight-core machine, each
+limited with ``taskset``: one to six cores (``nproc`` reads 6) and one to the
+other two (``nproc`` reads 2). The six-core run was of the revision before the
+last change to the rks_disp unit bench, which moved its reset code into one
+function, and the two-core run included that change. Neither run shared its
+cores with anything else.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Aim
-     - Six cores, this revision
-     - Two cores, revision before
+     - Six cores
+     - Two cores
    * - ``make -jN COVERAGE=1 lint elab test``
      - 10 minutes
-     - 15 minutes (921 s, 5,047 CPU s), 274 checks passed, 5 known failures
-     - 48 minutes (2,852 s, 5,563 CPU s), 271 checks passed, 5 known
+     - 16 minutes (985 s, 5,707 CPU s), 280 checks passed, 5 known failures
+     - 45 minutes (2,702 s, 5,389 CPU s), 280 checks passed, 5 known
        failures
    * - ``make coverage``
      - none of its own
@@ -376,22 +377,19 @@ of an eight-core machine that ran layout on four other cores.
      - 3 s, passed
    * - ``make formal``
      - none of its own
-     - 5 minutes (275 s, 817 CPU s), passed
-     - 8 minutes (471 s, 891 CPU s), passed
+     - 5 minutes (281 s, 966 CPU s), passed
+     - 7 minutes (424 s, 812 CPU s), passed
    * - ``make mutants``
      - none of its own
-     - 18 minutes (1,072 s, 1,844 CPU s), 29 killed, M34 waived
-     - 19 minutes (1,140 s, 2,270 CPU s), 29 killed, M34 waived
+     - 3 minutes (150 s, 883 CPU s), 29 killed, M34 waived
+     - 7 minutes (436 s, 863 CPU s), 29 killed, M34 waived
    * - Whole run, ``.ci/run``
      - 30 minutes, coverage included
-     - 38 minutes (2,274 s), every stage passed
-     - 75 minutes (4,471 s, 8,731 CPU s), every stage passed
+     - 24 minutes (1,425 s), every stage passed
+     - 60 minutes (3,570 s), every stage passed
 
-The two-core run ended well inside the 120-minute limit. The figures of the revision
-before, on eight cores shared with synthesis, layout and gate-level runs
-(load average 12 to 20), were: test command 24 minutes (1,423 s, 6,163 CPU s),
-``make formal`` 301 s (956 CPU s), ``make mutants`` 842 s (1,957 CPU s) and
-the whole run 43 minutes (2,574 s).
+The two-core run ended well inside the 120-minute limit, and the six-core run
+met the half-hour aim for the whole run.
 
 The test command's aim of ten minutes is missed. On an idle eight-core
 machine the test command took 13 minutes at an earlier revision. That

@@ -140,7 +140,7 @@ timing of every unit and the layout of every unit and part.
 | Coverage: 90% of the RTL's lines and branches, and the test plan's cover points | over both builds, 100% of lines (774 of 774), 99.4% of branches (1,218 of 1,225); 176 of 176 cover-group bins and all 29 RTL cover properties of the test plan | `make coverage` |
 | Formal at two threads and 48 registers, a bounded proof stating its depth | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit; bounded: ownership depth 7 (8 in `make formal-deep`), free conservation 6, free count 4, checkpoint counts 4, ROB commit 8, walk frees 7, replay rule 14, progress 88 (136 in `make formal-deep`) | `make formal` |
 | 30 mutants killed or proved equivalent, at most two waived | 29 killed, M34 waived (deliberate test bugs, each on a copy) | `make mutants` |
-| CI whole run in half an hour | 38 minutes (2,274 s) on six cores of an eight-core machine shared with layout, every stage passed; the test command 15 minutes; no two-core or unshared run of this revision (known issue) | `.ci/run` |
+| CI whole run in half an hour | 24 minutes (1,425 s) on six cores of an eight-core machine, every stage passed; 60 minutes (3,570 s) on the other two cores, inside the 120-minute limit; the test command 16 and 45 minutes (known issue) | `.ci/run` |
 
 ## Known issues
 
@@ -149,7 +149,7 @@ timing of every unit and the layout of every unit and part.
 - Hold is missed by 14.7 ps before layout in both builds, at top-level inputs that feed a flop directly. The SDC's minimum input delay is already below the library's fastest clock-to-output, so these are left to hold repair in layout.
 - The 250 ps setup allowance for wires is not checked against a layout of the whole block, only unit by unit.
 - The unit runs of `make synth` miss setup on paths that pass through a unit with no flop, because each port gets half the cycle there. These paths meet in the linked run.
-- The CI time aims are not met: on six cores of an eight-core machine that also ran layout, the test command took 15 minutes (921 s) against the ten-minute aim and the whole run 38 minutes (2,274 s). No two-core run of this revision was made. The last two-core run, of the revision before, took 75 minutes, inside the 120-minute limit, and this revision adds the power-up part of the rks_iq bench (about 30 CPU s), the queue-cap and minstret tests, and about 40 s to each rks_iq mutant row.
+- The test command misses its ten-minute aim: it took 16 minutes (985 s) on six cores and 45 minutes (2,702 s) on two, in two CI runs side by side on one eight-core machine. The whole runs took 24 and 60 minutes.
 - Single-thread throughput of the management build is 2.65 commits a cycle against 3.5 (`alumem_target_mgmt` fails). Its 34-register shared pool is the main limit.
 - `susp_bound_one` fails (-0.4%): beside one chase the three other threads already keep the three ALUs busy, so suspending the chase gains nothing.
 - `susp_gain_chase`, `susp_gain_three` and `susp_gain_mixed` fail (+1.4%, +1.7%, +1.9%, harmonic lower). These mixes are not register-bound, so no thread is suspended in most windows.
