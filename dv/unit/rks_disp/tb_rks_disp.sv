@@ -837,6 +837,12 @@ module tb_rks_disp;
     end
     hold_queues = '0;
     alu0_only   = 0;
+    resume_traffic();
+  endtask
+
+  // Return the caps to reset and let the queues settle before random traffic
+  // resumes
+  task automatic resume_traffic();
     for (int q = 0; q < NQ; q++) begin
       in.cfg.queue_cap[q] = IQ_CNT_W'(QUEUE_CAP_RESET);
     end
@@ -921,13 +927,7 @@ module tb_rks_disp;
     end
     cap_thread   = -1;
     idle_threads = '0;
-    for (int q = 0; q < NQ; q++) begin
-      in.cfg.queue_cap[q] = IQ_CNT_W'(QUEUE_CAP_RESET);
-    end
-    run_cycles(300);
-    no_susp        = 0;
-    squash_rate    = 25;
-    limit_low_rate = 20;
+    resume_traffic();
   endtask
 
   // Put four uops of one kind at the head of a thread
@@ -1045,13 +1045,7 @@ module tb_rks_disp;
 
     cap_thread   = -1;
     idle_threads = '0;
-    for (int q = 0; q < NQ; q++) begin
-      in.cfg.queue_cap[q] = IQ_CNT_W'(QUEUE_CAP_RESET);
-    end
-    run_cycles(300);
-    no_susp        = 0;
-    squash_rate    = 25;
-    limit_low_rate = 20;
+    resume_traffic();
   endtask
 
   // Tell whether thread 0 or 1 holds entries or waits, or thread 0 has a

@@ -60,7 +60,6 @@ package tb_rks_disp_model;
     // cycle were formed for. Both reset to zero. While either differs from
     // this cycle's, no thread is picked and no cut renews a raise request.
     tmask_t last_active;
-    tmask_t room_set;
     int prev_cap[NQ];
     bit new_set;
     bit new_cap;
@@ -145,7 +144,6 @@ package tb_rks_disp_model;
       rn1_valid   = 0;
       prev_valid  = 0;
       last_active = '0;
-      room_set    = '0;
       new_set     = 0;
       new_cap     = 0;
       held        = 0;
@@ -243,7 +241,7 @@ package tb_rks_disp_model;
       end
       owed = 0;
       for (int u = 0; u < NT; u++) begin
-        if ((u != t) && room_set[u] && (iq_held(q, u) < prev_reserve[u][q])) begin
+        if ((u != t) && last_active[u] && (iq_held(q, u) < prev_reserve[u][q])) begin
           owed += prev_reserve[u][q] - iq_held(q, u);
         end
       end
@@ -254,7 +252,7 @@ package tb_rks_disp_model;
       if ((room < min2(GW, IQ_SIZE - iq_held_total(q))) && (room < GW)) begin
         reserve_cuts++;
       end
-      if ($countones(room_set) >= 2) begin
+      if ($countones(last_active) >= 2) begin
         room = min2(room, prev_cap[q] - iq_held(q, t));
       end
       return (room < 0) ? 0 : room;
@@ -284,8 +282,7 @@ package tb_rks_disp_model;
         new_cap = new_cap || (int'(in.cfg.queue_cap[q]) != prev_cap[q]);
       end
       held        = new_set || new_cap;
-      room_set    = last_active;
-      part        = partition(room_set);
+      part        = partition(last_active);
       rn1_discard = rn1_valid && in.squash.valid && (int'(in.squash.tid) == rn1_tid);
       for (int t = 0; t < NT; t++) begin
         int any_count;
