@@ -156,16 +156,15 @@ module rks_disp
   tmask_t                                     elig;
 
   // The rooms of this cycle were formed at the end of the last one, for the
-  // active set and queue caps of that cycle. In the first cycle of a new
-  // active set or after a QUEUE_CAP write they carry the old caps, reserves
-  // and partitions, so no thread is picked then and no room cut asks for a
-  // larger queue reserve.
+  // active set of that cycle. In the first cycle of a new active set they
+  // carry the old caps, reserves and partitions, so no thread is picked then
+  // and no room cut asks for a larger queue reserve. A changed QUEUE_CAP is
+  // not held for, because it binds from the rooms formed with it a cycle on.
   tmask_t                                     room_set_q;
-  logic   [     NUM_IQ-1:0][    IQ_CNT_W-1:0] room_cap_q;
   logic                                       room_set_current;
   logic   [NUM_THREADS-1:0][      NUM_IQ-1:0] room_short;
 
-  assign room_set_current = (active_i == room_set_q) && (cfg_i.queue_cap == room_cap_q);
+  assign room_set_current = active_i == room_set_q;
   assign room_short = room_set_current ? grp_short : '0;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_admit
@@ -415,7 +414,7 @@ module rks_disp
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  // The rooms reset to zero and formed for no active set or caps, which costs
+  // The rooms reset to zero and formed for no active set, which costs
   // nothing because the rename buffers are empty in the first cycle after
   // reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -424,7 +423,6 @@ module rks_disp
       icount_q       <= '0;
       rob_room_q     <= '0;
       room_set_q     <= '0;
-      room_cap_q     <= '0;
       int1_first_q   <= 1'b0;
       ser_block_q    <= '0;
       restore_wait_q <= '0;
@@ -440,7 +438,6 @@ module rks_disp
       icount_q       <= icount_d;
       rob_room_q     <= rob_room_d;
       room_set_q     <= active_i;
-      room_cap_q     <= cfg_i.queue_cap;
       int1_first_q   <= int1_first_d;
       ser_block_q    <= ser_block_d;
       restore_wait_q <= restore_wait_d;
