@@ -158,8 +158,8 @@ module rks_disp
   // The rooms of this cycle were formed at the end of the last one, for the
   // active set of that cycle. In the first cycle of a new active set they
   // carry the old caps, reserves and partitions, so no thread is picked then
-  // and no room cut asks for a larger queue reserve. A changed QUEUE_CAP is
-  // not held for, because it binds from the rooms formed with it a cycle on.
+  // and no room cut asks for a larger queue reserve. A changed QUEUE_CAP
+  // binds from the rooms formed with it, one cycle after it reaches cfg_i.
   tmask_t                                     room_set_q;
   logic                                       room_set_current;
   logic   [NUM_THREADS-1:0][      NUM_IQ-1:0] room_short;
@@ -542,6 +542,17 @@ module rks_disp
   logic                                    capped;
   logic   [NUM_THREADS-1:0][ProgressW-1:0] wait_q;
 
+  // Judge the cap that bound this cycle's rooms, one cycle behind cfg_i
+  logic   [     NUM_IQ-1:0][ IQ_CNT_W-1:0] room_cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_cap_q <= '0;
+    end else begin
+      room_cap_q <= cfg_i.queue_cap;
+    end
+  end
+
   assign capped = thread_count(active_i) >= TCNT_W'(2);
 
   always_comb begin
@@ -564,7 +575,7 @@ module rks_disp
         end
         default: queued = 1'b0;
       endcase
-      under_cap = !capped || (iq_thread_q[queue][t] < cfg_i.queue_cap[queue]);
+      under_cap = !capped || (iq_thread_q[queue][t] < room_cap_q[queue]);
       needs_met[t] = rb_need_i[t][0].valid && rob_room_q[t][0] &&
                      (!(rb_need_i[t][0].load || branch) || lq_room_q[t][0]) &&
                      (!(rb_need_i[t][0].store || branch) || sq_room_q[t][0]) &&
