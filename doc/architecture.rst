@@ -779,19 +779,20 @@ Admission and steering (rks_disp)
 
 Admission reads room registers that are computed at the end of each cycle from
 that cycle's counters, after admission, releases and squash, and from that
-cycle's active set and queue caps. In the first cycle of a new active set, and
-in the first cycle in which ``cfg_i`` carries a changed queue cap, the rooms
-were still formed with the old caps, reserves and ROB partitions, so no thread
-is picked in that cycle. rks_disp keeps the active set and the caps that its
-rooms were formed for in ``room_set_q`` and ``room_cap_q`` and holds the pick
-while either differs from ``active_i`` or ``cfg_i.queue_cap``. Such a cycle is
-called a held cycle below. Groups picked from the next cycle are admitted under
-the new set and caps. Both registers reset to zero, so the first cycle after
-reset is a held cycle as well, and its rooms are zero in any case, because the
-rename buffers are still empty. The ROB partition of a thread is the ROB size
-divided by the active thread count rounded up to a power of two, and one entry
-of it is kept free, because the squash names the first killed entry and the
-entry after a mispredicting branch must never be the head.
+cycle's active set and queue caps. A changed queue cap on ``cfg_i`` therefore
+reaches admission in the next cycle, and the group picked in the first cycle
+that carries it is still admitted under the old cap. No pick is held for a
+cap change. The rooms of the first cycle of a new active set, however, were
+formed for the old set, with its caps, reserves and ROB partitions, so no
+thread is picked in that cycle. rks_disp keeps the set its rooms were formed
+for in ``room_set_q`` and holds the pick while it differs from ``active_i``.
+Such a cycle is called a held cycle below. Groups picked from the next cycle
+are admitted under the new set. ``room_set_q`` resets to zero, so the first
+cycle after reset is a held cycle as well, and its rooms are zero in any case,
+because the rename buffers are still empty. The ROB partition of a thread is
+the ROB size divided by the active thread count rounded up to a power of two,
+and one entry of it is kept free, because the squash names the first killed
+entry and the entry after a mispredicting branch must never be the head.
 
 Each room is held as a thermometer code of 0 to 4 entries. A slot of the head
 group is checked against the bit selected by its rank among the older slots
@@ -841,9 +842,8 @@ short block, such as a CSR read, needs its entries when it resumes. A cut in a
 held cycle was judged against the old rooms and the thread cannot rename in
 that cycle, so it does not renew the request either. The first cycle of a new
 active set follows a drain, which ends every request, so no step is granted in
-it. In a held cycle after a cap change, steps of a request made earlier can
-still be granted. In the formal build both reserves are 1, so no raise is
-granted there. The reserves are not programmable.
+it. In the formal build both reserves are 1, so no raise is granted there. The
+reserves are not programmable.
 
 The free entries of every queue therefore cover the deficits of all active
 threads, raises included, in every cycle. The assertion ``a_queue_reserve``

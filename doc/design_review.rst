@@ -518,11 +518,11 @@ sections of the microarchitecture document.
      - Fixed in simulation. ``a_progress`` now counts every active thread
        with a head uop whose own needs can be met (ROB partition, LQ, SQ,
        queue cap, and room or a holding below the reserve for integer
-       registers and its queue), outside drains, the first cycles of a new
-       active set or of new queue caps, walks, serializing blocks and its
-       squash cycle. It leaves out suspended cycles and compares the rest
-       with ``PROGRESS_BOUND``, and ``a_susp_length`` in rks_alloc checks
-       that a suspension lasts the window in which it was decided.
+       registers and its queue), outside drains, the first cycle of a new
+       active set, walks, serializing blocks and its squash cycle. It leaves
+       out suspended cycles and compares the rest with ``PROGRESS_BOUND``,
+       and ``a_susp_length`` in rks_alloc checks that a suspension lasts the
+       window in which it was decided.
        FP registers count only with room, because rks_disp does not see the
        FP occupancy. The formal progress job keeps the narrower
        ``a_progress_admissible`` (admissible head group, ``WINDOW_MAX +

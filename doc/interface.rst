@@ -752,10 +752,10 @@ than one window plus ``PROGRESS_BOUND``. The count starts in the cycle in
 which the thread's own needs for that uop can be met: room in its ROB
 partition, LQ and SQ and under its queue cap, and for its destination
 registers and issue queue either room or fewer held than its reserve. It
-restarts after a drain, a QUEUE_CAP write that changes a cap (section Thread
-enable and drain), a ROB walk of the thread, a wait behind its serializing
-uop and its squash. With a full pool or queue, a thread that holds more than
-its reserve waits for releases first, and that wait is not bounded here.
+restarts after a drain, a ROB walk of the thread, a wait behind its
+serializing uop and its squash. With a full pool or queue, a thread that
+holds more than its reserve waits for releases first, and that wait is not
+bounded here.
 
 Traces
 ------
@@ -1130,8 +1130,6 @@ ACTIVE shows the target and DRAIN clears from the latest of these cycles:
 A thread of the new set can be renamed from the second cycle after ACTIVE
 shows the target, whether or not its first uop has a destination register.
 
-A QUEUE_CAP write that changes a cap pauses renaming for one cycle. For a
-write whose access phase is in cycle *a*, groups renamed up to *a* + 1 were
-admitted under the old cap, no group of any thread is renamed in *a* + 2, and
-groups renamed from *a* + 3 are admitted under the new cap. A write of the
-value that the cap already holds pauses nothing.
+For a QUEUE_CAP write whose access phase is in cycle *a*, groups renamed up to
+*a* + 2 are admitted under the old cap, and groups renamed from *a* + 3 under
+the new cap. The write costs no rename cycle.

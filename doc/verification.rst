@@ -1426,8 +1426,8 @@ enable and drain). A pick in *p* is therefore made with the mask of the last
 such write with *a* no later than *p* - 3. After a QUEUE_CAP write in *a*
 the check allows either value in *a* + 1 to *a* + 3. That is wider than the
 Interface's rule (section Thread enable and drain), under which the pick of
-*a* + 1 is held and picks from *a* + 2 take the new cap, so the check does not
-test that rule. The rks_disp unit bench does.
+*a* + 1 takes the old cap and picks from *a* + 2 take the new one, so the check
+does not test that rule. The rks_disp unit bench does.
 
 At the end of the run the check prints, per queue, the picks within, over and
 undecided, and the picks it did not judge: picks with one thread active,
@@ -2214,10 +2214,10 @@ Verilator. Every checker drives nothing.
    * - a_progress_bound
      - ``rks_progress_check``, instantiated in the progress harness
      - A thread that rks_disp holds ready (active, outside a drain, the
-       first cycle of a new active set or of new queue caps and a walk, not
-       behind a serializing uop, not squashed in that cycle and with an
-       admissible head group) is picked within the longest window that the
-       harness lets the neighbors program plus ``PROGRESS_BOUND`` cycles.
+       first cycle of a new active set and a walk, not behind a serializing
+       uop, not squashed in that cycle and with an admissible head group) is
+       picked within the longest window that the harness lets the neighbors
+       program plus ``PROGRESS_BOUND`` cycles.
    * - a_owner_once, a_owner_one_kind, a_owner_every
      - ownership harness
      - Every integer register is exactly one of free (bitmap or pre-pick
@@ -2260,9 +2260,8 @@ sets 16 and allows 84 cycles.
 The progress harness changes the active set as rks_rob does, only after a
 cycle with the drain high and with the drain low in the first cycle of the
 new set. The queue caps are free inputs and can change in any cycle. In the
-first cycle of a new set or of new caps rks_disp holds every pick, and the
-cover task reaches both kinds of held cycle with a head group that fits its
-rooms.
+first cycle of a new set rks_disp holds every pick, and the cover task
+reaches such a cycle with a head group that fits its rooms.
 
 In simulation the free-list and checkpoint checkers are bound into the rks_free
 and rks_ckpt unit benches (``formal/rks_free_bind.sv`` and

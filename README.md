@@ -178,10 +178,9 @@ timing of every unit and the layout of every unit and part.
 - No interrupt is taken while a serializing uop (ecall among them) is at the head, so the interrupt boundary can differ from Spike's. The reference model accepts the design's boundary after checking that the interrupt was pending and enabled, and the formal ROB and ownership jobs hold `irq_i` low, so this wait is checked in simulation only.
 - The rks_ckpt unit bench fails when run by hand in the formal build, because its nested-restore case needs a larger ROB partition than the formal build's eight entries.
 - Of seeds 1 to 10, the rks_disp unit bench fails only on seed 2. There its restore-resolving case, which keeps one fixed priority order without the starvation rule of rks_alloc, passes thread 2 over for more than `PROGRESS_BOUND` cycles and fires `a_progress`.
-- Every QUEUE_CAP write that changes a cap pauses renaming for one cycle, and `a_progress` and the formal progress check restart their counts in that cycle, so the rename progress bound is not checked across a run of such writes. This was found by reasoning, and no test writes changing caps in quick succession.
 - Mutant M34 (the divider) survives and is waived: eqy compares `result_o` in every cycle, which shows the changed quotient and remainder registers while `valid_o` is low, so it was not proved equivalent. Five rows are killed by RTL assertions rather than by a testbench compare.
 - The top-level queue cap check sees no release of a branch, a system uop or a uop that writes no register at the ports, so it bounds those releases between the pick and the commit. At low caps most INT0 picks and some INT1 picks are then undecided (about 5 of 6 INT0 and 2 of 7 INT1 picks in `queue_cap_random` on seed 1, full build). Undecided picks are counted and printed but fail no test. MEM and FP picks, and every first group after the active set grows, are decided.
-- The top-level queue cap check allows the old or the new cap for three cycles after a QUEUE_CAP write, so the held pick and the cycle from which a new cap applies are checked only in the rks_disp unit bench.
+- The top-level queue cap check allows the old or the new cap for three cycles after a QUEUE_CAP write, so the cycle from which a new cap applies is checked only in the rks_disp unit bench.
 - Two probe runs sampled the top-level APB driver holding `psel_i` and `penable_i` high for one cycle after the cycle with `pready_o` high. rks_regs took no second transfer from it. This was not checked in a waveform.
 - A suspension lasts its window even when the active set changes under it, so a thread left alone by a repartition can stay suspended, and rename nothing, for up to a window (8,000 cycles at reset), and STATUS can name a parked thread as suspended. This was found by reading rks_alloc and not simulated.
 - The rename-loss check of the top-level testbench assumes the reset queue caps and counts a thread below its queue reserve as having room before it looks at the cap, so `+loss_check` refuses the `+queue_cap` settings.
