@@ -117,15 +117,17 @@ module rks_progress_formal
   // Hold reset for the first cycle only
   logic started_q = 1'b0;
   tmask_t active_q;
+  logic [NUM_IQ-1:0][IQ_CNT_W-1:0] queue_cap_q;
   logic drain_q;
   tmask_t picked_q;
   logic [NUM_THREADS-1:0][5:0] passed_q;
 
   // Track renames since each restore, and eligible cycles passed over
   always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-    active_q  <= active_i;
-    drain_q   <= drain_i;
+    started_q   <= 1'b1;
+    active_q    <= active_i;
+    queue_cap_q <= cfg_i.queue_cap;
+    drain_q     <= drain_i;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!started_q || !elig[t] || (pick.valid && (pick.tid == tid_t'(t)))) begin
         passed_q[t] <= '0;
@@ -195,16 +197,16 @@ module rks_progress_formal
     held_fit = started_q && !drain_i && !u_disp.room_set_current && ((active_i & fit) != '0);
   end
 
-  // Show that suspension, a pick beside a restore, a long pass-over and a
-  // pick held in the first cycle of a new active set or of new caps are
-  // reachable
+  // Show that suspension, a pick beside a restore, a long pass-over, a pick
+  // held in the first cycle of a new active set and a pick in the first
+  // cycle of new queue caps are reachable
   always_comb begin
     if (started_q) begin
       cover (susp_valid);
       cover (pick.valid && restore_i.valid);
       cover (passed_q[0] == 6'(STARVE_LIMIT));
       cover (held_fit && (active_i != active_q));
-      cover (held_fit && (active_i == active_q));
+      cover (pick.valid && (cfg_i.queue_cap != queue_cap_q));
     end
   end
 
