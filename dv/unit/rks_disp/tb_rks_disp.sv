@@ -71,6 +71,7 @@ module tb_rks_disp;
   int          walk_left      [  NT];
   int          susp_left      [  NT];
   bit          refill_hold    [  NT];
+  int          starve         [  NT];
   tmask_t      active_target;
   int          drain_left;
 
@@ -82,6 +83,12 @@ module tb_rks_disp;
   // Active set and caps of the last cycle run, zero after reset
   tmask_t      active_before;
   int          cap_before     [  NQ];
+
+  // Picks in the first cycle of new caps, and while progress is watched, the
+  // cap writes and those that met two or more threads able to rename
+  int unsigned new_cap_picks;
+  int unsigned write_cycles;
+  int unsigned write_busy;
 
   // Squash-reuse cycles that rks_disp counted before the last reset, kept
   // here because the counter in rks_disp restarts at reset
@@ -104,6 +111,7 @@ module tb_rks_disp;
   bit          alu0_only;
   tmask_t      hold_queues;
   tmask_t      idle_threads;
+  bit          watch_progress;
   int unsigned active_cycles  [NT+1];
 
   initial begin
@@ -217,9 +225,17 @@ module tb_rks_disp;
           '(disp_model::min2(int'(in.fp_limit[t]) + int'($urandom_range(2)), RENAME_WIDTH)) : '0;
     end
 
-    // Priority order
+    // Priority order. A fixed order puts a thread first once it has been
+    // eligible for STARVE_LIMIT cycles without a pick, as rks_alloc does.
     for (int t = 0; t < NT; t++) begin
-      order.push_back(tid_t'(t));
+      if (fixed_prio && (starve[t] >= STARVE_LIMIT)) begin
+        order.push_back(tid_t'(t));
+      end
+    end
+    for (int t = 0; t < NT; t++) begin
+      if (!(fixed_prio && (starve[t] >= STARVE_LIMIT))) begin
+        order.push_back(tid_t'(t));
+      end
     end
     if (!fixed_prio) begin
       order.shuffle();
@@ -416,7 +432,7 @@ module tb_rks_disp;
       fail($sformatf("thread %0d picked in the first cycle of a new active set", pick.tid));
     end
     if (pick.valid && caps_changed()) begin
-      fail($sformatf("thread %0d picked in the first cycle of new queue caps", pick.tid));
+      new_cap_picks++;
     end
     if (pick.valid !== model.pick_valid) begin
       fail($sformatf("pick valid is %0b, model %0b", pick.valid, model.pick_valid));
@@ -466,14 +482,18 @@ module tb_rks_disp;
     endcase
   endfunction
 
-  // Count the entries of the watched thread from the picks and releases, and
-  // check them against the caps while two or more threads are active
+  // Count the entries of the watched thread from the picks and releases. A
+  // pick is checked against the caps of the last cycle, because its rooms
+  // were formed with them, and only while two or more threads were active
+  // then.
   function automatic void count_capped();
     int t;
+    int added[NQ];
     if (cap_thread < 0) begin
       return;
     end
-    t = cap_thread;
+    t     = cap_thread;
+    added = '{default: 0};
     for (int q = 0; q < NQ; q++) begin
       cap_count[q] -= in.iq_release[q][t];
     end
@@ -483,21 +503,47 @@ module tb_rks_disp;
         q = queue_of(rb_buffer[t][k], pick.port[k]);
         if (q >= 0) begin
           cap_count[q]++;
+          added[q]++;
         end
       end
     end
-    if ($countones(in.active) >= 2) begin
+    if ($countones(active_before) >= 2) begin
       for (int q = 0; q < NQ; q++) begin
-        if (cap_count[q] > int'(in.cfg.queue_cap[q])) begin
+        if ((added[q] != 0) && (cap_count[q] > cap_before[q])) begin
           fail($sformatf(
-               "thread %0d holds %0d entries of queue %0d, cap %0d",
+               "thread %0d takes queue %0d to %0d entries, cap %0d",
                t,
-               cap_count[q],
                q,
-               in.cfg.queue_cap[q]
+               cap_count[q],
+               cap_before[q]
                ));
         end
       end
+    end
+  endfunction
+
+  // Fail a cycle in which a thread can rename and no group is renamed. A
+  // thread can rename while nothing of its own holds it and the rooms of the
+  // cycle admit its head uop, outside the first cycle of a new active set.
+  function automatic void check_progress();
+    tmask_t ready;
+    ready = '0;
+    if (!in.drain && (in.active == active_before)) begin
+      for (int t = 0; t < NT; t++) begin
+        ready[t] = in.active[t] && !in.walk_busy[t] && !in.susp[t] && !model.ser_block[t] &&
+            !(in.squash.valid && (int'(in.squash.tid) == t)) && (model.count[t] > 0);
+      end
+    end
+    if (caps_changed()) begin
+      write_cycles++;
+      write_busy += ($countones(ready) >= 2) ? 1 : 0;
+    end
+    if ((ready != '0) && !pick.valid) begin
+      fail($sformatf(
+           "threads %b can rename%s, but no group is renamed",
+           ready,
+           caps_changed() ? " in the first cycle of new caps" : ""
+           ));
     end
   endfunction
 
@@ -542,6 +588,15 @@ module tb_rks_disp;
       end
     end
 
+    // Count the eligible cycles without a pick while the order is fixed
+    for (int t = 0; t < NT; t++) begin
+      if (!fixed_prio || !in.active[t] || (model.pick_valid && (model.pick_tid == t))) begin
+        starve[t] = 0;
+      end else if (model.elig[t] && (starve[t] < STARVE_LIMIT)) begin
+        starve[t]++;
+      end
+    end
+
     active_cycles[$countones(in.active)]++;
     active_before = in.active;
     for (int q = 0; q < NQ; q++) begin
@@ -555,6 +610,9 @@ module tb_rks_disp;
     model.evaluate(in);
     compare();
     count_capped();
+    if (watch_progress) begin
+      check_progress();
+    end
     rn1_valid = model.rn1_valid;
     rn1_tid   = model.rn1_tid;
     rn1_count = model.rn1_count;
@@ -610,6 +668,7 @@ module tb_rks_disp;
       walk_left[t]   = 0;
       susp_left[t]   = 0;
       refill_hold[t] = 0;
+      starve[t]      = 0;
       for (int q = 0; q < NQ; q++) begin
         iq_held[q][t] = 0;
       end
@@ -646,6 +705,20 @@ module tb_rks_disp;
     in.st_release[t] = '0;
     if (model.rn1_valid && (model.rn1_tid == t)) begin
       in.rn1_sum = '0;
+    end
+  endfunction
+
+  // Move thread t to the end of this cycle's order
+  function automatic void put_last(int t);
+    tid_t order[$];
+    for (int i = 0; i < NT; i++) begin
+      if (in.prio[i] != tid_t'(t)) begin
+        order.push_back(in.prio[i]);
+      end
+    end
+    order.push_back(tid_t'(t));
+    for (int i = 0; i < NT; i++) begin
+      in.prio[i] = order[i];
     end
   endfunction
 
@@ -755,10 +828,12 @@ module tb_rks_disp;
         continue;
       end
 
-      // Resolve until the thread is eligible, then stop resolving
+      // Resolve until the thread is eligible, then stop resolving. A resolving
+      // thread stays last even when it is starved.
       do begin
         draw_inputs();
         in.resolving[t] = 1'b1;
+        put_last(t);
         finish_cycle();
       end while (!model.elig[t]);
       for (int u = 0; u < NT; u++) begin
@@ -853,9 +928,11 @@ module tb_rks_disp;
   endtask
 
   // Thread 0 alone buffers four INT1 uops while every cap is one entry, and
-  // the set grows to every thread at the end of the drain. No thread may be
-  // picked in the first cycle of the new set, thread 0 takes one INT1 entry
-  // in the second, and it never holds more than its cap of any queue.
+  // the set grows to every thread at the end of the drain, in the cycle in
+  // which every cap is raised to two. No thread may be picked in the first
+  // cycle of the new set. The rooms formed in that cycle carry the new set
+  // and caps, so thread 0 takes two INT1 entries in the second, and it never
+  // takes more than its cap of any queue.
   task automatic grow_case();
     rb_need_t n;
     int       picks;
@@ -898,14 +975,17 @@ module tb_rks_disp;
     cap_thread     = 0;
     cap_count      = '{default: 0};
 
-    // First cycle of the new set, then the second
+    // First cycle of the new set and caps, then the second
     in.active      = '1;
     in.drain       = 1'b0;
     drain_left     = 0;
+    for (int q = 0; q < NQ; q++) begin
+      in.cfg.queue_cap[q] = IQ_CNT_W'(2);
+    end
     run_cycle();
     draw_inputs();
     #1;
-    if (!pick.valid || (pick.tid != tid_t'(0)) || (pick.count != GRP_CNT_W'(1))) begin
+    if (!pick.valid || (pick.tid != tid_t'(0)) || (pick.count != GRP_CNT_W'(2))) begin
       fail($sformatf(
            "second cycle of the new set picks %0b, thread %0d, %0d uops",
            pick.valid,
@@ -921,7 +1001,7 @@ module tb_rks_disp;
       run_cycle();
       picks += (model.admitted && (model.pick_tid == 0)) ? 1 : 0;
     end
-    $display("INFO: thread 0 renamed %0d groups under caps of one entry", picks);
+    $display("INFO: thread 0 renamed %0d groups under caps of two entries", picks);
     if (picks == 0) begin
       fail("thread 0 stopped renaming after the set grew");
     end
@@ -970,9 +1050,10 @@ module tb_rks_disp;
 
   // Every thread is active and idle, and thread 0 holds no entry. Four INT1
   // uops reach its head in the cycle in which every cap drops from the reset
-  // value to one entry. The rooms of that cycle still admit the group, but no
-  // thread may be picked, and from the next cycle thread 0 holds at most one
-  // entry. A write of the same caps later must not hold the pick.
+  // value to one entry. The rooms of that cycle were formed with the old caps,
+  // so the whole group is picked then. From the next cycle the cap of one
+  // entry binds: thread 0 is not picked while it holds entries, then takes
+  // one at a time. A write of the same caps later must not hold the pick.
   task automatic cap_case();
     int waited;
     $display("INFO: queue caps lowered under a group the old caps admit");
@@ -1009,17 +1090,21 @@ module tb_rks_disp;
     for (int q = 0; q < NQ; q++) begin
       in.cfg.queue_cap[q] = IQ_CNT_W'(1);
     end
-    expect_pick(1'b0, 0, "first cycle of the lowered caps");
-    if (model.count[0] != RENAME_WIDTH) begin
-      fail($sformatf(
-           "the rooms of the old caps admit %0d uops, not %0d", model.count[0], RENAME_WIDTH));
-    end
-    expect_pick(1'b1, 1, "second cycle of the lowered caps");
+    expect_pick(1'b1, RENAME_WIDTH, "first cycle of the lowered caps");
+    buffer_group(0, STEER_ALU2, 1'b0);
+    expect_pick(1'b0, 0, "second cycle of the lowered caps");
 
-    // Let the rest of the group go one entry at a time
+    // Let the next group go one entry at a time
     waited = 0;
     while (rb_buffer[0].size() != 0) begin
       run_cycle();
+      if (model.admitted && (model.count[model.pick_tid] != 1)) begin
+        fail($sformatf(
+             "thread %0d picked with %0d uops under caps of one entry",
+             model.pick_tid,
+             model.count[model.pick_tid]
+             ));
+      end
       waited++;
       if (waited > 500) begin
         fail("thread 0 stopped renaming under caps of one entry");
@@ -1045,6 +1130,120 @@ module tb_rks_disp;
 
     cap_thread   = -1;
     idle_threads = '0;
+    resume_traffic();
+  endtask
+
+  // Write a new value to every cap but INT0's
+  function automatic void change_unused_caps();
+    for (int q = 0; q < NQ; q++) begin
+      int cap;
+      if (q == IQ_INT0) begin
+        continue;
+      end
+      do begin
+        cap = $urandom_range(1, IQ_SIZE);
+      end while (cap == int'(in.cfg.queue_cap[q]));
+      in.cfg.queue_cap[q] = IQ_CNT_W'(cap);
+    end
+  endfunction
+
+  // Write thread 0's INT1 cap and put four INT1 uops at its head, then check
+  // how many of them thread 0 takes in this cycle
+  task automatic cap_step(int cap, int count, string when);
+    in.cfg.queue_cap[IQ_INT1] = IQ_CNT_W'(cap);
+    buffer_group(0, STEER_ALU2, 1'b0);
+    draw_inputs();
+    #1;
+    if (count == 0) begin
+      if (pick.valid && (pick.tid == tid_t'(0))) begin
+        fail($sformatf("%s: thread 0 picked with %0d uops, expected none", when, pick.count));
+      end
+    end else if (!pick.valid || (pick.tid != tid_t'(0)) || (int'(pick.count) != count)) begin
+      fail($sformatf(
+           "%s: pick %0b, thread %0d, %0d uops, expected thread 0 with %0d uops",
+           when,
+           pick.valid,
+           pick.tid,
+           pick.count,
+           count
+           ));
+    end
+    finish_cycle();
+  endtask
+
+  // Every thread offers only ALU0 uops, which go to INT0 alone, while the
+  // caps of the other queues change every cycle, every two cycles and at
+  // gaps of up to 13 cycles. No cycle in which a thread can rename may go
+  // without a group. Then thread 0 offers INT1 groups and keeps every entry
+  // it takes, while its INT1 cap is lowered, raised, and changed for one
+  // cycle. The first cycle in which cfg_i carries a new cap must still admit
+  // under the old one, and the second under the new one.
+  task automatic cap_write_pick_case();
+    int waited;
+    $display("INFO: queue caps written in quick succession under groups they do not bind");
+    squash_rate    = 0;
+    limit_low_rate = 0;
+    no_susp        = 1;
+    alu0_only      = 1;
+    for (int t = 0; t < NT; t++) begin
+      rb_buffer[t].delete();
+      susp_left[t] = 0;
+    end
+    if (in.active != '1) begin
+      repartition('1);
+    end
+    in.cfg.queue_cap[IQ_INT0] = IQ_CNT_W'(IQ_SIZE);
+    run_cycles(SHORT_HOLD + 2);
+
+    // Write the unused caps every cycle, every two cycles, then at random gaps
+    write_cycles   = 0;
+    write_busy     = 0;
+    watch_progress = 1;
+    for (int phase = 0; phase < 3; phase++) begin
+      for (int i = 0; i < 40; i++) begin
+        change_unused_caps();
+        run_cycles((phase == 2) ? $urandom_range(3, 13) : phase + 1);
+      end
+    end
+    $display("INFO: %0d cap writes, %0d of them with two or more threads able to rename",
+             write_cycles, write_busy);
+    if (write_busy == 0) begin
+      fail("no cap write met two threads able to rename");
+    end
+
+    // Empty thread 0's queues, then keep what it takes
+    $display("INFO: INT1 cap of thread 0 lowered, raised and changed for one cycle");
+    idle_threads = tmask_t'(1);
+    rb_buffer[0].delete();
+    for (waited = 0; model.icount(0) != 0; waited++) begin
+      if (waited > 2000) begin
+        fail("thread 0 never emptied its queues");
+        break;
+      end
+      run_cycle();
+    end
+    fixed_prio                = 1;
+    hold_queues               = tmask_t'(1);
+    cap_thread                = 0;
+    cap_count                 = '{default: 0};
+    in.cfg.queue_cap[IQ_INT1] = IQ_CNT_W'(8);
+    run_cycles(2);
+
+    // Step the INT1 cap under thread 0, which goes first in the order
+    cap_step(1, RENAME_WIDTH, "write of INT1 cap 1 over 8");
+    cap_step(1, 0, "cycle after INT1 cap 1");
+    cap_step(6, 0, "write of INT1 cap 6 over 1");
+    cap_step(6, 2, "cycle after INT1 cap 6");
+    cap_step(8, 0, "write of INT1 cap 8 over 6");
+    cap_step(6, 2, "write of INT1 cap 6 over 8");
+    cap_step(6, 0, "cycle after INT1 cap 6 over 8");
+
+    watch_progress = 0;
+    cap_thread     = -1;
+    hold_queues    = '0;
+    idle_threads   = '0;
+    alu0_only      = 0;
+    fixed_prio     = 0;
     resume_traffic();
   endtask
 
@@ -1157,6 +1356,7 @@ module tb_rks_disp;
     end
     grow_case();
     cap_case();
+    cap_write_pick_case();
     squash_reuse_case();
 
     // Every active count with random caps
@@ -1207,19 +1407,20 @@ module tb_rks_disp;
     $display("INFO: %0d raise requests not met in full for want of free entries",
              model.raise_waits);
     $display("INFO: %0d first cycles of a new active set held back a group", model.new_set_holds);
-    $display("INFO: %0d first cycles of new queue caps held back a group", model.new_cap_holds);
+    $display("INFO: %0d first cycles of new queue caps renamed a group under the old caps",
+             new_cap_picks);
     if ((model.restore_overrides == 0) || (model.restore_resolving == 0) ||
         ((reuse_counted + u_dut.squash_rn1_reuse_q) == 0) ||
         (model.squash_returns == 0) ||
         (model.partial_groups == 0) || (model.reserve_cuts == 0) || (model.short_cycles == 0) ||
         (model.raise_grants == 0) || (model.raise_waits == 0) ||
         (model.lq_full_cycles == 0) || (model.branch_held == 0) || (model.full_drops == 0) ||
-        (model.new_set_holds == 0) || (model.new_cap_holds == 0)) begin
+        (model.new_set_holds == 0) || (new_cap_picks == 0)) begin
       fail("a planned case was never reached");
     end
   endtask
 
-  // +part=cap_lowered runs only the lowered caps from reset
+  // +part=cap_lowered or +part=cap_write_pick runs only that case from reset
   initial begin
     int unsigned seed_value;
     string       part;
@@ -1267,9 +1468,13 @@ module tb_rks_disp;
     alu0_only      = 0;
     hold_queues    = '0;
     idle_threads   = '0;
+    watch_progress = 0;
     drain_left     = 0;
     cap_thread     = -1;
     reuse_counted  = 0;
+    new_cap_picks  = 0;
+    write_cycles   = 0;
+    write_busy     = 0;
     for (int i = 0; i <= NT; i++) begin
       active_cycles[i] = 0;
     end
@@ -1280,6 +1485,8 @@ module tb_rks_disp;
 
     if (part == "cap_lowered") begin
       cap_case();
+    end else if (part == "cap_write_pick") begin
+      cap_write_pick_case();
     end else begin
       full_sequence();
     end

@@ -57,13 +57,13 @@ package tb_rks_disp_model;
     int rn1_stores;
 
     // Active set and caps of the previous cycle, which the rooms of this
-    // cycle were formed for. Both reset to zero. While either differs from
-    // this cycle's, no thread is picked and no cut renews a raise request.
+    // cycle were formed for. Both reset to zero. While the active set differs
+    // from this cycle's, no thread is picked and no cut renews a raise
+    // request. A cap change holds nothing, so the rooms of the old caps admit
+    // for one more cycle.
     tmask_t last_active;
     int prev_cap[NQ];
     bit new_set;
-    bit new_cap;
-    bit held;
 
     // Reserves of the previous cycle, which the rooms use
     bit prev_valid;
@@ -112,7 +112,6 @@ package tb_rks_disp_model;
     int unsigned branch_held;
     int unsigned full_drops;
     int unsigned new_set_holds;
-    int unsigned new_cap_holds;
 
     function new();
       reset();
@@ -145,8 +144,6 @@ package tb_rks_disp_model;
       prev_valid  = 0;
       last_active = '0;
       new_set     = 0;
-      new_cap     = 0;
-      held        = 0;
       lsu_squash  = '0;
     endfunction
 
@@ -232,7 +229,7 @@ package tb_rks_disp_model;
 
     // Room of one thread for one queue at the start of this cycle: the free
     // entries less the reserve still owed to the other active threads, and
-    // the cap while two or more threads are active
+    // the last cycle's cap while two or more threads were active then
     function int queue_room(int q, int t);
       int room;
       int owed;
@@ -276,12 +273,7 @@ package tb_rks_disp_model;
       int part;
       int first_order;
       int first_restore;
-      new_set = in.active != last_active;
-      new_cap = 0;
-      for (int q = 0; q < NQ; q++) begin
-        new_cap = new_cap || (int'(in.cfg.queue_cap[q]) != prev_cap[q]);
-      end
-      held        = new_set || new_cap;
+      new_set     = in.active != last_active;
       part        = partition(last_active);
       rn1_discard = rn1_valid && in.squash.valid && (int'(in.squash.tid) == rn1_tid);
       for (int t = 0; t < NT; t++) begin
@@ -428,7 +420,7 @@ package tb_rks_disp_model;
             iq_need[t][q]++;
           end
         end
-        elig[t] = in.active[t] && !held && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
+        elig[t] = in.active[t] && !new_set && !in.drain && !in.walk_busy[t] && !in.susp[t] &&
                   !ser_block[t] && (count[t] > 0) &&
                   !(in.squash.valid && (int'(in.squash.tid) == t));
       end
@@ -448,14 +440,10 @@ package tb_rks_disp_model;
         end
       end
       // Count the held cycles that hold back a group
-      if (held && !in.drain) begin
+      if (new_set && !in.drain) begin
         for (int t = 0; t < NT; t++) begin
           if (in.active[t] && (count[t] > 0)) begin
-            if (new_set) begin
-              new_set_holds++;
-            end else begin
-              new_cap_holds++;
-            end
+            new_set_holds++;
             break;
           end
         end
@@ -697,7 +685,7 @@ package tb_rks_disp_model;
         for (int t = 0; t < NT; t++) begin
           if (!keep[t]) begin
             short_left[t][q] = 0;
-          end else if (renew[t] && !held && cut_short[t][q]) begin
+          end else if (renew[t] && !new_set && cut_short[t][q]) begin
             short_left[t][q] = SHORT_HOLD;
           end else if (short_left[t][q] > 0) begin
             short_left[t][q]--;
