@@ -1968,7 +1968,9 @@ unit and part was synthesized alone at full size with ``syn/synth.sh``,
 build as one design. The units were run as ``syn/build.sh`` runs them, two
 at a time with ``NUM_CORES=2`` (``RKS_SYN_JOBS=2``), on an eight-core machine
 that also ran layout, gate-level checks and simulations, and the two builds
-took 52 minutes. The last change of synthesized logic is in rks_disp. The
+took 94 minutes. The last change of synthesized logic is in rks_disp. The
+run was made before one change to an assertion of rks_disp inside ``ifndef
+SYNTHESIS``, which synthesis leaves out. The
 requirement is 400 MHz with the
 SDC's 100 ps setup uncertainty, and the allowance for wire delay asks for
 250 ps of slack on top of it.
@@ -1992,8 +1994,8 @@ SDC's 100 ps setup uncertainty, and the allowance for wire delay asks for
      - -14.7 ps, 256 endpoints, TNS -3,592 ps (inputs into flops)
      - -14.7 ps, 110 endpoints, TNS -1,546 ps (inputs into flops)
    * - Total cells, area
-     - 1,564,929 cells, 182,922.8 um2
-     - 639,590 cells, 77,523.6 um2
+     - 1,564,543 cells, 182,875.9 um2
+     - 639,308 cells, 77,485.9 um2
    * - rks_alloc share of area
      - 0.37% (limit 3%)
      - 0.51% (the limit applies to the full build)
@@ -2088,13 +2090,13 @@ count, because every queue decoded the write-slot gate of every port.
      - -1,184.6 / -115,572
      - -14.7
    * - rks_disp
-     - 16,444
-     - 1,892.6
-     - -1,141.0 / -65,887
+     - 16,058
+     - 1,845.7
+     - -1,134.9 / -68,972
      - -13.1
-     - 6,539
-     - 769.8
-     - -835.1 / -18,932
+     - 6,257
+     - 732.0
+     - -974.0 / -20,466
      - -13.1
    * - rks_free
      - 10,537
@@ -2362,16 +2364,15 @@ Layout results
 ^^^^^^^^^^^^^^
 
 The layout build synthesized and linked from the RTL of this revision gave
-517,914 cells (61,264.7 um2), with +539.2 ps of setup slack at the slow corner
+517,701 cells (61,236.0 um2), with +539.2 ps of setup slack at the slow corner
 and -14.7 ps of hold slack at the fast corner (inputs into flops, 248
-endpoints). The synthesis took 11 minutes with three unit runs of one design
+endpoints). The synthesis took 23 minutes with three unit runs of one design
 each, on an eight-core machine that also ran ``make synth``. ``syn/pnr.sh
 disp`` then laid out rks_disp from budgets of that link, in one slot of three
-threads, on a machine that also ran ``make synth``, ``make gate`` and
-testbench builds.
+threads, on a machine that also ran ``make synth`` and testbench builds.
 
-The rows of rks_alloc and the rks_rob parts, marked as the netlist before,
-come from the layout build of the revision before (517,642 cells, +539.2 ps).
+The rows of rks_alloc and the rks_rob parts, marked as an earlier netlist,
+come from the layout build of an earlier revision (517,642 cells, +539.2 ps).
 Only rks_disp and assertions, which synthesis leaves out, have changed since,
 so their RTL is the same. They were laid out in two slots of three threads, on
 a machine that also ran ``make synth``, ``make gate``, CI and testbench builds.
@@ -2437,21 +2438,21 @@ of any step.
      - 26
      - 2.5
    * - rks_disp, flat (this revision)
-     - 5,165
-     - 574.4
-     - 47.9
-     - +642.0
+     - 4,953
+     - 545.8
+     - 48.3
+     - +746.4
      - 0.0
-     - +7.1
-     - +20.2
-     - +965.7
+     - +10.7
+     - +21.7
+     - +953.2
      - 0
      - 0
-     - +848.9
-     - 206.9
-     - 14
-     - 3.2
-   * - rks_alloc, flat (netlist before)
+     - +862.7
+     - 116.3
+     - 21
+     - 2.3
+   * - rks_alloc, flat (earlier netlist)
      - 3,669
      - 430.0
      - 49.3
@@ -2466,7 +2467,7 @@ of any step.
      - -47.4
      - 5
      - 2.1
-   * - rks_rob part ``rks_rob_entries_a9b7ddd5`` (netlist before)
+   * - rks_rob part ``rks_rob_entries_a9b7ddd5`` (earlier netlist)
      - 34,308
      - 4,037.6
      - 41.3
@@ -2481,7 +2482,7 @@ of any step.
      - 146.8
      - 102
      - 11.0
-   * - rks_rob part ``rks_rob_cmap_1b63d9ed`` (netlist before)
+   * - rks_rob part ``rks_rob_cmap_1b63d9ed`` (earlier netlist)
      - 6,019
      - 658.7
      - 40.6
@@ -2496,7 +2497,7 @@ of any step.
      - -940.6
      - 32
      - 2.7
-   * - rks_rob part ``rks_rob_cmap_642ff06c`` (netlist before)
+   * - rks_rob part ``rks_rob_cmap_642ff06c`` (earlier netlist)
      - 5,241
      - 580.6
      - 44.3

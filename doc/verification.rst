@@ -2047,7 +2047,7 @@ read must complete with ``0x524B0102`` and no error within those cycles. At leas
 (load and store requests, commit and writeback traces, APB read data) must
 still be unknown in reset, to show that the run did start from unknown state.
 The check counts 232 comparisons, and all of them passed on the netlist of
-this revision's RTL (517,914 cells). A copy of the netlist with the asynchronous
+this revision's RTL (517,701 cells). A copy of the netlist with the asynchronous
 reset of the ``pready_o`` flop tied off, a deliberate test fault, fails the
 check before the first clock edge and passes every later one.
 
@@ -2086,10 +2086,10 @@ Yosys run takes up to 1.2 GB. Add ``--rtl --check top`` to run the same test on
 the RTL of the layout build.
 
 ``make gate`` passed as one call on the netlist of the layout build
-synthesized from the RTL of this revision (517,914 cells in 29 netlists, the
+synthesized from the RTL of this revision (517,701 cells in 29 netlists, the
 repeated parts of a unit counted once per instance), with ``JOBS=2`` on two
 cores of an eight-core machine that was also running layout, synthesis and
-simulations. It took 19 minutes, and no process went above 6.5 GB.
+simulations. It took 29 minutes, and no process went above 6.5 GB.
 
 .. list-table::
    :header-rows: 1

@@ -116,7 +116,7 @@ integration, gives the job slots, the stage times and what runs outside CI.
 
 `make pnr` lays out the layout build, which is `rks_top` at reduced sizes
 (two threads, 72 integer and 72 FP registers, a 16-entry ROB), unit by unit,
-because even at those sizes it is far above 40,000 cells (517,914 synthesized
+because even at those sizes it is far above 40,000 cells (517,701 synthesized
 from the RTL of this revision). Microarchitecture, section Layout, says how.
 
 ## Results
@@ -133,10 +133,10 @@ timing of every unit and the layout of every unit and part.
 | Suspension on against off, register-bound four-thread mixes, 1,024-cycle window: summed IPC at least 10% higher and harmonic IPC no lower | `susp_bound_two` +43.7% summed and +0.8% harmonic, `susp_bound_mixed` +39.5% and +0.7% (TH_IH 103); `susp_bound_one` and the `susp_gain_*` mixes fail (known issues) | `make top`, `make sweep` |
 | One thread alone on independent integer work: at least 3.5 commits per cycle | 3.95 (`alumem_target`); management build 2.65 (known issue) | `make top` |
 | Mispredict with a free checkpoint: first correct-path rename within four cycles of resolution, no rename cycle lost by other threads | 4 cycles in every recovery, ICOUNT on and off; 0 rename cycles lost and 0 undecided in every judged recovery of the `recovery_rename_loss*` and `review_starved_recovery*` tests | `make top` |
-| rks_alloc with its counters: at most 3% of the four-thread build's cell area | 0.37% (676.0 of 182,922.8 um2), linked | `make synth` |
+| rks_alloc with its counters: at most 3% of the four-thread build's cell area | 0.37% (676.0 of 182,875.9 um2), linked | `make synth` |
 | Full-size design synthesized and timed at 400 MHz on ASAP7, no negative setup or hold slack | setup met with the 250 ps wire allowance: +296.2 ps full, +370.0 ps management; hold -14.7 ps at inputs into flops in both (known issue) | `make synth` |
-| `make pnr`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met (known issue): rks_disp passes on this revision's netlist, rks_alloc and the three parts of rks_rob on the netlist of the revision before, rks_exu, rks_free and rks_regs on the one before that (the RTL of all these unchanged since), rks_ckpt and rks_replay on an earlier one, and two rename buffers as hardened parts; rks_rob failed hold repair around its parts, and rks_rename, rks_iq and rks_prf were not laid out to the end | `make pnr` |
-| Netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | one `make gate` call passed on the layout build's netlist of this revision's RTL (517,914 cells): `gate_two` matched at every commit (20,712 commits in 38,591 cycles), 232 reset checks, 1,806 cell-function checks | `make gate` |
+| `make pnr`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met (known issue): rks_disp passes on this revision's netlist, rks_alloc and the three parts of rks_rob on an earlier netlist, rks_exu, rks_free and rks_regs on the one before that (the RTL of all these unchanged since), rks_ckpt and rks_replay on an earlier one, and two rename buffers as hardened parts; rks_rob failed hold repair around its parts, and rks_rename, rks_iq and rks_prf were not laid out to the end | `make pnr` |
+| Netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | one `make gate` call passed on the layout build's netlist of this revision's RTL (517,701 cells): `gate_two` matched at every commit (20,712 commits in 38,591 cycles), 232 reset checks, 1,806 cell-function checks | `make gate` |
 | Coverage: 90% of the RTL's lines and branches, and the test plan's cover points | over both builds, 100% of lines (774 of 774), 99.4% of branches (1,218 of 1,225); 176 of 176 cover-group bins and all 29 RTL cover properties of the test plan | `make coverage` |
 | Formal at two threads and 48 registers, a bounded proof stating its depth | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit; bounded: ownership depth 7 (8 in `make formal-deep`), free conservation 6, free count 4, checkpoint counts 4, ROB commit 8, walk frees 7, replay rule 14, progress 88 (136 in `make formal-deep`) | `make formal` |
 | 30 mutants killed or proved equivalent, at most two waived | 29 killed, M34 waived (deliberate test bugs, each on a copy) | `make mutants` |
@@ -177,10 +177,11 @@ timing of every unit and the layout of every unit and part.
 - The unit benches' reference models were written by the designers of the units, not from the specification by someone who has not read the RTL, so a misreading shared by a unit and its model is not caught there.
 - No interrupt is taken while a serializing uop (ecall among them) is at the head, so the interrupt boundary can differ from Spike's. The reference model accepts the design's boundary after checking that the interrupt was pending and enabled, and the formal ROB and ownership jobs hold `irq_i` low, so this wait is checked in simulation only.
 - The rks_ckpt unit bench fails when run by hand in the formal build, because its nested-restore case needs a larger ROB partition than the formal build's eight entries.
-- Of seeds 1 to 10, the rks_disp unit bench fails only on seed 2. There its restore-resolving case, which keeps one fixed priority order without the starvation rule of rks_alloc, passes thread 2 over for more than `PROGRESS_BOUND` cycles and fires `a_progress`.
 - Mutant M34 (the divider) survives and is waived: eqy compares `result_o` in every cycle, which shows the changed quotient and remainder registers while `valid_o` is low, so it was not proved equivalent. Five rows are killed by RTL assertions rather than by a testbench compare.
 - The top-level queue cap check sees no release of a branch, a system uop or a uop that writes no register at the ports, so it bounds those releases between the pick and the commit. At low caps most INT0 picks and some INT1 picks are then undecided (about 5 of 6 INT0 and 2 of 7 INT1 picks in `queue_cap_random` on seed 1, full build). Undecided picks are counted and printed but fail no test. MEM and FP picks, and every first group after the active set grows, are decided.
 - The top-level queue cap check allows the old or the new cap for three cycles after a QUEUE_CAP write, so the cycle from which a new cap applies is checked only in the rks_disp unit bench.
+- The top-level APB driver samples `pready_o` one cycle late, so every transfer takes a cycle more and the driver dates a write two cycles after its access phase. The queue cap check therefore allows either cap two cycles late and fails a pick made under a raised cap in the cycle the Interface gives (probe runs raising a binding cap failed with 5 to 955 such picks). This was found by reading the testbench and by probes, and was not fixed, because no test raises a binding cap in mid-run.
+- Probes wrote every writable register (CTRL, THREAD_EN with an unchanged mask, WINDOW, TH_O, TH_IH, QUEUE_CAP*q*, CYCLE_LO, COMMIT_LO0) during mispredict recoveries on seed 1 and found no write that delays a recovery past *R* + 4 or leaves a rename cycle unused. Writes two cycles apart, refused writes and suspensions in progress were not reached.
 - Two probe runs sampled the top-level APB driver holding `psel_i` and `penable_i` high for one cycle after the cycle with `pready_o` high. rks_regs took no second transfer from it. This was not checked in a waveform.
 - A suspension lasts its window even when the active set changes under it, so a thread left alone by a repartition can stay suspended, and rename nothing, for up to a window (8,000 cycles at reset), and STATUS can name a parked thread as suspended. This was found by reading rks_alloc and not simulated.
 - The rename-loss check of the top-level testbench assumes the reset queue caps and counts a thread below its queue reserve as having room before it looks at the cap, so `+loss_check` refuses the `+queue_cap` settings.
