@@ -722,6 +722,17 @@ module tb_rks_disp;
     end
   endfunction
 
+  // Stop random squashes, limit drops and suspensions, and empty every buffer
+  task automatic quiet_start();
+    squash_rate    = 0;
+    limit_low_rate = 0;
+    no_susp        = 1;
+    for (int t = 0; t < NT; t++) begin
+      rb_buffer[t].delete();
+      susp_left[t] = 0;
+    end
+  endtask
+
   // Mispredicts on a full LQ drop every load, and every unreleased store
   task automatic full_queue_case();
     int drops;
@@ -872,16 +883,10 @@ module tb_rks_disp;
     int picks[NT];
     int unsigned waits;
     $display("INFO: raises asked for while two threads hold INT0 at its cap");
-    squash_rate    = 0;
-    limit_low_rate = 0;
-    no_susp        = 1;
-    alu0_only      = 1;
-    hold_queues    = tmask_t'(3);
-    idle_threads   = ~tmask_t'(3);
-    for (int t = 0; t < NT; t++) begin
-      rb_buffer[t].delete();
-      susp_left[t] = 0;
-    end
+    alu0_only    = 1;
+    hold_queues  = tmask_t'(3);
+    idle_threads = ~tmask_t'(3);
+    quiet_start();
     for (int q = 0; q < NQ; q++) begin
       in.cfg.queue_cap[q] = IQ_CNT_W'(6);
     end
@@ -937,14 +942,8 @@ module tb_rks_disp;
     rb_need_t n;
     int       picks;
     $display("INFO: active set grown from one thread with a group over its cap");
-    squash_rate    = 0;
-    limit_low_rate = 0;
-    no_susp        = 1;
-    idle_threads   = ~tmask_t'(1);
-    for (int t = 0; t < NT; t++) begin
-      rb_buffer[t].delete();
-      susp_left[t] = 0;
-    end
+    idle_threads = ~tmask_t'(1);
+    quiet_start();
     for (int q = 0; q < NQ; q++) begin
       in.cfg.queue_cap[q] = IQ_CNT_W'(1);
     end
@@ -1057,14 +1056,8 @@ module tb_rks_disp;
   task automatic cap_case();
     int waited;
     $display("INFO: queue caps lowered under a group the old caps admit");
-    squash_rate    = 0;
-    limit_low_rate = 0;
-    no_susp        = 1;
-    idle_threads   = '1;
-    for (int t = 0; t < NT; t++) begin
-      rb_buffer[t].delete();
-      susp_left[t] = 0;
-    end
+    idle_threads = '1;
+    quiet_start();
     if (in.active != '1) begin
       repartition('1);
     end
@@ -1181,14 +1174,8 @@ module tb_rks_disp;
   task automatic cap_write_pick_case();
     int waited;
     $display("INFO: queue caps written in quick succession under groups they do not bind");
-    squash_rate    = 0;
-    limit_low_rate = 0;
-    no_susp        = 1;
-    alu0_only      = 1;
-    for (int t = 0; t < NT; t++) begin
-      rb_buffer[t].delete();
-      susp_left[t] = 0;
-    end
+    alu0_only = 1;
+    quiet_start();
     if (in.active != '1) begin
       repartition('1);
     end
@@ -1267,15 +1254,9 @@ module tb_rks_disp;
   task automatic squash_reuse_case();
     int unsigned reuses;
     $display("INFO: group at RN1 restored while another thread takes its registers");
-    fixed_prio     = 1;
-    no_susp        = 1;
-    squash_rate    = 0;
-    limit_low_rate = 0;
-    idle_threads   = '1;
-    for (int t = 0; t < NT; t++) begin
-      rb_buffer[t].delete();
-      susp_left[t] = 0;
-    end
+    fixed_prio   = 1;
+    idle_threads = '1;
+    quiet_start();
     reuses = u_dut.squash_rn1_reuse_q;
     for (int round = 0; round < 4; round++) begin
       int waited;
