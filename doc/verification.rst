@@ -2892,8 +2892,8 @@ place, ``make formal JOBS=2`` passed again in 1,105 s under a load average of
 about 26, with owner bmc at 175 s and owner cover at 137 s.
 rks_disp and the progress harness changed after that run, and progress short
 and progress cover were then run again by hand on this revision under a load
-average of about 4. progress short passed to depth 88 in 214 s, and progress
-cover reached its five points by step 22 in 7 s.
+average of about 9.5. progress short passed to depth 88 in 453 s, and progress
+cover reached its five points in 24 s.
 
 No run here is a clean measure of the time on a CI machine with two cores,
 because the machine ran about four processes per core. In earlier runs, free
