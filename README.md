@@ -140,7 +140,7 @@ timing of every unit and the layout of every unit and part.
 | Coverage: 90% of the RTL's lines and branches, and the test plan's cover points | over both builds, 100% of lines (774 of 774), 99.4% of branches (1,218 of 1,225); 176 of 176 cover-group bins and all 29 RTL cover properties of the test plan | `make coverage` |
 | Formal at two threads and 48 registers, a bounded proof stating its depth | proved: free-list queue, pick and limit invariants, checkpoint table and per-thread limit; bounded: ownership depth 7 (8 in `make formal-deep`), free conservation 6, free count 4, checkpoint counts 4, ROB commit 8, walk frees 7, replay rule 14, progress 88 (136 in `make formal-deep`) | `make formal` |
 | 30 mutants killed or proved equivalent, at most two waived | 29 killed, M34 waived (deliberate test bugs, each on a copy) | `make mutants` |
-| CI whole run in half an hour | 24 minutes (1,425 s) on six cores of an eight-core machine, every stage passed; 60 minutes (3,570 s) on the other two cores, inside the 120-minute limit; the test command 16 and 45 minutes (known issue) | `.ci/run` |
+| CI whole run in half an hour | on the RTL before the last change of rks_disp: 24 minutes (1,425 s) on six cores of an eight-core machine, every stage passed; 60 minutes (3,570 s) on the other two cores, inside the 120-minute limit; the test command 16 and 45 minutes (known issue) | `.ci/run` |
 
 ## Known issues
 
